@@ -1,0 +1,1179 @@
+==================================
+Murree-DPU interface specification
+==================================
+
+Murree-DPU reads pixel surfaces from memory over one AXI4 master, composes four layers into two
+outputs and drives two parallel pixel ports. Software programs it over an APB4 slave. Everything
+between the AXI port and the two output FIFOs runs on the core clock. Each port runs on its own pixel
+clock, and nothing on the port side waits for memory.
+
+This document is what you need to program the block and to verify it without reading its RTL. It
+defines the ports, the clock domains and resets, the register map, the commit rules, the pixel
+formats, the memory traffic and the arithmetic of every pixel stage bit for bit. Names in
+``mdp_pkg`` (for example ``COMP_W``) are the widths used throughout.
+
+Ports
+=====
+
+All ports of the core domain are sampled on the rising edge of ``i_clk``. Port-side outputs change on
+the rising edge of their own ``i_vp_clk[k]``.
+
+.. list-table:: Clocks, resets and miscellaneous
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Core clock, 450 MHz target. APB and AXI are synchronous to it.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Core reset, synchronous, active low.
+   * - ``i_vp_clk[k]``
+     - in
+     - 2
+     - Pixel clock of port k (297 MHz target), asynchronous to ``i_clk`` and to the other port.
+   * - ``i_vp_rst_n[k]``
+     - in
+     - 2
+     - Reset of port k, synchronous to ``i_vp_clk[k]``, active low.
+   * - ``o_urgent``
+     - out
+     - 1
+     - Core domain. High while a plane of an enabled layer is below its urgency threshold.
+   * - ``o_irq``
+     - out
+     - 1
+     - Core domain, level. OR of ``IRQ_STATUS & IRQ_ENABLE``.
+
+.. list-table:: APB4 slave (32-bit data, ``APB_ADDR_W`` = 16)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``i_paddr``
+     - in
+     - 16
+     - Byte address. Bits 1:0 are ignored.
+   * - ``i_pwdata``, ``i_pstrb``, ``i_pprot``
+     - in
+     - 32, 4, 3
+     - Write data, byte strobes, protection (ignored).
+   * - ``o_prdata``, ``o_pready``, ``o_pslverr``
+     - out
+     - 32, 1, 1
+     - Read data, ready, error.
+
+.. list-table:: AXI4 master, read channels (``AXI_DATA_W`` = 256, ``AXI_ID_W`` = 3, ``AXI_ADDR_W`` = 32)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_arid``
+     - out
+     - 3
+     - The layer index (0 G0, 1 G1, 2 V0, 3 V1).
+   * - ``o_araddr``
+     - out
+     - 32
+     - Byte address, always a multiple of 32.
+   * - ``o_arlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 3.
+   * - ``o_arsize``, ``o_arburst``
+     - out
+     - 3, 2
+     - Always 5 (32 bytes) and INCR.
+   * - ``o_arlock``, ``o_arcache``, ``o_arprot``
+     - out
+     - 1, 4, 3
+     - Always 0, 4'b0011, 3'b000.
+   * - ``o_arqos``
+     - out
+     - 4
+     - ``QOS.URGENT`` while the requesting plane is urgent, ``QOS.NORMAL`` otherwise.
+   * - ``o_arvalid``, ``i_arready``
+     - out, in
+     - 1, 1
+     - Handshake.
+   * - ``i_rid``, ``i_rdata``, ``i_rresp``, ``i_rlast``
+     - in
+     - 3, 256, 2, 1
+     - Read data channel.
+   * - ``i_rvalid``, ``o_rready``
+     - in, out
+     - 1, 1
+     - Handshake.
+
+.. list-table:: AXI4 master, write channels (write-back only)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_awid``
+     - out
+     - 3
+     - Always ``AXI_WB_ID`` (4).
+   * - ``o_awaddr``, ``o_awlen``, ``o_awsize``, ``o_awburst``
+     - out
+     - 32, 8, 3, 2
+     - As for reads: at most four 32-byte beats, INCR, never across a 128-byte boundary.
+   * - ``o_awlock``, ``o_awcache``, ``o_awprot``, ``o_awqos``
+     - out
+     - 1, 4, 3, 4
+     - 0, 4'b0011, 3'b000, ``QOS.WRITE``.
+   * - ``o_awvalid``, ``i_awready``
+     - out, in
+     - 1, 1
+     - Handshake.
+   * - ``o_wdata``, ``o_wstrb``, ``o_wlast``
+     - out
+     - 256, 32, 1
+     - Write data. Strobes mark the bytes of the surface.
+   * - ``o_wvalid``, ``i_wready``
+     - out, in
+     - 1, 1
+     - Handshake.
+   * - ``i_bid``, ``i_bresp``
+     - in
+     - 3, 2
+     - Write response.
+   * - ``i_bvalid``, ``o_bready``
+     - in, out
+     - 1, 1
+     - Handshake.
+
+.. list-table:: Video port k (k = 0, 1), in the ``i_vp_clk[k]`` domain
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_vp_hsync[k]``, ``o_vp_vsync[k]``
+     - out
+     - 1 each
+     - Syncs, polarity from ``OUTk_CTRL``.
+   * - ``o_vp_de[k]``
+     - out
+     - 1
+     - Data enable, polarity from ``OUTk_CTRL``.
+   * - ``o_vp_field[k]``
+     - out
+     - 1
+     - 0 in progressive mode and in field 0, 1 in field 1.
+   * - ``o_vp_data[k][p]``
+     - out
+     - 2 x 30
+     - Pixel p (0 left, 1 right) of the clock, ``{c0, c1, c2}`` of 10 bits each (R, G, B, or Cr, Y, Cb
+       when the output matrix produces YUV).
+
+While the logic behind a port is in reset, that port accepts no transfer: ``o_pready``, ``o_rready``,
+``o_bready``, ``o_arvalid``, ``o_awvalid`` and ``o_wvalid`` are low during a core reset.
+
+Clocks and resets
+=================
+
+There are three clock domains: the core (``i_clk``, ``i_rst_n``) and the two ports. Every domain can be
+reset alone, for any number of cycles, including a single cycle.
+
+A reset that crosses into another domain is latched in its own domain and held there until the other
+domain has acknowledged it. The crossing logic on both sides (handshakes, FIFO pointers) is held in
+reset until that acknowledgement has completed. Therefore a reset of one domain is never missed by the
+other, however short it is and whatever the clock ratio, and no toggle returning to its reset value is
+taken as a request.
+
+Core reset
+----------
+
+Every register returns to its reset value, every active bank becomes disabled, the AXI and APB
+interfaces go idle, and all transfers in flight are abandoned. The testbench resets its bus models on the
+same reset. Each port keeps its own copy of its timing settings, which a core reset does not touch. It
+keeps its timing running and drives the underflow color on every active pixel. It ignores any settings
+transfer while its synchronized copy of the core reset, or the acknowledgement described above, is
+active. After the reset it still runs on its kept settings until software commits a new program for
+that output.
+
+Port reset
+----------
+
+During a reset of port k and until it has received settings, the port is idle: ``o_vp_hsync``,
+``o_vp_vsync``, ``o_vp_de``, ``o_vp_field`` and ``o_vp_data`` are all 0, and no commit line or field
+start is sent to the core. The core discards every pixel composed for output k while the port is
+held. When the port leaves reset, the core sends the output's active settings again, provided the active
+bank of output k is enabled. An idle port that receives enabled settings starts its timing at the start
+of frame line ``COMMIT_LINE`` of those settings, so the first event it sends is a commit line.
+
+Register map
+============
+
+Registers are 32 bits wide and word aligned. Reserved bits read as 0 and ignore writes. An access to an
+address not listed here completes with ``PSLVERR`` high, has no effect and returns 0. A write to a
+read-only register also completes with ``PSLVERR`` and has no effect. ``PSTRB`` is honoured on registers:
+only strobed bytes are written. A write to a table entry with ``PSTRB`` other than 4'b1111 completes with
+``PSLVERR`` and writes nothing.
+
+Register accesses complete in the first access cycle (``PREADY`` high). A table read takes one wait
+state. Any access to a staging table whose copy is running is held with ``PREADY`` low until the copy
+ends, and then completes normally. ``PREADY`` is low while the core is in reset.
+
+Banks
+-----
+
+Every output, every layer and write-back has a shadow bank and an active bank. APB reads and writes go to
+the shadow bank. The datapath reads only the active bank. A commit copies a shadow bank to its active
+bank in one cycle. Registers marked *immediate* act at once, *status* registers are read-only, and
+*counter* registers are read-only except that a write of any value, whatever its strobes, clears them
+(the write completes without error). ``START`` reads as 0. Scaler coefficients read back in [9:0] with
+the upper bits 0. Table contents are not changed by a reset.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - status
+     - 0x4D445055
+     - Block identifier.
+   * - 0x004
+     - ``VERSION``
+     - status
+     - 0x00010000
+     - Major [31:16], minor [15:0].
+   * - 0x008
+     - ``GO``
+     - immediate
+     - 0
+     - [0] ``OUT0``, [1] ``OUT1``, [2] ``WB``. Writing 1 sets the owner's GO, writing 0 has no effect.
+       Reads return the pending GO bits.
+   * - 0x00C
+     - ``COMMIT_STATUS``
+     - status
+     - 0
+     - [2:0] verdict ready per owner, [6:4] last verdict good per owner, [10:8] table copy running per
+       owner, [13:12] port running (outputs 0 and 1), [14] write-back busy.
+   * - 0x010, 0x014, 0x018
+     - ``REJECT_CAUSE0``, ``1``, ``WB``
+     - status
+     - 0
+     - Causes of the owner's last rejection: [11:0] one bit per checker rule (see Checker rules),
+       [19:16] layers that failed a layer rule.
+   * - 0x01C
+     - ``ACTIVE_OWNERS``
+     - status
+     - 0xFF
+     - Active owner of each layer, two bits each, layer 0 in [1:0].
+   * - 0x020
+     - ``IRQ_STATUS``
+     - write 1 to clear
+     - 0
+     - One bit per source (see Interrupts).
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - immediate
+     - 0
+     - Enable per source.
+   * - 0x028
+     - ``QOS``
+     - immediate
+     - 0x00000F00
+     - [3:0] ``NORMAL`` ARQOS, [7:4] ``URGENT`` ARQOS, [11:8] ``WRITE`` AWQOS.
+   * - 0x030, 0x034
+     - ``UNDERFLOW_COUNT0``, ``1``
+     - counter
+     - 0
+     - Port pixels driven with the underflow color, saturating.
+   * - 0x040 to 0x04C
+     - ``BUS_ERROR_COUNT0`` to ``3``
+     - counter
+     - 0
+     - Read error events of layer 0 to 3, saturating.
+   * - 0x050, 0x054
+     - ``CRC_RESULT0``, ``1``
+     - status
+     - 0
+     - CRC of the last complete frame or field of output k.
+   * - 0x058, 0x05C
+     - ``FRAME_COUNT0``, ``1``
+     - status
+     - 0
+     - Frame and field starts of output k, wrapping.
+   * - 0x060
+     - ``WB_STATUS``
+     - write 1 to clear
+     - 0
+     - [0] busy (read-only), [1] done, [2] overflow, [3] bus error, [4] skipped.
+
+Output registers
+----------------
+
+Output k has its bank at 0x100 + k * 0x80. All are shadow registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - 0
+     - [0] ``ENABLE``, [1] ``INTERLACED``, [2] ``HSYNC_POL``, [3] ``VSYNC_POL``, [4] ``DE_POL``
+       (1 means active high), [5] ``CSC_EN``, [6] ``GAMMA_EN``, [9:8] ``DITHER`` (0 none, 1 to 6 bits,
+       2 to 8 bits, 3 to 10 bits).
+   * - 0x04
+     - ``HTIMING0``
+     - 0
+     - [15:0] ``HACT``, [31:16] ``HTOTAL``, in pixels.
+   * - 0x08
+     - ``HTIMING1``
+     - 0
+     - [15:0] ``HSYNC_START``, [31:16] ``HSYNC_END``, in pixels from the start of the active area.
+   * - 0x0C
+     - ``VTIMING0``
+     - 0
+     - [15:0] ``VACT`` (active lines per frame, or per field), [31:16] ``VTOTAL0`` (lines of the frame,
+       or of field 0).
+   * - 0x10
+     - ``VTIMING1``
+     - 0
+     - [15:0] ``VSYNC_START``, [31:16] ``VSYNC_END``, lines within the frame or field.
+   * - 0x14
+     - ``VTIMING2``
+     - 0
+     - [15:0] ``VTOTAL1``, lines of field 1 (interlaced only).
+   * - 0x18
+     - ``COMMIT_LINE``
+     - 0
+     - [15:0] frame line of the commit-line event.
+   * - 0x1C
+     - ``LINE_BUDGET``
+     - 0
+     - [15:0] core cycles per output line available to a layer.
+   * - 0x20
+     - ``BG_COLOR``
+     - 0
+     - [29:20] c0, [19:10] c1, [9:0] c2.
+   * - 0x24
+     - ``BG_ALPHA``
+     - 0xFF
+     - [7:0] background alpha.
+   * - 0x28
+     - ``UNDERFLOW_COLOR``
+     - 0
+     - [29:0] port value driven on missing pixels, same layout as ``BG_COLOR``.
+   * - 0x2C to 0x3C
+     - ``CSC_C0`` to ``CSC_C4``
+     - identity
+     - Output matrix coefficients, two per register, low half first, in the order C00, C01, C02, C10,
+       C11, C12, C20, C21, C22 (``CSC_C4`` holds C22 in [15:0]). Reset is the identity (0x1000 on the
+       diagonal).
+   * - 0x40 to 0x48
+     - ``CSC_OFF0`` to ``CSC_OFF2``
+     - 0
+     - 13-bit signed offsets in [12:0] and [28:16], in the order IN0, IN1, IN2, OUT0, OUT1, OUT2.
+   * - 0x4C
+     - ``MON_CTRL``
+     - 0
+     - [0] ``CRC_EN``, [1] ``CRC_CHECK_EN``, [2] ``FREEZE_EN``, [15:8] ``FREEZE_FRAMES``.
+   * - 0x50
+     - ``CRC_X``
+     - 0
+     - [15:0] first column, [31:16] column after the last.
+   * - 0x54
+     - ``CRC_Y``
+     - 0
+     - [15:0] first line, [31:16] line after the last.
+   * - 0x58
+     - ``CRC_EXPECT``
+     - 0
+     - Expected CRC.
+
+Layer registers
+---------------
+
+Layer L (0 G0, 1 G1, 2 V0, 3 V1) has its bank at 0x200 + L * 0x80. All are shadow registers. The
+graphics layers have offsets 0x00 to 0x40 only, and their ``FORMAT`` bits 10:8 are read-only zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - 0x00FF0003
+     - [1:0] ``OWNER`` (0 output 0, 1 output 1, 2 write-back, 3 none), [3:2] ``ZORDER`` (0 bottom),
+       [4] ``FIELD_FETCH``, [6:5] ``ALPHA_MODE`` (0 global, 1 per pixel, 2 combined), [7] ``PREMULT``,
+       [8] ``SRC_KEY_EN``, [9] ``DST_KEY_EN``, [23:16] ``GLOBAL_ALPHA``.
+   * - 0x04
+     - ``FORMAT``
+     - 0
+     - [4:0] ``FMT`` (see Pixel formats), [8] ``CSC_EN``, [9] ``CHROMA_INTERP`` (0 replicate,
+       1 linear), [10] ``SCALE_EN``.
+   * - 0x08, 0x0C
+     - ``BASE0``, ``BASE1``
+     - 0
+     - Byte address of the packed or luma plane and of the chroma plane.
+   * - 0x10
+     - ``PITCH``
+     - 0
+     - [15:0] ``PITCH0``, [31:16] ``PITCH1``, bytes between rows.
+   * - 0x14
+     - ``CROP_POS``
+     - 0
+     - [15:0] ``CROP_X``, [31:16] ``CROP_Y``, in surface pixels.
+   * - 0x18
+     - ``CROP_SIZE``
+     - 0
+     - [15:0] ``CROP_W``, [31:16] ``CROP_H``.
+   * - 0x1C
+     - ``WIN_POS``
+     - 0
+     - [15:0] ``WIN_X``, [31:16] ``WIN_Y``, signed screen position of the window's top-left pixel.
+   * - 0x20
+     - ``WIN_SIZE``
+     - 0
+     - [15:0] ``WIN_W``, [31:16] ``WIN_H``, window size on screen.
+   * - 0x24
+     - ``SRC_KEY``
+     - 0
+     - [23:16] c0, [15:8] c1, [7:0] c2.
+   * - 0x28
+     - ``DST_KEY``
+     - 0
+     - Same layout.
+   * - 0x2C
+     - ``FILL_COLOR``
+     - 0
+     - [29:0], same layout as ``BG_COLOR``.
+   * - 0x30, 0x34
+     - ``RING0``, ``RING1``
+     - 0
+     - [5:0] ``BASE``, [13:8] ``SIZE``, in 2 KB segments of the pixel buffer. ``RING1`` is used by
+       two-plane formats only.
+   * - 0x38, 0x3C
+     - ``THRESH0``, ``THRESH1``
+     - 0
+     - [7:0] ``LOW``, [15:8] ``HIGH``, [23:16] ``URGENT``, in units of 512 bytes, for ring 0 and 1.
+   * - 0x40
+     - ``FETCH_BUDGET``
+     - 0
+     - [19:0] bytes the layer may fetch per output line.
+   * - 0x44, 0x48
+     - ``HSTEP``, ``VSTEP``
+     - 0x10000
+     - [18:0] input pixels per output pixel, unsigned with 16 fraction bits.
+   * - 0x4C, 0x50
+     - ``HPHASE``, ``VPHASE``
+     - 0
+     - Signed initial position, 16 fraction bits (see Scaler).
+   * - 0x54 to 0x64
+     - ``CSC_C0`` to ``CSC_C4``
+     - identity
+     - Layer matrix, same layout as the output's.
+   * - 0x68 to 0x70
+     - ``CSC_OFF0`` to ``CSC_OFF2``
+     - 0
+     - Layer offsets, same layout as the output's.
+   * - 0x74
+     - ``RANGE_MAP``
+     - 0
+     - [0] ``Y_EN``, [3:1] ``Y_RANGE``, [4] ``UV_EN``, [7:5] ``UV_RANGE``.
+
+Write-back registers
+--------------------
+
+Write-back has its bank at 0x400. All are shadow registers except ``START``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - 0
+     - [0] ``ENABLE``, [3:1] ``SOURCE`` (0 blender 0, 1 blender 1, 2 to 5 layer 0 to 3), [4] ``CSC_EN``,
+       [5] ``SCALE_EN``.
+   * - 0x04
+     - ``FORMAT``
+     - 0
+     - [4:0] output format: ARGB8888, RGB565, UYVY, YUY2, NV12, NV21 or P010.
+   * - 0x08, 0x0C, 0x10
+     - ``BASE0``, ``BASE1``, ``PITCH``
+     - 0
+     - As for layers.
+   * - 0x14
+     - ``OUT_SIZE``
+     - 0
+     - [15:0] width, [31:16] height written.
+   * - 0x18 to 0x24
+     - ``HSTEP``, ``VSTEP``, ``HPHASE``, ``VPHASE``
+     - as layers
+     - Write-back scaler.
+   * - 0x28 to 0x44
+     - ``CSC_C0`` to ``CSC_C4``, ``CSC_OFF0`` to ``CSC_OFF2``
+     - identity, 0
+     - Write-back matrix (RGB to YUV).
+   * - 0x48
+     - ``IDLE_CYCLES``
+     - 0
+     - [15:0] idle core cycles after every write burst.
+   * - 0x4C
+     - ``START``
+     - immediate
+     - Writing 1 to [0] starts one memory-to-memory frame.
+
+Tables
+------
+
+Every table has a staging copy, written and read by APB, and an active copy used by the datapath. The
+active copy is filled from the staging copy by a sequencer at the commit of the table's owner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Table
+     - Entry layout
+     - Copied at
+   * - 0x1000 + 4i
+     - CLUT of G0, i = 0 to 255
+     - [23:16] c0, [15:8] c1, [7:0] c2
+     - the commit that commits G0's bank
+   * - 0x1400 + 4i
+     - CLUT of G1
+     - as above
+     - the commit that commits G1's bank
+   * - 0x2000 + 0x40p + 4t
+     - V0 scaler, phase p = 0 to 63, horizontal tap t = 0 to 5
+     - [9:0] signed coefficient
+     - the commit that commits V0's bank
+   * - 0x2020 + 0x40p + 4t
+     - V0 scaler, vertical tap t = 0 to 3
+     - as above
+     - as above
+   * - 0x3000 ..., 0x4000 ...
+     - V1 scaler, write-back scaler
+     - as for V0
+     - V1's commit, write-back's commit
+   * - 0x8000 + 4i, 0x9000 + 4i, 0xA000 + 4i
+     - Output 0 gamma, c0, c1, c2, i = 0 to 1023
+     - [11:0]
+     - output 0's commit
+   * - 0xC000 + 4i, 0xD000 + 4i, 0xE000 + 4i
+     - Output 1 gamma
+     - [11:0]
+     - output 1's commit
+
+The other words of a scaler phase block (offsets 0x18, 0x1C and 0x30 to 0x3C) are unmapped. A copy
+takes at most ``TABLE_COPY_MAX`` (1,024) core cycles from the commit. Write-back's scaler has two active
+copies: a commit fills the one that the running write-back frame does not use, and write-back switches
+copies when it latches its bank at its next frame start.
+
+Commit
+======
+
+Owners and GO
+-------------
+
+There are three owners: output 0, output 1 and write-back. A layer's ``OWNER`` field names the owner
+whose commit copies its bank. Software programs the shadow banks and then writes GO for the owner. The
+commit of owner k copies the bank of output k (or of write-back), the bank of every layer whose shadow
+``OWNER`` is k, and releases every layer whose active owner is k but whose shadow owner is not k (its
+active ``OWNER`` becomes none and its other active fields are unchanged).
+
+The configuration checker
+-------------------------
+
+The checker evaluates the shadow set of every owner with GO pending. Its verdict on owner k is ready
+``CHECK_LATENCY`` (256) core cycles after the latest of these events: an APB write to any shadow
+register of any bank (whatever its strobes, but not a write that completes with ``PSLVERR``), a GO write,
+a commit or rejection of any owner, and the end of a core reset. Table writes and ``START`` do not
+restart it. A
+verdict is good when every rule below holds for owner k's set.
+
+Commit point
+------------
+
+The commit point of an output is its commit-line event while its port is running (see Timing). For
+an output whose port is not running (idle or disabled) and for write-back, the commit point is every
+cycle. At a commit point of owner k with GO pending:
+
+- if the verdict is ready and good, the banks are copied in that cycle, GO clears, the owner's table
+  copies start, and ``COMMIT`` is raised when they have all ended;
+- if the verdict is ready and bad, GO clears, the active banks stay as they were, ``REJECT_CAUSEk`` is
+  updated and ``REJECT`` is raised;
+- if the verdict is not ready, nothing happens, and GO stays pending for the next commit point.
+
+A write-back commit also waits until write-back has finished or abandoned its running frame.
+
+Outcome when requests meet
+--------------------------
+
+- A shadow write or a GO write in the cycle of a commit point is not part of that commit. The commit
+  copies the values from before the write. A GO written in that cycle stays pending, and the write
+  restarts the checker, so it commits at the next commit point at the earliest.
+- A shadow write after GO restarts the checker. The commit then takes the new value if the verdict is
+  ready by the commit point.
+- A layer moved between owners: the checker rejects a commit of owner k that includes a layer whose
+  active owner is another owner. Software first commits the old owner with the layer's ``OWNER`` set
+  to none (or to k, which releases it), then commits k.
+- Two owners programming overlapping buffer ranges: the rule on rings below rejects the second one.
+  If both are pending, each is checked against the other's pending set, so both are rejected.
+- Commits of two owners in the same cycle are both carried out. Each was checked against the other's
+  pending set.
+- A staging-table write during its copy is held (``PREADY`` low) until the copy ends and is then
+  written to the staging copy. It is not part of the copy that was running.
+- The start of field 1 in interlaced mode never commits.
+
+Checker rules
+-------------
+
+Rule numbers are the bit positions in ``REJECT_CAUSEk``. Rules 0 and 1 apply to an output owner whose
+shadow ``ENABLE`` is 1. The layer rules apply to every layer whose shadow ``OWNER`` is k. A layer is
+*enabled* when its ``OWNER`` is not none, and a plane is *used* when its layer is enabled and the layer's
+format has that plane. An invisible layer fetches no bytes and has no line work, so it always passes rules
+6 and 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Rule
+     - Holds when
+   * - 0
+     - Timing
+     - ``HACT``, ``HTOTAL``, ``HSYNC_START`` and ``HSYNC_END`` are even; 2 <= ``HACT`` <= 3840;
+       ``HTOTAL`` >= max(``HACT`` + 2, 128); ``HACT`` <= ``HSYNC_START`` < ``HSYNC_END`` <= ``HTOTAL``;
+       1 <= ``VACT`` < ``VTOTAL0``; ``VSYNC_START`` < ``VSYNC_END`` <= ``VTOTAL0``; when interlaced,
+       ``VACT`` < ``VTOTAL1`` and ``HTOTAL`` is a multiple of 4; ``HACT``/2 <= ``LINE_BUDGET``.
+   * - 1
+     - Commit line
+     - Progressive: ``VACT`` <= C <= ``VTOTAL0`` - 4. Interlaced: ``VTOTAL0`` + ``VACT`` <= C <=
+       ``VTOTAL0`` + ``VTOTAL1`` - 4 and C - ``VTOTAL1`` >= ``VACT``.
+   * - 2
+     - Format
+     - ``FMT`` is a defined code; graphics layers take the RGB formats and INDEX8; video layers take
+       every format except INDEX8; ``FIELD_FETCH`` is not combined with NV12, NV21 or P010.
+   * - 3
+     - Scale
+     - Scaling only on video layers; with ``SCALE_EN``, ``HSTEP`` and ``VSTEP`` lie in [0x1000,
+       0x40000] (scale ratios 1/4 to 16); without it, ``WIN_W`` = ``CROP_W`` and ``WIN_H`` =
+       ``CROP_H``; ``FIELD_FETCH`` is not combined with ``SCALE_EN``.
+   * - 4
+     - Pitch
+     - For each used plane, the plane's bytes from the row start to the end of the crop fit in the
+       pitch (see Pixel formats for the byte ranges).
+   * - 5
+     - Alignment
+     - Each used plane's base and pitch are multiples of 32.
+   * - 6
+     - Fetch budget
+     - The bytes fetched per output line (see Fetch) do not exceed ``FETCH_BUDGET``.
+   * - 7
+     - Line work
+     - The layer's core cycles per output line do not exceed the owner output's ``LINE_BUDGET``.
+       Graphics: ceil(src_w / 2). Video: max(ceil(src_w / 8) * R, ceil(vis_w / 2)) where
+       R = ceil(``VSTEP`` / 2^16) with scaling and 1 without. Not applied to write-back's layers.
+   * - 8
+     - Window
+     - ``CROP_W``, ``CROP_H``, ``WIN_W``, ``WIN_H`` >= 1; ``CROP_W`` <= 3840; ``CROP_X`` + ``CROP_W``
+       and ``CROP_Y`` + ``CROP_H`` <= 65535; ``WIN_X`` + ``WIN_W`` and ``WIN_Y`` + ``WIN_H`` <= 32767.
+   * - 9
+     - Ownership
+     - The layer's active owner is k or none, and no two layers of the set have the same ``ZORDER``.
+   * - 10
+     - Rings
+     - Each used ring has ``SIZE`` >= 1 and ``BASE`` + ``SIZE`` <= 48; the used rings of the set are
+       disjoint; each is disjoint from every used ring of the layers in the other owners' active sets
+       (active owner j) and pending sets (shadow owner j with GO j pending).
+   * - 11
+     - Thresholds
+     - For each used ring, ``LOW`` <= ``HIGH`` and ``HIGH`` <= 4 * ``SIZE``; ``URGENT`` <= ``LOW``.
+
+A layer whose shadow ``OWNER`` is none is not checked. Write-back's own rules (source, format, size,
+alignment) use bits 0 to 5 with the meanings given under Write-back.
+
+Derived values
+--------------
+
+With each verdict the checker computes, for every layer of the set, the values that its active bank
+carries in addition to the registers. All positions are in screen pixels of the owner's active area
+(width ``HACT``, height ``VACT``), or of write-back's input for write-back's layers, where the area is
+the window itself.
+
+- Visible window: ``vis_x0`` = max(``WIN_X``, 0), ``vis_x1`` = min(``WIN_X`` + ``WIN_W``, ``HACT``),
+  and the same vertically. The layer is visible (``vis``) when ``vis_x0`` < ``vis_x1`` and ``vis_y0``
+  < ``vis_y1``. An invisible layer fetches nothing and contributes nothing.
+- First visible window column j0 = ``vis_x0`` - ``WIN_X`` and last j1 = ``vis_x1`` - ``WIN_X`` - 1, and
+  rows i0, i1 likewise.
+- Without scaling: ``src_x`` = ``CROP_X`` + j0, ``src_w`` = j1 - j0 + 1, and the same vertically,
+  except that with ``FIELD_FETCH`` ``src_y`` = ``CROP_Y`` + 2 i0.
+- With scaling: the horizontal position of window column j is P(j) = ``HPHASE`` + j * ``HSTEP``. The
+  first source column needed is a = max(0, floor(P(j0)) - 2) and the last is b = min(``CROP_W`` - 1,
+  floor(P(j1)) + 3), relative to the crop. Then ``src_x`` = ``CROP_X`` + a, ``src_w`` = b - a + 1 and
+  ``src_hphase`` = P(j0) - a * 2^16. Vertically with taps from floor - 1 to floor + 2, which gives
+  ``src_y``, ``src_h`` and ``src_vphase``. If a > b the layer is not visible.
+
+The layer's pipeline then works on the source rectangle (``src_x``, ``src_y``, ``src_w``, ``src_h``)
+and produces exactly (``vis_x1`` - ``vis_x0``) x (``vis_y1`` - ``vis_y0``) pixels per frame or field.
+
+Frame start
+-----------
+
+The frame start of output k follows every commit-line event of that output, whether or not a commit
+happened, once the table copies of that commit (if any) have ended. In interlaced mode the field-1
+start is a second frame start with parity 1. At a frame start every layer whose active owner is k, the
+blender, post and the port writer of output k abandon whatever remains of the previous frame and start
+the new frame or field from the active banks. Each such layer's epoch advances and its rings are emptied.
+A commit that disables a layer, changes its owner or changes its rings also advances its epoch and empties
+its rings in the cycle of the commit. Therefore a frame is always composed from one active set.
+
+Timing
+======
+
+Horizontal values are in pixels and the port runs two pixels per clock, so the timing generator counts
+pixel pairs h = 0 to ``HTOTAL``/2 - 1 and lines v. A line starts with its active area. Pair h of line v
+is active when h < ``HACT``/2 and v < ``VACT``. ``HSYNC`` is asserted while ``HSYNC_START``/2 <= h <
+``HSYNC_END``/2. ``DE`` is asserted on active pairs. Polarity bits set the asserted level; an inactive
+sync or data enable drives the other level. On inactive pairs ``o_vp_data`` is 0.
+
+``VSYNC`` is asserted over a range of positions counted in pairs from the start of the frame or field,
+q = v * ``HTOTAL``/2 + h. It is asserted while ``VSYNC_START`` * ``HTOTAL``/2 + s <= q < ``VSYNC_END``
+* ``HTOTAL``/2 + s, where s = ``HSYNC_START``/2 in a progressive frame and in field 0, and s =
+``HSYNC_START``/2 + ``HTOTAL``/4 in field 1 (the half-line offset). Positions at or past the end of the
+field wrap into the next field's count.
+
+Progressive mode
+----------------
+
+Frame lines run from 0 to ``VTOTAL0`` - 1. Lines 0 to ``VACT`` - 1 are active.
+
+Interlaced mode
+---------------
+
+A frame is field 0 (lines 0 to ``VTOTAL0`` - 1) then field 1 (lines 0 to ``VTOTAL1`` - 1), each with
+``VACT`` active lines at its start. The frame line of field 1's line v is ``VTOTAL0`` + v. Totals may be
+odd and may differ (for example 562 and 563). ``o_vp_field`` is 1 during field 1.
+
+Events sent to the core
+-----------------------
+
+At pair 0 of frame line ``COMMIT_LINE`` the port sends a commit-line event. In interlaced mode it also
+sends a field-1 start at pair 0 of frame line ``COMMIT_LINE`` - ``VTOTAL1``, which lies in field 0's
+blanking.
+
+Loading new settings
+--------------------
+
+A commit of output k sends the committed port settings (timing, polarities, ``UNDERFLOW_COLOR`` and the
+monitor settings) to port k. The port loads them at the end of the commit line, and the next line is
+frame line ``COMMIT_LINE`` + 1 of the new settings. Therefore the frame that the commit starts uses the
+new settings on the port too. The transfer takes fewer than 16 port clocks plus 16 core clocks, which
+the minimum ``HTOTAL`` covers. If settings arrive later than the end of the commit line (possible only
+after a reset), the port loads them at the end of the line in which they arrive, with the same rule.
+
+Settings with ``ENABLE`` 0 make the port idle at the end of the commit line. A port is running from the
+time it loads enabled settings until it is reset or loads disabled settings.
+
+Output data and underflow
+-------------------------
+
+The core composes each active line of a frame or field and sends it to the port through an output
+buffer of two lines and a FIFO. The port never waits for data. A line is displayed from the FIFO only if
+its data has arrived by its first active pair. If the data of a line runs out during the line, the rest of
+the line is driven with ``UNDERFLOW_COLOR``, and late data of that line is discarded. An active line
+therefore shows a prefix of its composed pixels followed by underflow pixels, and either part may be
+empty. Every underflow pixel is counted in ``UNDERFLOW_COUNTk``. A core that falls behind loses only the
+lines it could not deliver and resumes with the next whole line.
+
+Pixel formats
+=============
+
+Every component is expanded to ``COMP_W`` (12) bits by replicating its most significant bits: an n-bit
+value v becomes the 12-bit value whose top n bits are v, followed by the top bits of v repeated as needed
+(8 bits: {v, v[7:4]}; 10 bits: {v, v[9:8]}; 5 bits: {v, v, v[4:3]}; 6 bits: {v, v}; 4 bits: {v, v, v};
+2 bits: v repeated six times; 1 bit: v repeated twelve times). A format without alpha gives alpha 4095.
+Multi-byte values are little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Bytes per pixel
+     - Layout
+   * - 0
+     - ARGB8888
+     - 4
+     - 32-bit word, A [31:24], R [23:16], G [15:8], B [7:0].
+   * - 1
+     - ABGR8888
+     - 4
+     - A [31:24], B [23:16], G [15:8], R [7:0].
+   * - 2
+     - RGBA8888
+     - 4
+     - R [31:24], G [23:16], B [15:8], A [7:0].
+   * - 3
+     - BGRA8888
+     - 4
+     - B [31:24], G [23:16], R [15:8], A [7:0].
+   * - 4
+     - RGB888
+     - 3
+     - 24-bit value, R [23:16], G [15:8], B [7:0] (bytes B, G, R in memory).
+   * - 5
+     - RGB565
+     - 2
+     - R [15:11], G [10:5], B [4:0].
+   * - 6
+     - ARGB1555
+     - 2
+     - A [15], R [14:10], G [9:5], B [4:0].
+   * - 7
+     - ARGB4444
+     - 2
+     - A [15:12], R [11:8], G [7:4], B [3:0].
+   * - 8
+     - ARGB2101010
+     - 4
+     - A [31:30], R [29:20], G [19:10], B [9:0].
+   * - 9
+     - INDEX8
+     - 1
+     - Index into the layer's CLUT, whose entry gives R, G and B of 8 bits; alpha 4095.
+   * - 10
+     - UYVY
+     - 2
+     - Pixel pair in 4 bytes: Cb, Y0, Cr, Y1.
+   * - 11
+     - YUY2
+     - 2
+     - Pixel pair in 4 bytes: Y0, Cb, Y1, Cr.
+   * - 12
+     - NV12
+     - 1 + chroma
+     - Luma plane of bytes; chroma plane of byte pairs Cb, Cr, one pair per 2x2 pixels.
+   * - 13
+     - NV21
+     - 1 + chroma
+     - As NV12 with the pair Cr, Cb.
+   * - 14
+     - P010
+     - 2 + chroma
+     - As NV12 with 16-bit samples whose value is in [15:6]; chroma pairs of two 16-bit samples.
+
+Components map to the pixel as c0 = R or Cr, c1 = G or Y, c2 = B or Cb. ``PREMULT`` marks the layer's
+color as premultiplied by its alpha and is carried with the pixels.
+
+Byte ranges of a row
+--------------------
+
+For a surface row y of plane 0, the row starts at ``BASE0`` + y * ``PITCH0``. The bytes that a layer
+needs from it, for source columns ``src_x`` to ``src_x`` + ``src_w`` - 1, are:
+
+- packed RGB and INDEX8: from ``src_x`` * bpp, ``src_w`` * bpp bytes;
+- UYVY and YUY2: the pixel pairs that hold chroma samples cs0 to cs1 (below), 4 bytes each;
+- NV12, NV21, P010 luma: from ``src_x`` * s, ``src_w`` * s bytes (s = 1, or 2 for P010);
+- NV12, NV21, P010 chroma, in plane 1 row c (starting at ``BASE1`` + c * ``PITCH1``): chroma samples cs0
+  to cs1, 2 s bytes each.
+
+The chroma samples are cs0 = floor(``src_x``/2) and cs1 = min(floor((``src_x`` + ``src_w``)/2),
+floor((``CROP_X`` + ``CROP_W`` - 1)/2)), so the sample after the last pixel is included when it lies in
+the crop. The 4:2:0 chroma rows are cr0 = floor(``src_y``/2) to cr1 = min(floor((``src_y`` +
+``src_h``)/2), floor((``CROP_Y`` + ``CROP_H`` - 1)/2)). With ``FIELD_FETCH`` the layer reads row
+``src_y`` + 2r + parity for its row r (parity of the field being composed, 0 on a progressive output), and
+its crop spans 2 ``CROP_H`` surface rows from ``CROP_Y`` for the pitch rule and the surface window.
+
+The pitch rule of the checker requires the end of these ranges, computed for the whole crop, to lie within
+the pitch. For odd crop origins and odd widths nothing else changes: the layer fetches the beats that hold
+the bytes above and drops the leading and trailing bytes.
+
+Chroma upsampling
+-----------------
+
+YUV formats are upsampled to 4:4:4 on 12-bit expanded samples, before scaling. Chroma is co-sited with
+the even luma columns and, for 4:2:0, with the even luma rows. Let C[r][s] be the chroma sample of chroma
+row r and sample s, smax = floor((``CROP_X`` + ``CROP_W`` - 1)/2) and rmax = floor((``CROP_Y`` +
+``CROP_H`` - 1)/2). For pixel (x, y) of the surface:
+
+- replication (``CHROMA_INTERP`` 0): C[floor(y/2)][floor(x/2)] (4:2:2 formats: row y);
+- linear (``CHROMA_INTERP`` 1): first vertically, V[s] = C[y/2][s] for even y and (C[(y-1)/2][s] +
+  C[min((y+1)/2, rmax)][s] + 1) >> 1 for odd y (4:2:2 formats skip this step); then horizontally,
+  V[x/2] for even x and (V[(x-1)/2] + V[min((x+1)/2, smax)] + 1) >> 1 for odd x.
+
+Fetch
+=====
+
+Each plane has its own address generator. At a frame start of its layer, a visible layer's generators
+walk its source rows in order, and for each row issue the 32-byte beats that hold the row's needed bytes
+(Byte ranges of a row), from floor(start / 32) to floor((end - 1) / 32). They split each row's beats into
+bursts of up to four beats that never cross a 128-byte boundary, so no burst crosses 4 KB, and no beat
+lies outside the plane's surface window. The window of a plane runs from the start of the crop's first row
+(``BASE`` + ``CROP_Y`` x ``PITCH``) to the end of the needed bytes of the crop's last row, rounded up to 32
+bytes. The luma and chroma generators of a layer run independently, each in its own ring.
+
+All bursts of a layer carry ``ARID`` = layer index, so the interconnect returns them in order. At most
+``AXI_MAX_READS`` (128) bursts are in flight in total. The fetch arbitrates round robin among planes that
+request, urgent planes first, and issues at most one AR per cycle.
+
+The fetched bytes per output line used by the fetch-budget rule are 32 x (W0 x R0 + W1 x R1), where Wn
+is the number of beats of a row of plane n (its largest over the source rows) and Rn is the number of
+source rows per output line: 1 without scaling, ceil(``VSTEP`` / 2^16) with it, and for a 4:2:0 chroma
+plane ceil(R0 / 2).
+
+Pixel buffer and rings
+----------------------
+
+The 96 KB pixel buffer holds one ring per used plane, at ``RING.BASE`` x 2 KB with ``RING.SIZE`` x 2 KB
+bytes. Space for a burst is reserved when it is issued. A plane requests bursts when its data level plus
+its reserved space falls below ``LOW`` x 512 bytes and keeps requesting until it reaches ``HIGH`` x 512
+bytes or its frame has been fetched. A plane is urgent while its data level is below ``URGENT`` x 512
+bytes and its frame has not been fully delivered; ``o_urgent`` is the OR over planes of enabled layers.
+
+Errors and containment
+----------------------
+
+A response hits its layer when any of these holds:
+
+- ``RRESP`` is SLVERR or DECERR on any beat, including a burst's last;
+- ``RID`` names a layer with no burst outstanding;
+- ``RLAST`` arrives before the burst's last beat (early RLAST);
+- the burst's last beat arrives without ``RLAST`` (late RLAST).
+
+Bursts retire on ``RLAST``. A beat of an ID with nothing outstanding is dropped. After a late RLAST the
+following beats up to ``RLAST`` belong to the same bad burst. When a layer is hit, it stops issuing for
+the rest of the frame, its bursts of the current epoch are dropped when they return, the event is
+counted in ``BUS_ERROR_COUNTL``, ``BUS_ERRORL`` is raised, and the layer shows its fill color until the
+end of the frame. The beats of a burst become readable only when the whole burst has completed without
+error, so no data of a bad burst is ever shown. The layer fetches normally at the next frame start.
+
+Read ownership
+--------------
+
+Every layer has an epoch. It advances at each frame start of the layer, at a hit and at a commit that
+disables the layer, changes its owner or changes its rings. Each burst carries the epoch at which it was
+issued. When the epoch advances, the layer's rings are emptied at once, and beats of bursts of an older
+epoch are dropped when they return and never write the buffer. A ring can therefore pass to another plane
+as soon as the commit that takes it from its holder has advanced the holder's epoch. The protocol is
+model-checked (see the read ownership model document); its decisions are recorded there.
+
+Layer pipelines
+===============
+
+Graphics layers
+---------------
+
+A graphics layer unpacks its source rectangle to 12-bit pixels (INDEX8 through its CLUT, whose 8-bit
+entries are expanded) and emits its visible window in raster order, two pixels per core clock.
+
+Video layers
+------------
+
+A video layer unpacks eight pixels per core clock, upsamples chroma, scales (when ``SCALE_EN``), applies
+range mapping and the matrix (when ``CSC_EN``), and emits its visible window at two pixels per core clock.
+Without ``CSC_EN`` the components pass unchanged. The matrix follows the scaler.
+
+Range mapping (VC-1) is applied to YUV formats only, before the matrix, when ``CSC_EN`` and the
+mapping's enable are set, on 12-bit values: Y' = clamp((((Y - 2048) x (``Y_RANGE`` + 9) + 4) >>> 3) +
+2048, 0, 4095), and the same for Cb and Cr with ``UV_RANGE``.
+
+Color matrix
+------------
+
+The layer, output and write-back matrices use one definition. For input components x0, x1, x2 (c0, c1,
+c2):
+
+  y_i = clamp(((sum over j of C_ij * (x_j + IN_j)) + 2048) >>> 12) + OUT_i, 0, 4095)
+
+with 16-bit signed coefficients (12 fraction bits), 13-bit signed offsets, an arithmetic shift and
+alpha unchanged.
+
+Scaler
+------
+
+The scaler filters vertically, then horizontally, on all four components. Coefficients are 10-bit
+signed with 8 fraction bits (256 is unity); the taps of each phase are applied as given, without
+normalization. Output row j of the visible window has position P = ``src_vphase`` + (j - 0) x ``VSTEP``
+counted from the visible window's first row, n = floor(P / 2^16) and phase = (P >> 10) & 63. Its taps
+are source rows n - 1 to n + 2 with vertical coefficients 0 to 3 of that phase, each row index clamped to
+0 to ``src_h`` - 1. The vertical result keeps two fraction bits:
+
+  V = clamp(floor((sum_t c_t x row_t + 32) / 64), 0, 16383)
+
+Output column i has position P = ``src_hphase`` + i x ``HSTEP``, n and phase as above, taps at source
+columns n - 2 to n + 3 (clamped to 0 to ``src_w`` - 1) with horizontal coefficients 0 to 5:
+
+  H = clamp(floor((sum_t c_t x V_t + 512) / 1024), 0, 4095)
+
+In interlaced output, field 1 adds floor(``VSTEP`` / 2) to the vertical start position. A frame can be
+processed in strips: software fetches each strip with the overlap that its taps need and programs
+``HPHASE`` so that the strip's first output column lands where it would in the whole frame.
+
+Output stage and fill
+---------------------
+
+Each layer ends in an output stage that counts the visible window. When the layer is hit, every pixel of
+the window that remains in the frame is replaced by the fill pixel: alpha 4095, c0, c1, c2 expanded from
+``FILL_COLOR``, not premultiplied. Fill pixels blend like other pixels of the layer, with its alpha mode,
+global alpha and keys. The blender and write-back therefore always receive exactly the
+visible window's pixel count.
+
+Blending
+========
+
+Blender k composes the active area of output k in raster order, two pixels per core clock. It starts
+from the background pixel (alpha expanded from ``BG_ALPHA``, color expanded from ``BG_COLOR``) and applies
+the visible layers whose active owner is k from the lowest ``ZORDER`` to the highest. For a layer pixel s
+at a position inside the layer's visible window and the composition d below it:
+
+1. If ``SRC_KEY_EN`` and s.c0[11:4], s.c1[11:4], s.c2[11:4] equal ``SRC_KEY``, the layer is
+   transparent at this pixel.
+2. If ``DST_KEY_EN`` and d.c0[11:4], d.c1[11:4], d.c2[11:4] differ from ``DST_KEY``, the layer is
+   transparent at this pixel.
+3. Otherwise, with g the 12-bit expansion of ``GLOBAL_ALPHA`` and mul(x, y) = round(x y / 4095) computed
+   as t = x y + 2048, (t + (t >> 12)) >> 12:
+
+   - effective alpha a = g (global, and the undefined ``ALPHA_MODE`` 3), s.a (per pixel), mul(s.a, g)
+     (combined);
+   - source term for each color component: straight color: mul(s.c, a); premultiplied color: s.c in
+     per-pixel mode and mul(s.c, g) otherwise;
+   - d.c becomes min(4095, source term + mul(d.c, 4095 - a)), and d.a becomes min(4095, a + mul(d.a,
+     4095 - a)).
+
+The result keeps its alpha for write-back. In interlaced mode each field is composed like a frame of
+``VACT`` lines.
+
+Post-processing
+===============
+
+Post k takes the blender's color (alpha dropped) and applies, in order, the output matrix (when
+``CSC_EN``), the gamma tables (when ``GAMMA_EN``: each component v becomes entry v >> 2 of its
+channel's active table) and the dither. With x the screen column, y the line within the frame or field,
+and the 4x4 matrix B = [[0, 8, 2, 10], [12, 4, 14, 6], [3, 11, 1, 9], [15, 7, 13, 5]] indexed
+B[y & 3][x & 3]:
+
+- ``DITHER`` none: the port value is v >> 2;
+- to N bits (6, 8 or 10), with D = 12 - N and t = B[y & 3][x & 3]: add = t << (D - 4) if D >= 4, else
+  t >> (4 - D); q = min((v + add) >> D, 2^N - 1); the port value is q << (10 - N).
+
+Write-back
+==========
+
+Write-back captures the composition of blender 0 or 1, or the output of one layer, and writes it to
+memory. It latches its bank at its own frame start (the frame start of the captured output, or
+``START`` for a layer owned by write-back) and finishes the frame with that bank, even after the next
+commit. If the source's next frame start comes before write-back has written the whole frame, that frame
+is not captured and ``WB_STATUS.SKIPPED`` and ``WB_SKIP`` are raised.
+
+The pipeline scales with its own scaler and coefficient copy, converts RGB to YUV with its matrix (when
+``CSC_EN``), downsamples chroma for 4:2:2 (average of each pixel pair, rounded) and 4:2:0 (average of
+each 2x2 block, rounded), packs to the output format and writes 128-byte bursts that never cross a
+128-byte boundary, with ``IDLE_CYCLES`` idle cycles after each burst. A write FIFO of at least 8 KB after
+the packer carries a capture through the specified memory stall. Capture of a displayed output never
+stalls the display: when the FIFO would overflow, write-back abandons the frame, raises ``WB_OVERFLOW``
+and waits for the next frame. A ``BRESP`` error abandons the frame and raises ``WB_ERROR``. A layer owned
+by write-back runs at write-back's pace. A frame written completely raises ``WB_DONE``.
+
+Write-back's checker rules apply when its shadow ``ENABLE`` is 1: bit 0, ``SOURCE`` names a blender of an enabled output or a layer owned by
+write-back; bit 2, ``FORMAT`` is one of the write-back formats; bit 3, steps in [0x1000, 0x40000] with
+``SCALE_EN``, and without it ``OUT_SIZE`` equals the source size; bit 4, the pitch holds a row of
+``OUT_SIZE`` width; bit 5, bases and pitches are multiples of 32.
+
+Monitor
+=======
+
+Per output, the monitor computes a CRC over the port data inside the region ``CRC_X`` x ``CRC_Y`` of
+each frame or field, on the port clock. The CRC is CRC-32 of IEEE 802.3 (reflected, initial value
+0xFFFFFFFF, final complement) over 4 bytes per pixel, in raster order, each pixel being the 30-bit value
+{c0, c1, c2} zero-extended to 32 bits, little-endian. Underflow pixels are included as driven. At the end
+of each frame or field the result is stored in ``CRC_RESULTk``. With ``CRC_CHECK_EN`` a result different
+from ``CRC_EXPECT`` raises ``CRC_MISMATCHk``. With ``FREEZE_EN``, ``FREEZE_FRAMES`` consecutive results
+equal to the one before them raise ``FROZENk``.
+
+Interrupts
+==========
+
+``IRQ_STATUS`` bits are set by their event and cleared by writing 1. ``o_irq`` is high while any bit is
+set whose enable is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0, 1, 2
+     - ``COMMIT0``, ``COMMIT1``, ``COMMIT_WB``
+     - a commit of the owner has copied its banks and all its table copies have ended
+   * - 3, 4, 5
+     - ``REJECT0``, ``REJECT1``, ``REJECT_WB``
+     - a commit point found a bad verdict
+   * - 6, 7
+     - ``FRAME0``, ``FRAME1``
+     - a frame or field start of the output
+   * - 8, 9
+     - ``UNDERFLOW0``, ``UNDERFLOW1``
+     - a pixel of the port was driven with the underflow color
+   * - 10 to 13
+     - ``BUS_ERROR0`` to ``3``
+     - a read error event of layer 0 to 3
+   * - 14, 15, 16, 17
+     - ``WB_DONE``, ``WB_OVERFLOW``, ``WB_ERROR``, ``WB_SKIP``
+     - write-back events
+   * - 18, 19
+     - ``CRC_MISMATCH0``, ``1``
+     - see Monitor
+   * - 20, 21
+     - ``FROZEN0``, ``1``
+     - see Monitor
+
+Decisions
+=========
+
+These choices were left open by the requirements and are fixed here.
+
+- Addresses are 32 bits. ``ARID`` is the layer index and ``AWID`` is 4.
+- The checker's latency is fixed at 256 core cycles after the last write or commit that could change
+  its inputs, for all owners at once. A write to any shadow bank restarts it.
+- An output whose port is not running commits as soon as its verdict is ready, since it has no commit
+  line.
+- New port settings load at the end of the commit line, so the frame that a commit starts uses the new
+  timing and monitor settings.
+- The video layers' input side runs at eight pixels per core clock, so a 4K surface downscaled by 1/4 on a
+  4K60 output needs 1,920 cycles per output line.
+- The video layers' matrix follows the scaler, so it runs at two pixels per clock.
+- Chroma is co-sited with even luma columns and rows.
+- A hit layer's fill pixels are opaque and blend like layer pixels.
+- Write-back has two active copies of its scaler coefficients.

@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Mutant runs."""
+
+import argparse
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.dont_write_bytecode = True
+from draw import ROOT, read_table, read_tests, write_table  # noqa: E402
+
+MAX_WAIVED = 2
+
+
+def tracked_files():
+    """List the files of the work tree that git tracks or does not ignore."""
+    result = subprocess.run(
+        ["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
+        cwd=ROOT, capture_output=True, check=True,
+    )
+    names = sorted({name for name in result.stdout.decode().split("\0") if name})
+    return [name for name in names if (ROOT / name).is_file()]
+
+
+def run_command(command, cwd, log, timeout):
+    """Run a shell command into a log, return its exit code or None on a time-out."""
+    log.write(f"$ {command}\n")
+    log.flush()
+    proc = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                            stdin=subprocess.DEVNULL, start_new_session=True)
+    try:
+        return proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        log.write(f"\ntime-out after {timeout} s\n")
+        return None
+
+
+def builds(copy, file, log):
+    """Check that the mutated RTL still parses and elaborates."""
+    top = Path(file).stem
+    listed = (copy / "rtl" / "mdp_top.f").read_text().split()
+    extra = "" if file in listed else f" {file}"
+    checks = [
+        f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/mdp_top.f{extra} --top-module {top}",
+        f"slang -q -f rtl/mdp_top.f{extra} --top {top}",
+    ]
+    return all(run_command(check, copy, log, 300) == 0 for check in checks)
+
+
+def run_mutant(row, files, command, timeout):
+    """Build one mutant copy and run its test; return (result, seconds)."""
+    start = time.monotonic()
+    copy = ROOT / "build" / "mutants" / row["id"]
+    log_path = ROOT / "build" / "mutants" / f"{row['id']}.log"
+    if copy.exists():
+        shutil.rmtree(copy)
+    for name in files:
+        target = copy / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / name, target)
+
+    with open(log_path, "w") as log:
+        path = copy / row["file"]
+        lines = path.read_text().splitlines(keepends=True) if path.is_file() else []
+        index = int(row["line"]) - 1
+        if not 0 <= index < len(lines) or lines[index].strip() != row["old"]:
+            log.write(f"{row['file']}:{row['line']} no longer holds: {row['old']}\n")
+            return "LINE-GONE", time.monotonic() - start
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        path.write_text("".join(lines))
+        log.write(f"{row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
+
+        if not builds(copy, row["file"], log):
+            return "NO-BUILD", time.monotonic() - start
+        code = run_command(command, copy, log, timeout)
+    seconds = time.monotonic() - start
+    if code is None:
+        return "TIME-OUT", seconds
+    return ("SURVIVED" if code == 0 else "KILLED"), seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Apply mutants to copies of the repository and run the test of each.")
+    parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none")
+    parser.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 1, 4))
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--update", action="store_true",
+                        help="record results in the table and drop rows that do not build or whose line is gone")
+    args = parser.parse_args()
+
+    rows = read_table()
+    tests = read_tests()
+    known_ids = {row["id"] for row in rows}
+    unknown = [name for name in args.ids if name not in known_ids]
+    if unknown:
+        print(f"mutants: no row {' '.join(unknown)}")
+        return 1
+    selected = [row for row in rows if not args.ids or row["id"] in args.ids]
+    if not selected:
+        print("mutants: the table has no rows to run")
+        return 1
+    waived = [row for row in rows if row["status"].startswith("waived:")]
+    missing = sorted({row["test"] for row in selected if row["test"] not in tests})
+    if missing:
+        print(f"mutants: tests not in dv/tests.txt: {' '.join(missing)}")
+        return 1
+
+    files = tracked_files()
+    results = {}
+    to_run = []
+    for row in selected:
+        if row["status"].startswith("waived:"):
+            results[row["id"]] = "WAIVED"
+            print(f"WAIVED    {row['id']} {row['file']}:{row['line']} {row['status'][7:].strip()}")
+        else:
+            to_run.append(row)
+    print(f"mutants: running {len(to_run)} mutants, {args.jobs} at a time", flush=True)
+
+    with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        futures = {pool.submit(run_mutant, row, files, tests[row["test"]], args.timeout): row
+                   for row in to_run}
+        for future in as_completed(futures):
+            row = futures[future]
+            result, seconds = future.result()
+            results[row["id"]] = result
+            print(f"{result:9} {row['id']} {row['file']}:{row['line']} by {row['test']} "
+                  f"({seconds:.0f} s)", flush=True)
+
+    counts = {}
+    for result in results.values():
+        counts[result] = counts.get(result, 0) + 1
+    if args.update:
+        kept = []
+        for row in rows:
+            result = results.get(row["id"])
+            if result in ("NO-BUILD", "LINE-GONE"):
+                print(f"mutants: {row['id']} leaves the table ({result.lower()})")
+                continue
+            if result in ("KILLED", "SURVIVED"):
+                row["status"] = result.lower()
+            kept.append(row)
+        write_table(kept)
+    print("mutants: " + ", ".join(f"{count} {name.lower()}" for name, count in sorted(counts.items())))
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+        return 1
+    return 0 if all(result in ("KILLED", "WAIVED") for result in results.values()) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""Test runner."""
+
+import argparse
+import fnmatch
+import os
+import signal
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TAIL_LINES = 25
+
+
+def read_table(path):
+    """Return (name, rest) pairs of a table file, skipping comments."""
+    rows = []
+    if not path.exists():
+        return rows
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) < 2:
+            sys.exit(f"{path.name}:{number}: expected a name and a text")
+        rows.append((parts[0], parts[1]))
+    return rows
+
+
+def run_one(name, command, log_path, timeout):
+    """Run one test command, return (status, seconds)."""
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(f"$ {command}\n")
+        log.flush()
+        proc = subprocess.Popen(
+            ["bash", "-c", command],
+            cwd=ROOT,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        try:
+            code = proc.wait(timeout=timeout)
+            status = "PASS" if code == 0 else "FAIL"
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            log.write(f"\nTIME-OUT after {timeout} s\n")
+            status = "FAIL"
+    return status, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the tests of dv/tests.txt in parallel.")
+    parser.add_argument("patterns", nargs="*", help="run only tests whose name matches (glob or substring)")
+    parser.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 1, 8))
+    parser.add_argument("-t", "--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
+    args = parser.parse_args()
+
+    tests = read_table(ROOT / "dv" / "tests.txt")
+    known = dict(read_table(ROOT / "dv" / "known_issues.txt"))
+    names = [name for name, _ in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        sys.exit(f"duplicate test names: {' '.join(duplicates)}")
+    for name in known:
+        if name not in names:
+            print(f"note: known issue {name} names no test")
+
+    if args.patterns:
+        tests = [
+            (name, command)
+            for name, command in tests
+            if any(fnmatch.fnmatchcase(name, p) or p in name for p in args.patterns)
+        ]
+    if args.list:
+        for name, command in tests:
+            print(f"{name}  {command}")
+        return 0
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    logs = ROOT / "build" / "logs"
+    logs.mkdir(parents=True, exist_ok=True)
+    print(f"running {len(tests)} tests, {args.jobs} at a time", flush=True)
+
+    results = {}
+    lock = threading.Lock()
+    with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        futures = {
+            pool.submit(run_one, name, command, logs / f"{name}.log", args.timeout): name
+            for name, command in tests
+        }
+        for future in as_completed(futures):
+            name = futures[future]
+            status, seconds = future.result()
+            if status == "FAIL" and name in known:
+                status = "KNOWN"
+            results[name] = status
+            note = " (listed as a known issue, now passes)" if status == "PASS" and name in known else ""
+            with lock:
+                print(f"{status:5} {name:32} {seconds:7.1f} s{note}", flush=True)
+                if status != "PASS":
+                    tail = (logs / f"{name}.log").read_text(errors="replace").splitlines()[-TAIL_LINES:]
+                    for line in tail:
+                        print(f"    | {line}")
+                    if status == "KNOWN":
+                        print(f"    known issue: {known[name]}")
+                    sys.stdout.flush()
+
+    passed = [n for n, _ in tests if results[n] == "PASS"]
+    failed = [n for n, _ in tests if results[n] == "FAIL"]
+    known_failed = [n for n, _ in tests if results[n] == "KNOWN"]
+    fixed = [n for n in passed if n in known]
+    print()
+    if failed:
+        print(f"failed: {' '.join(failed)}")
+    if fixed:
+        print(f"known issues that now pass: {' '.join(fixed)}")
+    if known_failed:
+        print(f"known failures ({len(known_failed)}): {' '.join(known_failed)}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,492 @@
+// Murree-DPU reference model
+
+#ifndef MDP_MODEL_H
+#define MDP_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+namespace mdp {
+
+// Sizes
+constexpr int kOutputs = 2;
+constexpr int kLayers = 4;
+constexpr int kOwners = 3;
+constexpr int kOwnerOut0 = 0;
+constexpr int kOwnerOut1 = 1;
+constexpr int kOwnerWb = 2;
+constexpr int kOwnerNone = 3;
+constexpr int kCompMax = 4095;
+constexpr int kPbufSegments = 48;
+constexpr uint32_t kCheckLatency = 256;
+constexpr int kScalePhases = 64;
+constexpr int kScaleHTaps = 6;
+constexpr int kScaleVTaps = 4;
+constexpr int kScalers = 3;  // V0, V1, write-back
+constexpr int kClutDepth = 256;
+constexpr int kGammaDepth = 1024;
+
+// Pixel formats
+enum Format : int {
+  kArgb8888 = 0,
+  kAbgr8888 = 1,
+  kRgba8888 = 2,
+  kBgra8888 = 3,
+  kRgb888 = 4,
+  kRgb565 = 5,
+  kArgb1555 = 6,
+  kArgb4444 = 7,
+  kArgb2101010 = 8,
+  kIndex8 = 9,
+  kUyvy = 10,
+  kYuy2 = 11,
+  kNv12 = 12,
+  kNv21 = 13,
+  kP010 = 14,
+};
+
+bool format_defined(int fmt);
+bool format_is_yuv(int fmt);
+bool format_two_plane(int fmt);
+int format_bytes(int fmt);  // bytes per pixel of plane 0 (packed and luma)
+
+// Pixel between the stages: alpha and c0, c1, c2 of 12 bits (c0 R or Cr,
+// c1 G or Y, c2 B or Cb)
+struct Pixel {
+  uint16_t a = 0;
+  uint16_t c0 = 0;
+  uint16_t c1 = 0;
+  uint16_t c2 = 0;
+  bool premult = false;
+  bool operator==(const Pixel& other) const;
+  bool operator!=(const Pixel& other) const { return !(*this == other); }
+  std::string str() const;
+};
+
+// Port value {c0, c1, c2} of 10 bits each
+inline uint32_t port_value(int c0, int c1, int c2) {
+  return (uint32_t(c0 & 0x3FF) << 20) | (uint32_t(c1 & 0x3FF) << 10) | uint32_t(c2 & 0x3FF);
+}
+
+// A rectangle of pixels in raster order
+struct Image {
+  int width = 0;
+  int height = 0;
+  std::vector<Pixel> pixels;
+  Image() = default;
+  Image(int w, int h) : width(w), height(h), pixels(size_t(w) * size_t(h)) {}
+  Pixel& at(int x, int y) { return pixels[size_t(y) * size_t(width) + size_t(x)]; }
+  const Pixel& at(int x, int y) const { return pixels[size_t(y) * size_t(width) + size_t(x)]; }
+};
+
+// A port frame or field: HACT x VACT port values
+struct Frame {
+  int width = 0;
+  int height = 0;
+  std::vector<uint32_t> pixels;
+  Frame() = default;
+  Frame(int w, int h) : width(w), height(h), pixels(size_t(w) * size_t(h)) {}
+  uint32_t& at(int x, int y) { return pixels[size_t(y) * size_t(width) + size_t(x)]; }
+  uint32_t at(int x, int y) const { return pixels[size_t(y) * size_t(width) + size_t(x)]; }
+};
+
+// Memory that the fetch reads, one byte at a time
+class Memory {
+ public:
+  virtual ~Memory() = default;
+  virtual uint8_t read8(uint32_t addr) const = 0;
+};
+
+// Memory image of one contiguous range; bytes outside it read as 0
+class MemoryImage : public Memory {
+ public:
+  MemoryImage(uint32_t base, size_t size) : base_(base), bytes_(size, 0) {}
+  uint8_t read8(uint32_t addr) const override;
+  void write8(uint32_t addr, uint8_t value);
+  void write16(uint32_t addr, uint16_t value);
+  void write32(uint32_t addr, uint32_t value);
+  uint32_t base() const { return base_; }
+  size_t size() const { return bytes_.size(); }
+  uint8_t* data() { return bytes_.data(); }
+
+ private:
+  uint32_t base_;
+  std::vector<uint8_t> bytes_;
+};
+
+// Memory given by a callback
+class MemoryFunction : public Memory {
+ public:
+  explicit MemoryFunction(std::function<uint8_t(uint32_t)> read) : read_(std::move(read)) {}
+  uint8_t read8(uint32_t addr) const override { return read_(addr); }
+
+ private:
+  std::function<uint8_t(uint32_t)> read_;
+};
+
+// Decoded banks
+
+struct Csc {
+  int32_t coef[3][3];  // 16-bit signed, 12 fraction bits
+  int32_t in_off[3];   // 13-bit signed
+  int32_t out_off[3];
+};
+
+struct RingCfg {
+  int base = 0;  // 2 KB segments
+  int size = 0;
+  int low = 0;  // 512-byte units
+  int high = 0;
+  int urgent = 0;
+};
+
+struct PortCfg {
+  bool enable = false;
+  bool interlaced = false;
+  bool hsync_pol = false;
+  bool vsync_pol = false;
+  bool de_pol = false;
+  int hact = 0;
+  int htotal = 0;
+  int hsync_start = 0;
+  int hsync_end = 0;
+  int vact = 0;
+  int vtotal0 = 0;
+  int vtotal1 = 0;
+  int vsync_start = 0;
+  int vsync_end = 0;
+  int commit_line = 0;
+  uint32_t underflow_color = 0;
+  bool crc_en = false;
+  bool crc_check_en = false;
+  bool freeze_en = false;
+  int freeze_frames = 0;
+  int crc_x0 = 0;
+  int crc_x1 = 0;
+  int crc_y0 = 0;
+  int crc_y1 = 0;
+  uint32_t crc_expect = 0;
+};
+
+struct OutputCfg {
+  PortCfg port;
+  bool csc_en = false;
+  bool gamma_en = false;
+  int dither = 0;  // 0 none, 1 to 6 bits, 2 to 8 bits, 3 to 10 bits
+  int line_budget = 0;
+  uint32_t bg_color = 0;
+  int bg_alpha = 0;
+  Csc csc;
+};
+
+struct LayerCfg {
+  int index = 0;
+  bool graphics = true;
+  int owner = kOwnerNone;
+  int zorder = 0;
+  bool field_fetch = false;
+  int alpha_mode = 0;
+  bool premult = false;
+  bool src_key_en = false;
+  bool dst_key_en = false;
+  int global_alpha = 0;
+  int fmt = 0;
+  bool csc_en = false;
+  bool chroma_interp = false;
+  bool scale_en = false;
+  uint32_t base[2] = {0, 0};
+  uint32_t pitch[2] = {0, 0};
+  int64_t crop_x = 0;
+  int64_t crop_y = 0;
+  int64_t crop_w = 0;
+  int64_t crop_h = 0;
+  int64_t win_x = 0;  // signed
+  int64_t win_y = 0;
+  int64_t win_w = 0;
+  int64_t win_h = 0;
+  uint32_t src_key = 0;
+  uint32_t dst_key = 0;
+  uint32_t fill_color = 0;
+  RingCfg ring[2];
+  uint32_t fetch_budget = 0;
+  uint32_t hstep = 0;
+  uint32_t vstep = 0;
+  int64_t hphase = 0;  // signed, 16 fraction bits
+  int64_t vphase = 0;
+  Csc csc;
+  bool y_range_en = false;
+  int y_range = 0;
+  bool uv_range_en = false;
+  int uv_range = 0;
+
+  // Derived by the checker (positions in the owner's active area)
+  bool vis = false;
+  int64_t vis_x0 = 0;
+  int64_t vis_x1 = 0;
+  int64_t vis_y0 = 0;
+  int64_t vis_y1 = 0;
+  int64_t src_x = 0;
+  int64_t src_y = 0;
+  int64_t src_w = 0;
+  int64_t src_h = 0;
+  int64_t src_hphase = 0;
+  int64_t src_vphase = 0;
+
+  bool enabled() const { return owner != kOwnerNone; }
+  int planes() const;  // used planes of an enabled layer: 1 or 2
+  int64_t vis_w() const { return vis ? vis_x1 - vis_x0 : 0; }
+  int64_t vis_h() const { return vis ? vis_y1 - vis_y0 : 0; }
+};
+
+struct WbCfg {
+  bool enable = false;
+  int source = 0;  // 0 blender 0, 1 blender 1, 2 to 5 layer 0 to 3
+  int fmt = 0;
+  bool csc_en = false;
+  bool scale_en = false;
+  uint32_t base[2] = {0, 0};
+  uint32_t pitch[2] = {0, 0};
+  int out_w = 0;
+  int out_h = 0;
+  uint32_t hstep = 0;
+  uint32_t vstep = 0;
+  int64_t hphase = 0;
+  int64_t vphase = 0;
+  Csc csc;
+  int idle_cycles = 0;
+};
+
+// Scaler coefficients of one instance, 10-bit signed, 8 fraction bits
+struct ScalerTable {
+  int16_t h[kScalePhases][kScaleHTaps];
+  int16_t v[kScalePhases][kScaleVTaps];
+};
+
+// Stage arithmetic
+
+// n-bit value to 12 bits by MSB replication
+uint16_t expand(uint32_t value, int bits);
+// round(x * y / 4095)
+uint16_t mul(uint32_t x, uint32_t y);
+// Pixel of a packed RGB format from its little-endian bytes; INDEX8 uses clut
+Pixel decode_rgb(int fmt, const uint8_t* bytes, const uint32_t* clut);
+// Color matrix with offsets and saturation; alpha passes
+Pixel apply_csc(const Csc& csc, const Pixel& in);
+Csc identity_csc();
+// VC-1 range mapping of one 12-bit component
+uint16_t range_map(uint16_t value, int range);
+// One layer pixel s over the composition d (keys and alpha)
+Pixel blend_pixel(const LayerCfg& layer, const Pixel& s, const Pixel& d);
+// Dither of a 12-bit value to the port's 10 bits (mode as OUT_CTRL.DITHER)
+uint16_t dither(int mode, uint16_t value, int x, int y);
+// Scaler: vertical then horizontal, taps clamped to the input rectangle
+Image scale_image(const Image& in, int out_w, int out_h, int64_t hphase, int64_t vphase, uint32_t hstep, uint32_t vstep,
+                  const ScalerTable& table);
+// Source rectangle of a layer after unpacking and chroma upsampling
+Image source_image(const LayerCfg& layer, const Memory& mem, int parity, const uint32_t* clut);
+// Derived values for an area of area_w x area_h; whole_window for
+// write-back's layers, whose area is the window itself
+void derive_layer(LayerCfg& layer, int64_t area_w, int64_t area_h, bool whole_window);
+
+// Memory side of one layer
+struct Burst {
+  uint32_t addr;
+  int beats;
+};
+struct PlaneFetch {
+  bool used = false;
+  uint32_t window_lo = 0;  // surface window, end exclusive
+  uint32_t window_hi = 0;
+  std::vector<uint32_t> beats;  // 32-byte beat addresses of a frame, in order
+  std::vector<Burst> bursts;    // the same beats as bursts
+  int64_t row_beats = 0;        // largest beat count of a row
+  int64_t rows_per_line = 0;    // source rows per output line
+};
+struct FetchPlan {
+  PlaneFetch plane[2];
+  int64_t bytes_per_line = 0;  // the fetch-budget figure
+};
+// With list false only the row figures and bytes_per_line are filled in
+FetchPlan fetch_plan(const LayerCfg& layer, int parity, bool list = true);
+
+// Checker verdict for one owner
+struct Verdict {
+  bool good = false;
+  uint32_t rules = 0;   // REJECT_CAUSE [11:0]
+  uint32_t layers = 0;  // REJECT_CAUSE [19:16]
+  std::array<bool, kLayers> in_set{};
+  std::array<LayerCfg, kLayers> layer{};  // shadow layers with derived values
+  std::array<int64_t, kLayers> fetch_bytes{};
+  std::array<int64_t, kLayers> line_work{};
+  uint32_t reject_cause() const { return rules | (layers << 16); }
+  std::string str() const;
+};
+
+// APB access result. known marks the bits of data that the model predicts. It
+// is 0 for the registers that follow hardware events (COMMIT_STATUS,
+// IRQ_STATUS, WB_STATUS, the counters, CRC_RESULT, FRAME_COUNT and START).
+struct ApbResult {
+  uint32_t data = 0;
+  bool slverr = false;
+  uint32_t known = 0xFFFFFFFFu;
+};
+
+// Port timing of one field line pair
+struct PortPair {
+  bool hsync = false;  // levels at the port, polarity applied
+  bool vsync = false;
+  bool de = false;
+  bool field = false;
+  bool active = false;  // de asserted
+  int x = -1;           // left pixel's column, when active
+  int y = -1;           // line in the frame or field, when active
+};
+
+class PortTiming {
+ public:
+  explicit PortTiming(const PortCfg& cfg) : cfg_(cfg) {}
+  int fields() const { return cfg_.interlaced ? 2 : 1; }
+  int pairs_per_line() const { return cfg_.htotal / 2; }
+  int lines(int field) const { return field ? cfg_.vtotal1 : cfg_.vtotal0; }
+  int frame_lines() const { return cfg_.interlaced ? cfg_.vtotal0 + cfg_.vtotal1 : cfg_.vtotal0; }
+  // Outputs at pair h of line v of a field, in a steady run of these settings
+  PortPair at(int field, int line, int pair) const;
+  // Field and field line of a frame line
+  void frame_line_position(int frame_line, int* field, int* line) const;
+  int commit_frame_line() const { return cfg_.commit_line; }
+  // Frame line of the field-1 start event, or -1 in progressive mode
+  int field1_start_frame_line() const;
+
+ private:
+  bool vsync_asserted(int field, int64_t position) const;
+  PortCfg cfg_;
+};
+
+// Captured port output against the expected frame under the underflow rule
+struct FrameCheck {
+  bool ok = true;
+  int64_t underflow_pixels = 0;
+  int first_bad_line = -1;
+  int first_bad_x = -1;
+  std::string message;
+};
+FrameCheck check_frame(const Frame& expected, const Frame& captured, uint32_t underflow_color);
+// CRC-32 of the monitor over the region of the port settings
+uint32_t crc_region(const Frame& frame, const PortCfg& port);
+
+// Write-back result: every byte written, in address order
+struct WbByte {
+  uint32_t addr;
+  uint8_t value;
+};
+struct WbResult {
+  bool valid = false;
+  int width = 0;
+  int height = 0;
+  std::vector<WbByte> bytes;
+};
+
+// Pixel index of a layer's visible window (raster order) from which it shows
+// its fill color, or -1 when the layer is not hit
+struct Hits {
+  std::array<int64_t, kLayers> from{{-1, -1, -1, -1}};
+};
+
+// The model is a value: copy it to keep the state a frame started with
+class Model {
+ public:
+  Model();
+
+  // Core reset: registers, banks and GO to their reset values. Table
+  // contents are kept.
+  void reset(uint64_t cycle = 0);
+
+  // APB accesses as they complete, so a staging-table write held during a copy
+  // is passed in after the commit. cycle is the core cycle of completion and
+  // is used only for verdict_ready_cycle().
+  ApbResult apb_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, uint64_t cycle = 0);
+  ApbResult apb_read(uint32_t addr) const;
+
+  // Checker verdict on the current shadow contents of an owner, against the
+  // other owners' active sets and the shadow sets of those with GO pending
+  Verdict check(int owner) const;
+  bool go_pending(int owner) const { return (go_ >> owner) & 1u; }
+  // Cycle from which a verdict is ready, after the latest event that restarts the checker
+  uint64_t verdict_ready_cycle() const { return last_event_cycle_ + kCheckLatency; }
+
+  // A commit point of an owner with GO pending as the hardware carried it out:
+  // the model applies its own verdict and returns it. Call it in the order the
+  // commit point falls among the APB accesses.
+  enum class Outcome { kNoGo, kCommitted, kRejected };
+  Outcome commit_point(int owner, uint64_t cycle = 0, Verdict* verdict = nullptr);
+  // Commit points of several owners (bit mask) in one cycle: every verdict is
+  // taken before any bank is copied
+  std::array<Outcome, kOwners> commit_points(uint32_t owners, uint64_t cycle = 0);
+  // Copy the shadow banks and tables of an owner to the active copies and
+  // release its layers that moved away, without a check
+  void commit(int owner);
+
+  // Active banks and tables
+  const OutputCfg& active_output(int k) const { return active_out_[k]; }
+  const LayerCfg& active_layer(int l) const { return active_layer_[l]; }
+  const WbCfg& active_wb() const { return active_wb_; }
+  uint32_t active_owners() const;
+  OutputCfg shadow_output(int k) const;
+  LayerCfg shadow_layer(int l) const;
+  WbCfg shadow_wb() const;
+  const ScalerTable& active_scaler(int s) const { return active_scaler_[s]; }
+  PortTiming timing(int k) const { return PortTiming(active_out_[k].port); }
+
+  // Frame composition from the active banks (parity 0 in progressive mode)
+  Image layer_output(int layer, int parity, const Memory& mem, int64_t hit_from = -1) const;
+  Image blend(int out, int parity, const Memory& mem, const Hits& hits = Hits()) const;
+  uint32_t post_pixel(int out, const Pixel& p, int x, int y) const;
+  Frame compose(int out, int parity, const Memory& mem, const Hits& hits = Hits()) const;
+  Pixel fill_pixel(int layer) const;
+
+  // Memory side of an active layer
+  FetchPlan fetch(int layer, int parity) const { return fetch_plan(active_layer_[layer], parity); }
+
+  // Write-back of one frame from the active write-back bank
+  WbResult writeback(int parity, const Memory& mem, const Hits& hits = Hits()) const;
+
+ private:
+  struct Shadow {
+    std::array<std::array<uint32_t, 32>, kOutputs> out;
+    std::array<std::array<uint32_t, 32>, kLayers> layer;
+    std::array<uint32_t, 20> wb;
+  };
+  Verdict check_output_owner(int owner) const;
+  Verdict check_wb_owner() const;
+  void check_layers(int owner, Verdict& v) const;
+
+  Shadow shadow_;
+  uint32_t go_ = 0;
+  std::array<uint32_t, kOwners> reject_cause_{};
+  uint32_t irq_enable_ = 0;
+  uint32_t qos_ = 0;
+  uint64_t last_event_cycle_ = 0;
+
+  std::array<OutputCfg, kOutputs> active_out_;
+  std::array<LayerCfg, kLayers> active_layer_;
+  WbCfg active_wb_;
+
+  std::array<std::array<uint32_t, kClutDepth>, 2> staging_clut_{};
+  std::array<std::array<uint32_t, kClutDepth>, 2> active_clut_{};
+  std::array<ScalerTable, kScalers> staging_scaler_{};
+  std::array<ScalerTable, kScalers> active_scaler_{};
+  std::array<std::array<std::array<uint16_t, kGammaDepth>, 3>, kOutputs> staging_gamma_{};
+  std::array<std::array<std::array<uint16_t, kGammaDepth>, 3>, kOutputs> active_gamma_{};
+};
+
+// Bank decoding from register words (offset / 4)
+OutputCfg decode_output(const uint32_t* words);
+LayerCfg decode_layer(const uint32_t* words, int index);
+WbCfg decode_wb(const uint32_t* words);
+
+}  // namespace mdp
+
+#endif

@@ -1,0 +1,611 @@
+// Murree-DPU reference model: pixel stages
+
+#include <algorithm>
+#include <cstdio>
+
+#include "mdp_model.h"
+
+namespace mdp {
+
+namespace {
+
+int64_t floor_div2(int64_t a) { return a >= 0 ? a / 2 : -((1 - a) / 2); }
+
+uint16_t clamp12(int64_t value) { return uint16_t(std::clamp<int64_t>(value, 0, kCompMax)); }
+
+uint32_t le16(const uint8_t* b) { return uint32_t(b[0]) | (uint32_t(b[1]) << 8); }
+
+uint32_t le24(const uint8_t* b) { return le16(b) | (uint32_t(b[2]) << 16); }
+
+uint32_t le32(const uint8_t* b) { return le24(b) | (uint32_t(b[3]) << 24); }
+
+// Read bytes at a 64-bit address, wrapping at 4 GB
+uint8_t read8(const Memory& mem, int64_t addr) { return mem.read8(uint32_t(addr)); }
+
+uint32_t read16(const Memory& mem, int64_t addr) {
+  return uint32_t(read8(mem, addr)) | (uint32_t(read8(mem, addr + 1)) << 8);
+}
+
+// Expand a 30-bit port color to 12-bit components
+Pixel expand_color(uint32_t color) {
+  Pixel p;
+  p.c0 = expand((color >> 20) & 0x3FF, 10);
+  p.c1 = expand((color >> 10) & 0x3FF, 10);
+  p.c2 = expand(color & 0x3FF, 10);
+  return p;
+}
+
+// Chroma sample pair (Cb, Cr) of chroma row r and sample s, 12 bits
+struct Chroma {
+  int64_t cb;
+  int64_t cr;
+};
+
+}  // namespace
+
+bool Pixel::operator==(const Pixel& o) const {
+  return a == o.a && c0 == o.c0 && c1 == o.c1 && c2 == o.c2 && premult == o.premult;
+}
+
+std::string Pixel::str() const {
+  char text[64];
+  std::snprintf(text, sizeof(text), "{a %u c0 %u c1 %u c2 %u%s}", a, c0, c1, c2, premult ? " pm" : "");
+  return text;
+}
+
+// Memory images
+
+uint8_t MemoryImage::read8(uint32_t addr) const {
+  const uint64_t off = uint64_t(addr) - base_;
+  if (addr < base_ || off >= bytes_.size()) return 0;
+  return bytes_[off];
+}
+
+void MemoryImage::write8(uint32_t addr, uint8_t value) {
+  const uint64_t off = uint64_t(addr) - base_;
+  if (addr >= base_ && off < bytes_.size()) bytes_[off] = value;
+}
+
+void MemoryImage::write16(uint32_t addr, uint16_t value) {
+  write8(addr, uint8_t(value));
+  write8(addr + 1, uint8_t(value >> 8));
+}
+
+void MemoryImage::write32(uint32_t addr, uint32_t value) {
+  write16(addr, uint16_t(value));
+  write16(addr + 2, uint16_t(value >> 16));
+}
+
+// Arithmetic
+
+uint16_t expand(uint32_t value, int bits) {
+  value &= (1u << bits) - 1;
+  uint32_t result = 0;
+  int filled = 0;
+  while (filled < 12) {
+    result = (result << bits) | value;
+    filled += bits;
+  }
+  return uint16_t(result >> (filled - 12));
+}
+
+uint16_t mul(uint32_t x, uint32_t y) {
+  const uint32_t t = x * y + 2048;
+  return uint16_t((t + (t >> 12)) >> 12);
+}
+
+Csc identity_csc() {
+  Csc c{};
+  for (int i = 0; i < 3; ++i) c.coef[i][i] = 0x1000;
+  return c;
+}
+
+Pixel apply_csc(const Csc& csc, const Pixel& in) {
+  const int64_t x[3] = {in.c0, in.c1, in.c2};
+  int64_t y[3];
+  for (int i = 0; i < 3; ++i) {
+    int64_t sum = 0;
+    for (int j = 0; j < 3; ++j) sum += int64_t(csc.coef[i][j]) * (x[j] + csc.in_off[j]);
+    y[i] = ((sum + 2048) >> 12) + csc.out_off[i];
+  }
+  Pixel out = in;
+  out.c0 = clamp12(y[0]);
+  out.c1 = clamp12(y[1]);
+  out.c2 = clamp12(y[2]);
+  return out;
+}
+
+uint16_t range_map(uint16_t value, int range) {
+  const int64_t centred = int64_t(value) - 2048;
+  return clamp12(((centred * (range + 9) + 4) >> 3) + 2048);
+}
+
+uint16_t dither(int mode, uint16_t value, int x, int y) {
+  static const int kBayer[4][4] = {{0, 8, 2, 10}, {12, 4, 14, 6}, {3, 11, 1, 9}, {15, 7, 13, 5}};
+  if (mode == 0) return uint16_t(value >> 2);
+  const int bits = mode == 1 ? 6 : (mode == 2 ? 8 : 10);
+  const int drop = 12 - bits;
+  const int t = kBayer[y & 3][x & 3];
+  const int add = drop >= 4 ? (t << (drop - 4)) : (t >> (4 - drop));
+  const int q = std::min((int(value) + add) >> drop, (1 << bits) - 1);
+  return uint16_t(q << (10 - bits));
+}
+
+Pixel decode_rgb(int fmt, const uint8_t* b, const uint32_t* clut) {
+  Pixel p;
+  p.a = kCompMax;
+  uint32_t w;
+  switch (fmt) {
+    case kArgb8888:
+      w = le32(b);
+      p.a = expand(w >> 24, 8);
+      p.c0 = expand(w >> 16, 8);
+      p.c1 = expand(w >> 8, 8);
+      p.c2 = expand(w, 8);
+      break;
+    case kAbgr8888:
+      w = le32(b);
+      p.a = expand(w >> 24, 8);
+      p.c2 = expand(w >> 16, 8);
+      p.c1 = expand(w >> 8, 8);
+      p.c0 = expand(w, 8);
+      break;
+    case kRgba8888:
+      w = le32(b);
+      p.c0 = expand(w >> 24, 8);
+      p.c1 = expand(w >> 16, 8);
+      p.c2 = expand(w >> 8, 8);
+      p.a = expand(w, 8);
+      break;
+    case kBgra8888:
+      w = le32(b);
+      p.c2 = expand(w >> 24, 8);
+      p.c1 = expand(w >> 16, 8);
+      p.c0 = expand(w >> 8, 8);
+      p.a = expand(w, 8);
+      break;
+    case kRgb888:
+      w = le24(b);
+      p.c0 = expand(w >> 16, 8);
+      p.c1 = expand(w >> 8, 8);
+      p.c2 = expand(w, 8);
+      break;
+    case kRgb565:
+      w = le16(b);
+      p.c0 = expand(w >> 11, 5);
+      p.c1 = expand(w >> 5, 6);
+      p.c2 = expand(w, 5);
+      break;
+    case kArgb1555:
+      w = le16(b);
+      p.a = expand(w >> 15, 1);
+      p.c0 = expand(w >> 10, 5);
+      p.c1 = expand(w >> 5, 5);
+      p.c2 = expand(w, 5);
+      break;
+    case kArgb4444:
+      w = le16(b);
+      p.a = expand(w >> 12, 4);
+      p.c0 = expand(w >> 8, 4);
+      p.c1 = expand(w >> 4, 4);
+      p.c2 = expand(w, 4);
+      break;
+    case kArgb2101010:
+      w = le32(b);
+      p.a = expand(w >> 30, 2);
+      p.c0 = expand(w >> 20, 10);
+      p.c1 = expand(w >> 10, 10);
+      p.c2 = expand(w, 10);
+      break;
+    case kIndex8:
+      w = clut ? clut[b[0]] : 0;
+      p.c0 = expand(w >> 16, 8);
+      p.c1 = expand(w >> 8, 8);
+      p.c2 = expand(w, 8);
+      break;
+    default:
+      break;
+  }
+  return p;
+}
+
+// Unpacking and chroma upsampling
+
+Image source_image(const LayerCfg& c, const Memory& mem, int parity, const uint32_t* clut) {
+  if (!c.vis || c.src_w <= 0 || c.src_h <= 0) return Image();
+  Image img(int(c.src_w), int(c.src_h));
+  const bool yuv = format_is_yuv(c.fmt);
+  const bool packed422 = c.fmt == kUyvy || c.fmt == kYuy2;
+  const int64_t smax = floor_div2(c.crop_x + c.crop_w - 1);
+  const int64_t rmax = floor_div2(c.crop_y + c.crop_h - 1);
+  const int64_t base0 = c.base[0];
+  const int64_t base1 = c.base[1];
+  const int64_t pitch0 = c.pitch[0];
+  const int64_t pitch1 = c.pitch[1];
+
+  // Read chroma sample s of chroma row r
+  auto chroma = [&](int64_t r, int64_t s) -> Chroma {
+    if (packed422) {
+      const int64_t at = base0 + r * pitch0 + 4 * s;
+      const int cb_off = c.fmt == kUyvy ? 0 : 1;
+      return {expand(read8(mem, at + cb_off), 8), expand(read8(mem, at + cb_off + 2), 8)};
+    }
+    if (c.fmt == kP010) {
+      const int64_t at = base1 + r * pitch1 + 4 * s;
+      return {expand(read16(mem, at) >> 6, 10), expand(read16(mem, at + 2) >> 6, 10)};
+    }
+    const int64_t at = base1 + r * pitch1 + 2 * s;
+    const int64_t first = expand(read8(mem, at), 8);
+    const int64_t second = expand(read8(mem, at + 1), 8);
+    return c.fmt == kNv21 ? Chroma{second, first} : Chroma{first, second};
+  };
+
+  // Interpolate sample s vertically at surface row y
+  auto vertical = [&](int64_t y, int64_t s) -> Chroma {
+    if (packed422) return chroma(y, s);
+    if (!c.chroma_interp || y % 2 == 0) return chroma(y / 2, s);
+    const Chroma upper = chroma((y - 1) / 2, s);
+    const Chroma lower = chroma(std::min((y + 1) / 2, rmax), s);
+    return {(upper.cb + lower.cb + 1) >> 1, (upper.cr + lower.cr + 1) >> 1};
+  };
+
+  for (int r = 0; r < img.height; ++r) {
+    const int64_t y = c.field_fetch ? c.src_y + 2 * r + parity : c.src_y + r;
+    for (int i = 0; i < img.width; ++i) {
+      const int64_t x = c.src_x + i;
+      Pixel& p = img.at(i, r);
+      if (!yuv) {
+        uint8_t bytes[4];
+        const int bpp = format_bytes(c.fmt);
+        for (int n = 0; n < bpp; ++n) bytes[n] = read8(mem, base0 + y * pitch0 + x * bpp + n);
+        p = decode_rgb(c.fmt, bytes, clut);
+        p.premult = c.premult;
+        continue;
+      }
+
+      // Read luma
+      int64_t luma;
+      if (packed422) {
+        const int64_t at = base0 + y * pitch0 + 4 * (x / 2);
+        const int y_off = (c.fmt == kUyvy ? 1 : 0) + 2 * int(x & 1);
+        luma = expand(read8(mem, at + y_off), 8);
+      } else if (c.fmt == kP010) {
+        luma = expand(read16(mem, base0 + y * pitch0 + 2 * x) >> 6, 10);
+      } else {
+        luma = expand(read8(mem, base0 + y * pitch0 + x), 8);
+      }
+
+      // Upsample chroma, vertically then horizontally
+      Chroma value;
+      if (!c.chroma_interp || x % 2 == 0) {
+        value = vertical(y, x / 2);
+      } else {
+        const Chroma left = vertical(y, (x - 1) / 2);
+        const Chroma right = vertical(y, std::min((x + 1) / 2, smax));
+        value = {(left.cb + right.cb + 1) >> 1, (left.cr + right.cr + 1) >> 1};
+      }
+      p.a = kCompMax;
+      p.c0 = uint16_t(value.cr);
+      p.c1 = uint16_t(luma);
+      p.c2 = uint16_t(value.cb);
+      p.premult = c.premult;
+    }
+  }
+  return img;
+}
+
+// Scaler
+
+Image scale_image(const Image& in, int out_w, int out_h, int64_t hphase, int64_t vphase, uint32_t hstep, uint32_t vstep,
+                  const ScalerTable& table) {
+  Image out(out_w, out_h);
+  if (in.width <= 0 || in.height <= 0) return out;
+  std::vector<int64_t> row(size_t(in.width) * 4);
+  auto component = [](const Pixel& p, int n) -> int64_t {
+    return n == 0 ? p.a : (n == 1 ? p.c0 : (n == 2 ? p.c1 : p.c2));
+  };
+  for (int j = 0; j < out_h; ++j) {
+    // Filter vertically, keeping two fraction bits
+    const int64_t pv = vphase + int64_t(j) * vstep;
+    const int64_t nv = pv >> 16;
+    const int phase_v = int((pv >> 10) & 63);
+    for (int x = 0; x < in.width; ++x) {
+      for (int n = 0; n < 4; ++n) {
+        int64_t sum = 0;
+        for (int t = 0; t < kScaleVTaps; ++t) {
+          const int64_t src_row = std::clamp<int64_t>(nv - 1 + t, 0, in.height - 1);
+          sum += int64_t(table.v[phase_v][t]) * component(in.at(x, int(src_row)), n);
+        }
+        row[size_t(x) * 4 + n] = std::clamp<int64_t>((sum + 32) >> 6, 0, 16383);
+      }
+    }
+
+    // Filter horizontally
+    for (int i = 0; i < out_w; ++i) {
+      const int64_t ph = hphase + int64_t(i) * hstep;
+      const int64_t nh = ph >> 16;
+      const int phase_h = int((ph >> 10) & 63);
+      int64_t result[4];
+      for (int n = 0; n < 4; ++n) {
+        int64_t sum = 0;
+        for (int t = 0; t < kScaleHTaps; ++t) {
+          const int64_t col = std::clamp<int64_t>(nh - 2 + t, 0, in.width - 1);
+          sum += int64_t(table.h[phase_h][t]) * row[size_t(col) * 4 + n];
+        }
+        result[n] = std::clamp<int64_t>((sum + 512) >> 10, 0, kCompMax);
+      }
+      Pixel& p = out.at(i, j);
+      p.a = uint16_t(result[0]);
+      p.c0 = uint16_t(result[1]);
+      p.c1 = uint16_t(result[2]);
+      p.c2 = uint16_t(result[3]);
+      p.premult = in.pixels[0].premult;
+    }
+  }
+  return out;
+}
+
+// Blending
+
+Pixel blend_pixel(const LayerCfg& layer, const Pixel& s, const Pixel& d) {
+  // Drop the pixel on a source key match
+  const uint32_t s_key = (uint32_t(s.c0 >> 4) << 16) | (uint32_t(s.c1 >> 4) << 8) | uint32_t(s.c2 >> 4);
+  if (layer.src_key_en && s_key == layer.src_key) return d;
+
+  // Show the layer only where the destination key matches
+  const uint32_t d_key = (uint32_t(d.c0 >> 4) << 16) | (uint32_t(d.c1 >> 4) << 8) | uint32_t(d.c2 >> 4);
+  if (layer.dst_key_en && d_key != layer.dst_key) return d;
+
+  // Pick the effective alpha (ALPHA_MODE 3 acts as global)
+  const uint32_t g = expand(uint32_t(layer.global_alpha), 8);
+  uint32_t a;
+  if (layer.alpha_mode == 1) {
+    a = s.a;
+  } else if (layer.alpha_mode == 2) {
+    a = mul(s.a, g);
+  } else {
+    a = g;
+  }
+
+  auto source = [&](uint32_t value) -> uint32_t {
+    if (!s.premult) return mul(value, a);
+    return layer.alpha_mode == 1 ? value : mul(value, g);
+  };
+  Pixel out;
+  out.c0 = uint16_t(std::min<uint32_t>(kCompMax, source(s.c0) + mul(d.c0, kCompMax - a)));
+  out.c1 = uint16_t(std::min<uint32_t>(kCompMax, source(s.c1) + mul(d.c1, kCompMax - a)));
+  out.c2 = uint16_t(std::min<uint32_t>(kCompMax, source(s.c2) + mul(d.c2, kCompMax - a)));
+  out.a = uint16_t(std::min<uint32_t>(kCompMax, a + mul(d.a, kCompMax - a)));
+  return out;
+}
+
+// Layer pipeline
+
+Pixel Model::fill_pixel(int layer) const {
+  Pixel p = expand_color(active_layer_[layer].fill_color);
+  p.a = kCompMax;
+  p.premult = false;
+  return p;
+}
+
+Image Model::layer_output(int layer, int parity, const Memory& mem, int64_t hit_from) const {
+  const LayerCfg& c = active_layer_[layer];
+  if (!c.vis || !c.enabled()) return Image();
+  const int vis_w = int(c.vis_w());
+  const int vis_h = int(c.vis_h());
+  const uint32_t* clut = c.graphics ? active_clut_[layer].data() : nullptr;
+  Image src = source_image(c, mem, parity, clut);
+
+  Image out;
+  if (c.scale_en) {
+    // Field 1 starts half a step lower
+    const int64_t vphase = c.src_vphase + (parity ? int64_t(c.vstep / 2) : 0);
+    out = scale_image(src, vis_w, vis_h, c.src_hphase, vphase, c.hstep, c.vstep, active_scaler_[layer - 2]);
+  } else {
+    out = std::move(src);
+  }
+
+  // Apply range mapping and the matrix
+  if (c.csc_en) {
+    const bool yuv = format_is_yuv(c.fmt);
+    for (Pixel& p : out.pixels) {
+      if (yuv && c.y_range_en) p.c1 = range_map(p.c1, c.y_range);
+      if (yuv && c.uv_range_en) {
+        p.c0 = range_map(p.c0, c.uv_range);
+        p.c2 = range_map(p.c2, c.uv_range);
+      }
+      p = apply_csc(c.csc, p);
+    }
+  }
+
+  // Replace the rest of the window by the fill pixel
+  if (hit_from >= 0) {
+    const Pixel fill = fill_pixel(layer);
+    for (size_t n = size_t(hit_from); n < out.pixels.size(); ++n) out.pixels[n] = fill;
+  }
+  return out;
+}
+
+// Composition
+
+Image Model::blend(int out, int parity, const Memory& mem, const Hits& hits) const {
+  const OutputCfg& o = active_out_[out];
+  Image comp(o.port.hact, o.port.vact);
+  Pixel bg = expand_color(o.bg_color);
+  bg.a = expand(uint32_t(o.bg_alpha), 8);
+  std::fill(comp.pixels.begin(), comp.pixels.end(), bg);
+
+  // Order the output's layers from the lowest ZORDER up
+  std::vector<int> order;
+  for (int l = 0; l < kLayers; ++l) {
+    if (active_layer_[l].owner == out && active_layer_[l].vis) order.push_back(l);
+  }
+  std::stable_sort(order.begin(), order.end(),
+                   [&](int a, int b) { return active_layer_[a].zorder < active_layer_[b].zorder; });
+
+  for (int l : order) {
+    const LayerCfg& c = active_layer_[l];
+    const Image img = layer_output(l, parity, mem, hits.from[l]);
+    for (int64_t y = c.vis_y0; y < c.vis_y1 && y < comp.height; ++y) {
+      for (int64_t x = c.vis_x0; x < c.vis_x1 && x < comp.width; ++x) {
+        const Pixel& s = img.at(int(x - c.vis_x0), int(y - c.vis_y0));
+        comp.at(int(x), int(y)) = blend_pixel(c, s, comp.at(int(x), int(y)));
+      }
+    }
+  }
+  return comp;
+}
+
+uint32_t Model::post_pixel(int out, const Pixel& p, int x, int y) const {
+  const OutputCfg& o = active_out_[out];
+  Pixel v = p;
+  if (o.csc_en) v = apply_csc(o.csc, v);
+  if (o.gamma_en) {
+    v.c0 = active_gamma_[out][0][v.c0 >> 2];
+    v.c1 = active_gamma_[out][1][v.c1 >> 2];
+    v.c2 = active_gamma_[out][2][v.c2 >> 2];
+  }
+  return port_value(dither(o.dither, v.c0, x, y), dither(o.dither, v.c1, x, y), dither(o.dither, v.c2, x, y));
+}
+
+Frame Model::compose(int out, int parity, const Memory& mem, const Hits& hits) const {
+  const OutputCfg& o = active_out_[out];
+  if (!o.port.enable) return Frame();
+  const Image comp = blend(out, parity, mem, hits);
+  Frame frame(comp.width, comp.height);
+  for (int y = 0; y < comp.height; ++y) {
+    for (int x = 0; x < comp.width; ++x) frame.at(x, y) = post_pixel(out, comp.at(x, y), x, y);
+  }
+  return frame;
+}
+
+// Write-back
+
+WbResult Model::writeback(int parity, const Memory& mem, const Hits& hits) const {
+  WbResult result;
+  const WbCfg& w = active_wb_;
+  if (!w.enable) return result;
+
+  // Select the source
+  Image src;
+  if (w.source <= 1) {
+    if (!active_out_[w.source].port.enable) return result;
+    src = blend(w.source, parity, mem, hits);
+  } else if (w.source <= 5) {
+    const int l = w.source - 2;
+    if (active_layer_[l].owner != kOwnerWb) return result;
+    src = layer_output(l, parity, mem, hits.from[l]);
+  } else {
+    return result;
+  }
+
+  // Scale and convert
+  Image img = w.scale_en ? scale_image(src, w.out_w, w.out_h, w.hphase, w.vphase, w.hstep, w.vstep, active_scaler_[2])
+                         : std::move(src);
+  if (w.csc_en) {
+    for (Pixel& p : img.pixels) p = apply_csc(w.csc, p);
+  }
+  if (img.width <= 0 || img.height <= 0) return result;
+  result.valid = true;
+  result.width = img.width;
+  result.height = img.height;
+
+  // Pack the bytes
+  std::vector<WbByte>& bytes = result.bytes;
+  auto put = [&](int64_t addr, uint32_t value) { bytes.push_back({uint32_t(addr), uint8_t(value)}); };
+  auto put16 = [&](int64_t addr, uint32_t value) {
+    put(addr, value & 0xFF);
+    put(addr + 1, (value >> 8) & 0xFF);
+  };
+  const int W = img.width;
+  const int H = img.height;
+  const int64_t base0 = w.base[0];
+  const int64_t base1 = w.base[1];
+  const int64_t pitch0 = w.pitch[0];
+  const int64_t pitch1 = w.pitch[1];
+  auto to8 = [](uint32_t v) { return v >> 4; };
+  auto to10 = [](uint32_t v) { return v >> 2; };
+  switch (w.fmt) {
+    case kArgb8888:
+      for (int y = 0; y < H; ++y) {
+        for (int x = 0; x < W; ++x) {
+          const Pixel& p = img.at(x, y);
+          const int64_t at = base0 + y * pitch0 + 4 * x;
+          put(at, to8(p.c2));
+          put(at + 1, to8(p.c1));
+          put(at + 2, to8(p.c0));
+          put(at + 3, to8(p.a));
+        }
+      }
+      break;
+    case kRgb565:
+      for (int y = 0; y < H; ++y) {
+        for (int x = 0; x < W; ++x) {
+          const Pixel& p = img.at(x, y);
+          put16(base0 + y * pitch0 + 2 * x, ((p.c0 >> 7) << 11) | ((p.c1 >> 6) << 5) | (p.c2 >> 7));
+        }
+      }
+      break;
+    case kUyvy:
+    case kYuy2:
+      for (int y = 0; y < H; ++y) {
+        for (int x = 0; x < W; x += 2) {
+          const Pixel& p0 = img.at(x, y);
+          const Pixel& p1 = img.at(std::min(x + 1, W - 1), y);
+          const uint32_t cb = to8((uint32_t(p0.c2) + p1.c2 + 1) >> 1);
+          const uint32_t cr = to8((uint32_t(p0.c0) + p1.c0 + 1) >> 1);
+          const int64_t at = base0 + y * pitch0 + 2 * x;
+          if (w.fmt == kUyvy) {
+            put(at, cb);
+            put(at + 1, to8(p0.c1));
+            put(at + 2, cr);
+            put(at + 3, to8(p1.c1));
+          } else {
+            put(at, to8(p0.c1));
+            put(at + 1, cb);
+            put(at + 2, to8(p1.c1));
+            put(at + 3, cr);
+          }
+        }
+      }
+      break;
+    case kNv12:
+    case kNv21:
+    case kP010:
+      for (int y = 0; y < H; ++y) {
+        for (int x = 0; x < W; ++x) {
+          const uint32_t luma = img.at(x, y).c1;
+          if (w.fmt == kP010) {
+            put16(base0 + y * pitch0 + 2 * x, to10(luma) << 6);
+          } else {
+            put(base0 + y * pitch0 + x, to8(luma));
+          }
+        }
+      }
+      for (int y = 0; y < H; y += 2) {
+        for (int x = 0; x < W; x += 2) {
+          const int x1 = std::min(x + 1, W - 1);
+          const int y1 = std::min(y + 1, H - 1);
+          const Pixel* q[4] = {&img.at(x, y), &img.at(x1, y), &img.at(x, y1), &img.at(x1, y1)};
+          const uint32_t cb = (uint32_t(q[0]->c2) + q[1]->c2 + q[2]->c2 + q[3]->c2 + 2) >> 2;
+          const uint32_t cr = (uint32_t(q[0]->c0) + q[1]->c0 + q[2]->c0 + q[3]->c0 + 2) >> 2;
+          const int64_t row = base1 + (y / 2) * pitch1;
+          if (w.fmt == kP010) {
+            put16(row + 2 * x, to10(cb) << 6);
+            put16(row + 2 * x + 2, to10(cr) << 6);
+          } else {
+            put(row + x, to8(w.fmt == kNv12 ? cb : cr));
+            put(row + x + 1, to8(w.fmt == kNv12 ? cr : cb));
+          }
+        }
+      }
+      break;
+    default:
+      result.valid = false;
+      break;
+  }
+  std::sort(bytes.begin(), bytes.end(), [](const WbByte& a, const WbByte& b) { return a.addr < b.addr; });
+  return result;
+}
+
+}  // namespace mdp

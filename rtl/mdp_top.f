@@ -1,0 +1,8 @@
+rtl/mdp_pkg.sv
+rtl/mdp_sync.sv
+rtl/mdp_reset_sync.sv
+rtl/mdp_pulse_sync.sv
+rtl/mdp_fifo.sv
+rtl/mdp_afifo.sv
+rtl/mdp_ram_1p.sv
+rtl/mdp_ram_1r1w.sv
