@@ -6,3 +6,7 @@ rtl/mdp_fifo.sv
 rtl/mdp_afifo.sv
 rtl/mdp_ram_1p.sv
 rtl/mdp_ram_1r1w.sv
+rtl/mdp_unpack_rgb.sv
+rtl/mdp_unpack_align.sv
+rtl/mdp_upsample.sv
+rtl/mdp_unpack.sv
