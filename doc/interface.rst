@@ -979,6 +979,10 @@ counted in ``BUS_ERROR_COUNTL``, ``BUS_ERRORL`` is raised, and the layer shows i
 end of the frame. The beats of a burst become readable only when the whole burst has completed without
 error, so no data of a bad burst is ever shown. The layer fetches normally at the next frame start.
 
+A response to a burst of an older epoch is dropped whatever it carries. Its error, if any, is counted but
+does not hit the layer. A hit detected in the cycle of the layer's frame start belongs to the frame that
+ends, so the new frame starts clean.
+
 Read ownership
 --------------
 

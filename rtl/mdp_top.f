@@ -10,3 +10,6 @@ rtl/mdp_unpack_rgb.sv
 rtl/mdp_unpack_align.sv
 rtl/mdp_upsample.sv
 rtl/mdp_unpack.sv
+rtl/mdp_layer_fifo.sv
+rtl/mdp_layer_out.sv
+rtl/mdp_layer.sv
