@@ -13,3 +13,10 @@ rtl/mdp_unpack.sv
 rtl/mdp_layer_fifo.sv
 rtl/mdp_layer_out.sv
 rtl/mdp_layer.sv
+rtl/mdp_blend_walk.sv
+rtl/mdp_blend_source.sv
+rtl/mdp_blend_stage.sv
+rtl/mdp_blend.sv
+rtl/mdp_post_matrix.sv
+rtl/mdp_post_gamma.sv
+rtl/mdp_post.sv
