@@ -803,6 +803,11 @@ new settings on the port too. The transfer takes fewer than 16 port clocks plus 
 the minimum ``HTOTAL`` covers. If settings arrive later than the end of the commit line (possible only
 after a reset), the port loads them at the end of the line in which they arrive, with the same rule.
 
+A commit-line or field-1 event reaches the core within 16 port clocks plus 16 core clocks. After a port
+reset, the resent settings arrive within 48 port clocks plus 48 core clocks of the end of the reset. An
+event that cannot be sent within 8 pairs of pair 0 of its line (possible only around a reset) is dropped,
+so late settings never repeat a line.
+
 Settings with ``ENABLE`` 0 make the port idle at the end of the commit line. A port is running from the
 time it loads enabled settings until it is reset or loads disabled settings.
 

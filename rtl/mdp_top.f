@@ -20,3 +20,7 @@ rtl/mdp_blend.sv
 rtl/mdp_post_matrix.sv
 rtl/mdp_post_gamma.sv
 rtl/mdp_post.sv
+rtl/mdp_vp_timing.sv
+rtl/mdp_vp_output.sv
+rtl/mdp_vp_writer.sv
+rtl/mdp_vp.sv

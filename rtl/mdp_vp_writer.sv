@@ -1,0 +1,303 @@
+// Video port line buffer and FIFO feeder
+
+module mdp_vp_writer
+  import mdp_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    // Crossing state from the port
+    input  logic                             i_link_ok,
+    input  logic                             i_port_running,
+    input  logic       [VP_LINE_COUNT_W-1:0] i_count_gray,
+    input  logic                             i_evt_valid,
+    input  logic       [VP_LINE_COUNT_W-1:0] i_evt_count,
+    // Frame starts and composed pixels
+    input  logic                             i_frame_start,
+    input  logic                             i_frame_field,
+    input  logic                             i_valid,
+    output logic                             o_ready,
+    input  port_beat_t                       i_beat,
+    // Write side of the port FIFO
+    output logic                             o_fifo_valid,
+    input  logic                             i_fifo_ready,
+    output logic                             o_fifo_header,
+    output port_pix_t  [            PPC-1:0] o_fifo_pix,
+    output logic                             o_fifo_sof,
+    output logic                             o_fifo_field,
+    output logic       [VP_LINE_COUNT_W-1:0] o_fifo_tag
+);
+
+  localparam int unsigned CNT_W = VP_LINE_COUNT_W;
+  localparam int unsigned EXT_W = COORD_W;
+  localparam int unsigned ADDR_W = LINE_PAIR_W;
+  localparam int unsigned WORD_W = PPC * PORT_PIX_W;
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(MAX_LINE_PAIRS - 1);
+
+  function automatic logic [CNT_W-1:0] gray_to_bin(input logic [CNT_W-1:0] gray);
+    logic [CNT_W-1:0] bin;
+    bin[CNT_W-1] = gray[CNT_W-1];
+    for (int i = CNT_W - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  // The port's count has passed a line once it is strictly later
+  function automatic logic is_passed(input logic [EXT_W-1:0] count, input logic [EXT_W-1:0] target);
+    logic [EXT_W-1:0] delta;
+    delta = count - target;
+    return (delta != '0) && !delta[EXT_W-1];
+  endfunction
+
+  logic                          live_r;
+  logic [ CNT_W-1:0]             count_bin_r;
+  logic [ EXT_W-1:0]             count_ext_r;
+  logic [ CNT_W-1:0]             count_delta;
+  logic [ CNT_W-1:0]             evt_delta;
+  logic [ EXT_W-1:0]             base_ext_r;
+  logic                          flush;
+
+  logic                          frame_r;
+  logic                          field_r;
+  logic                          drop_r;
+  logic                          passed_w_r;
+  logic                          line_open_r;
+  logic                          first_line_r;
+  logic [ EXT_W-1:0]             target_w_r;
+  logic [ADDR_W-1:0]             wr_addr_r;
+  logic                          wr_buf_r;
+  logic                          accept;
+  logic                          store;
+
+  logic [       1:0]             full_r;
+  logic [       1:0][ADDR_W-1:0] len_r;
+  logic [       1:0][ EXT_W-1:0] target_r;
+  logic [       1:0]             sof_r;
+
+  logic                          rd_buf_r;
+  logic                          rd_hdr_r;
+  logic                          rd_dvalid_r;
+  logic                          passed_r_r;
+  logic [ADDR_W-1:0]             rd_addr_r;
+  logic                          rd_full;
+  logic [ADDR_W-1:0]             rd_len;
+  logic                          rd_issue;
+  logic                          hdr_push;
+  logic                          data_push;
+  logic                          rd_done;
+  logic                          rd_abort;
+
+  logic [       1:0]             ram_en;
+  logic [       1:0]             ram_we;
+  logic [       1:0][ADDR_W-1:0] ram_addr;
+  logic [       1:0][WORD_W-1:0] ram_rdata;
+
+  // Leave reset with the input closed for one cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
+
+  // Extend the port's line count to 16 bits
+  assign count_delta = count_bin_r - count_ext_r[CNT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_link_ok) begin
+      count_bin_r <= '0;
+      count_ext_r <= '0;
+    end else begin
+      count_bin_r <= gray_to_bin(i_count_gray);
+      count_ext_r <= count_ext_r + EXT_W'(count_delta);
+    end
+  end
+
+  // Place the event's count on the extended scale, ahead or behind by a few lines
+  assign evt_delta = i_evt_count - count_ext_r[CNT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_link_ok) begin
+      base_ext_r <= '0;
+    end else if (i_evt_valid) begin
+      base_ext_r <= count_ext_r + EXT_W'($signed(evt_delta));
+    end
+  end
+
+  // Abandon the frame at a frame start or when the port stops, which a reset of
+  // either side also shows because the running level is held low meanwhile
+  assign flush   = i_frame_start || !i_port_running;
+
+  // Store beats of lines the port can still show, drop the others
+  assign accept  = i_valid && o_ready;
+  assign store   = accept && frame_r && !passed_w_r && !drop_r;
+  assign o_ready = live_r && (!frame_r || passed_w_r || drop_r || !full_r[wr_buf_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      frame_r      <= i_rst_n && i_frame_start && i_port_running;
+      field_r      <= i_frame_field;
+      drop_r       <= 1'b0;
+      passed_w_r   <= 1'b0;
+      line_open_r  <= 1'b0;
+      first_line_r <= 1'b1;
+      target_w_r   <= base_ext_r;
+      wr_addr_r    <= '0;
+      wr_buf_r     <= 1'b0;
+    end else begin
+      passed_w_r <= is_passed(count_ext_r, target_w_r);
+      if (accept && frame_r) begin
+        line_open_r <= !i_beat.eol;
+        if (i_beat.eol) begin
+          drop_r       <= 1'b0;
+          passed_w_r   <= 1'b0;
+          first_line_r <= 1'b0;
+          target_w_r   <= target_w_r + EXT_W'(1);
+          wr_addr_r    <= '0;
+          if (store) begin
+            wr_buf_r <= !wr_buf_r;
+          end
+        end else if (!store) begin
+          drop_r <= 1'b1;
+        end else if (wr_addr_r != LAST_ADDR) begin
+          wr_addr_r <= wr_addr_r + ADDR_W'(1);
+        end
+      end
+    end
+  end
+
+  // Describe each filled line for the reader
+  always_ff @(posedge i_clk) begin
+    if (store && i_beat.eol) begin
+      len_r[wr_buf_r]    <= wr_addr_r + ADDR_W'(1);
+      target_r[wr_buf_r] <= target_w_r;
+      sof_r[wr_buf_r]    <= first_line_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      full_r <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (store && i_beat.eol && wr_buf_r == 1'(b)) begin
+          full_r[b] <= 1'b1;
+        end else if ((rd_done || rd_abort) && rd_buf_r == 1'(b)) begin
+          full_r[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Send a header word, then the words of the line
+  assign rd_full   = full_r[rd_buf_r];
+  assign rd_len    = len_r[rd_buf_r];
+  assign rd_abort  = rd_full && passed_r_r;
+  assign hdr_push  = rd_full && !passed_r_r && !rd_hdr_r && i_fifo_ready;
+  assign data_push = rd_full && !passed_r_r && rd_hdr_r && rd_dvalid_r && i_fifo_ready;
+  assign rd_issue  = rd_full && !passed_r_r && (rd_addr_r < rd_len) && (!rd_dvalid_r || data_push);
+  assign rd_done   = data_push && (rd_addr_r == rd_len);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || rd_done || rd_abort) begin
+      rd_hdr_r    <= 1'b0;
+      rd_dvalid_r <= 1'b0;
+      passed_r_r  <= 1'b0;
+      rd_addr_r   <= '0;
+    end else begin
+      passed_r_r <= rd_full && is_passed(count_ext_r, target_r[rd_buf_r]);
+      if (hdr_push) begin
+        rd_hdr_r <= 1'b1;
+      end
+      if (rd_issue) begin
+        rd_addr_r   <= rd_addr_r + ADDR_W'(1);
+        rd_dvalid_r <= 1'b1;
+      end else if (data_push) begin
+        rd_dvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      rd_buf_r <= 1'b0;
+    end else if (rd_done || rd_abort) begin
+      rd_buf_r <= !rd_buf_r;
+    end
+  end
+
+  assign o_fifo_valid  = rd_full && !passed_r_r && (!rd_hdr_r || rd_dvalid_r);
+  assign o_fifo_header = !rd_hdr_r;
+  assign o_fifo_pix    = ram_rdata[rd_buf_r];
+  assign o_fifo_sof    = sof_r[rd_buf_r];
+  assign o_fifo_field  = field_r;
+  assign o_fifo_tag    = target_r[rd_buf_r][CNT_W-1:0];
+
+  // Give each line RAM to the writer or to the reader
+  for (genvar b = 0; b < 2; b++) begin : g_line
+    assign ram_we[b]   = store && (wr_buf_r == 1'(b));
+    assign ram_en[b]   = ram_we[b] || (rd_issue && (rd_buf_r == 1'(b)));
+    assign ram_addr[b] = ram_we[b] ? wr_addr_r : rd_addr_r;
+
+    mdp_ram_1p #(
+        .WORDS(MAX_LINE_PAIRS),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (ram_en[b]),
+        .i_we   (ram_we[b]),
+        .i_addr (ram_addr[b]),
+        .i_wdata(i_beat.pix),
+        .o_rdata(ram_rdata[b])
+    );
+  end
+
+`ifndef SYNTHESIS
+  logic       write_passed;
+  logic       read_passed;
+  port_beat_t beat_q_r;
+
+  assign write_passed = is_passed(count_ext_r, target_w_r);
+  assign read_passed  = is_passed(count_ext_r, target_r[rd_buf_r]);
+
+  always_ff @(posedge i_clk) begin
+    beat_q_r <= i_beat;
+  end
+
+  // A frame start abandons the beat on offer
+  writer_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_ready && !i_frame_start |=> i_frame_start || (i_valid && i_beat == beat_q_r));
+
+  writer_sol_at_line_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && frame_r && !i_frame_start |-> i_beat.sol == !line_open_r);
+
+  writer_line_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      store && !i_beat.eol |-> wr_addr_r != LAST_ADDR);
+
+  writer_ram_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ram_we[0] && rd_issue && !rd_buf_r) && !(ram_we[1] && rd_issue && rd_buf_r));
+
+  // Drop lines only once the port is past them
+  writer_drop_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && frame_r && !store |-> write_passed);
+
+  writer_abort_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_abort |-> read_passed);
+
+  writer_store_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> !full_r[wr_buf_r]);
+
+  writer_read_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_full |-> rd_addr_r <= rd_len);
+
+  writer_fifo_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+      o_fifo_valid && !i_fifo_ready && !passed_r_r |=> o_fifo_valid || rd_abort);
+`endif
+
+endmodule
