@@ -654,6 +654,11 @@ Outcome when requests meet
   pending set.
 - A staging-table write during its copy is held (``PREADY`` low) until the copy ends and is then
   written to the staging copy. It is not part of the copy that was running.
+- A table write that completes in the cycle of a commit is part of that commit's copy.
+- A commit that comes while an earlier copy of the same table still runs restarts that copy from entry 0.
+  The frame start and ``COMMIT`` wait for the restarted copy.
+- An interrupt event in the cycle of a write 1 to clear its bit leaves the bit set. A counter event in the
+  cycle of a clearing write is counted after the clear.
 - The start of field 1 in interlaced mode never commits.
 
 Checker rules

@@ -1,4 +1,17 @@
 rtl/mdp_pkg.sv
+rtl/mdp_regs_pkg.sv
+rtl/mdp_regs_mul.sv
+rtl/mdp_regs_check_layer.sv
+rtl/mdp_regs_check_out.sv
+rtl/mdp_regs_check_wb.sv
+rtl/mdp_regs_check.sv
+rtl/mdp_regs_table.sv
+rtl/mdp_regs_scoef.sv
+rtl/mdp_regs_apb.sv
+rtl/mdp_regs_bank.sv
+rtl/mdp_regs_status.sv
+rtl/mdp_regs_commit.sv
+rtl/mdp_regs.sv
 rtl/mdp_sync.sv
 rtl/mdp_reset_sync.sv
 rtl/mdp_pulse_sync.sv

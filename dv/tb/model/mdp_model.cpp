@@ -837,6 +837,9 @@ Verdict Model::check_output_owner(int owner) const {
   }
   if (!line_ok) v.rules |= 1u << 1;
 
+  // The output's own rules apply only while it is enabled
+  if (!p.enable) v.rules = 0;
+
   check_layers(owner, v);
   v.good = v.reject_cause() == 0;
   return v;
@@ -910,6 +913,9 @@ Verdict Model::check_wb_owner() const {
       if ((wb.base[n] & 31u) != 0 || (wb.pitch[n] & 31u) != 0) v.rules |= 1u << 5;
     }
   }
+
+  // Write-back's own rules apply only while it is enabled
+  if (!wb.enable) v.rules = 0;
 
   check_layers(kOwnerWb, v);
   v.good = v.reject_cause() == 0;
