@@ -2,6 +2,7 @@
 """Mutant runs."""
 
 import argparse
+import re
 import os
 import shutil
 import signal
@@ -46,6 +47,14 @@ def run_command(command, cwd, log, timeout):
 def builds(copy, file, log):
     """Check that the mutated RTL still parses and elaborates."""
     top = Path(file).stem
+    # A package file is elaborated through the module that imports it
+    declared = re.search(r"^\s*module\s+(\w+)", (copy / file).read_text(), re.MULTILINE)
+    if declared:
+        top = declared.group(1)
+    elif top.endswith("_pkg") and (copy / "rtl" / f"{top[:-4]}.sv").is_file():
+        top = top[:-4]
+    else:
+        top = "mdp_top"
     listed = (copy / "rtl" / "mdp_top.f").read_text().split()
     extra = "" if file in listed else f" {file}"
     checks = [

@@ -14,6 +14,15 @@ task test_apb();
   rd_check(A_QOS, 32'hF00, "QOS");
   expect_eq("QOS outputs", {vif.qos_write, vif.qos_urgent, vif.qos_normal}, 12'hF00);
   for (int k = 0; k < 3; k++) rd_check(a_reject(k), 0, "REJECT_CAUSE");
+  for (int k = 0; k < 2; k++) begin
+    rd_check(16'h030 + 16'(4 * k), 0, "UNDERFLOW_COUNT reset value");
+    rd_check(16'h050 + 16'(4 * k), 0, "CRC_RESULT reset value");
+    rd_check(16'h058 + 16'(4 * k), 0, "FRAME_COUNT reset value");
+  end
+  for (int l = 0; l < 4; l++) rd_check(16'h040 + 16'(4 * l), 0, "BUS_ERROR_COUNT reset value");
+  rd_check(16'h020, 0, "IRQ_STATUS reset value");
+  rd_check(16'h024, 0, "IRQ_ENABLE reset value");
+  rd_check(16'h060, 0, "WB_STATUS reset value");
   for (int k = 0; k < 2; k++) for (int i = 0; i < OUT_REGS; i++) rd_check(a_out(k, i), sh.out_r[k][i], "output reset");
   for (int l = 0; l < 4; l++) begin
     for (int i = 0; i < ((l >= 2) ? LAYER_REGS : GFX_REGS); i++) rd_check(a_layer(l, i), sh.layer_r[l][i], "layer reset");
