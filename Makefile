@@ -8,7 +8,7 @@ FILELIST := rtl/mdp_top.f
 WAIVERS := rtl/mdp_lint.vlt
 
 # Tops checked by lint and elab
-LINT_TOPS ?= mdp_ram_1p mdp_ram_1r1w mdp_sync mdp_reset_sync mdp_pulse_sync mdp_fifo mdp_afifo
+LINT_TOPS ?= mdp_top mdp_ram_1p mdp_ram_1r1w mdp_sync mdp_reset_sync mdp_pulse_sync mdp_fifo mdp_afifo
 ELAB_TOPS ?= $(LINT_TOPS)
 
 # Runner options: JOBS parallel tests, TESTS name filter
@@ -54,6 +54,7 @@ model:
 
 mutants:
 	@python3 dv/mutants/run.py $(if $(JOBS),-j $(JOBS))
+	@python3 dv/mutants/proofs/prove.py $$(awk -F'\t' '$$8 ~ /^equivalent:/ {print $$1}' dv/mutants/mutants.tsv)
 
 clean:
 	rm -rf build/lint build/elab build/unit build/logs build/mutants

@@ -131,6 +131,10 @@ def main():
         if row["status"].startswith("waived:"):
             results[row["id"]] = "WAIVED"
             print(f"WAIVED    {row['id']} {row['file']}:{row['line']} {row['status'][7:].strip()}")
+        elif row["status"].startswith("equivalent:"):
+            # Proved equivalent: the proof runs as its own entry of the test list
+            results[row["id"]] = "EQUIVALENT"
+            print(f"EQUIVALENT {row['id']} {row['file']}:{row['line']} {row['status'][11:].strip()}")
         else:
             to_run.append(row)
     print(f"mutants: running {len(to_run)} mutants, {args.jobs} at a time", flush=True)
@@ -163,7 +167,7 @@ def main():
     if len(waived) > MAX_WAIVED:
         print(f"mutants: {len(waived)} rows are waived, at most {MAX_WAIVED} may be")
         return 1
-    return 0 if all(result in ("KILLED", "WAIVED") for result in results.values()) else 1
+    return 0 if all(result in ("KILLED", "WAIVED", "EQUIVALENT") for result in results.values()) else 1
 
 
 if __name__ == "__main__":
