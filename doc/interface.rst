@@ -990,7 +990,17 @@ end of the frame. The beats of a burst become readable only when the whole burst
 error, so no data of a bad burst is ever shown. The layer fetches normally at the next frame start.
 
 A response to a burst of an older epoch is dropped whatever it carries. Its error, if any, is counted but
-does not hit the layer. A hit detected in the cycle of the layer's frame start belongs to the frame that
+does not hit the layer. An error is counted once per bad burst, at its first bad beat. Beats of an ID with
+nothing outstanding, up to and including ``RLAST``, form one stray burst, counted once. ``RID`` values 4 to
+7 name no layer; their beats are dropped and neither hit nor count.
+
+If a layer has bursts outstanding and no beat with its ID arrives for 8,192 core cycles, those bursts are
+forgotten. If any of them belongs to the current epoch, that is a counted error and a hit. This recovers a
+last beat that came back with another layer's ID.
+
+Because AXI returns no address, two faults cannot be told from good traffic: a stray beat with ``RLAST`` for
+an ID whose oldest burst has one beat, and a lost last beat followed in the same frame by a one-beat burst
+of the same ID. In both the extra beat is taken as the missing one. A hit detected in the cycle of the layer's frame start belongs to the frame that
 ends, so the new frame starts clean.
 
 Read ownership
@@ -1000,7 +1010,8 @@ Every layer has an epoch. It advances at each frame start of the layer, at a hit
 disables the layer, changes its owner or changes its rings. Each burst carries the epoch at which it was
 issued. When the epoch advances, the layer's rings are emptied at once, and beats of bursts of an older
 epoch are dropped when they return and never write the buffer. A ring can therefore pass to another plane
-as soon as the commit that takes it from its holder has advanced the holder's epoch. The protocol is
+as soon as the commit that takes it from its holder has advanced the holder's epoch. After its epoch
+advances, a layer issues no burst until all its bursts of older epochs have returned. The protocol is
 model-checked (see the read ownership model document); its decisions are recorded there.
 
 Layer pipelines

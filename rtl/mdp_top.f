@@ -37,3 +37,11 @@ rtl/mdp_vp_timing.sv
 rtl/mdp_vp_output.sv
 rtl/mdp_vp_writer.sv
 rtl/mdp_vp.sv
+rtl/mdp_fetch_agen.sv
+rtl/mdp_fetch_ret.sv
+rtl/mdp_pbuf_ram.sv
+rtl/mdp_pbuf_ring.sv
+rtl/mdp_pbuf_stage.sv
+rtl/mdp_fetch.sv
+rtl/mdp_pbuf.sv
+rtl/mdp_top.sv

@@ -1,0 +1,1314 @@
+// Memory side testbench harness
+
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_memory.h"
+
+namespace {
+
+constexpr int NUM_LAYERS = 4;
+constexpr int NUM_PLANES = 6;
+constexpr int MAX_READS = 128;
+constexpr int QOS_NORMAL = 1;
+constexpr int LOST_CYCLES = 8192;
+constexpr int QOS_URGENT = 9;
+constexpr int PLANE_LAYER[NUM_PLANES] = {0, 1, 2, 2, 3, 3};
+constexpr bool PLANE_CHROMA[NUM_PLANES] = {false, false, false, true, false, true};
+
+enum Fmt {
+  ARGB8888 = 0, ABGR8888, RGBA8888, BGRA8888, RGB888, RGB565, ARGB1555, ARGB4444,
+  ARGB2101010, INDEX8, UYVY, YUY2, NV12, NV21, P010
+};
+enum Owner { OUT0 = 0, OUT1 = 1, WB = 2, NONE = 3 };
+enum Fault { FAULT_NONE, FAULT_RESP, FAULT_EARLY, FAULT_LATE };
+
+uint64_t cycle_count = 0;
+int error_count = 0;
+
+#define CHECK(cond, ...)                                                      \
+  do {                                                                        \
+    if (!(cond)) {                                                            \
+      if (error_count < 20) {                                                 \
+        std::printf("ERROR cycle %llu: ", (unsigned long long)cycle_count);   \
+        std::printf(__VA_ARGS__);                                             \
+        std::printf("\n");                                                    \
+      }                                                                       \
+      error_count++;                                                          \
+    }                                                                         \
+  } while (0)
+
+// Surface contents: each 32-bit word is a hash of its address
+uint32_t hash32(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return uint32_t(x);
+}
+
+void beat_words(uint32_t beat, uint32_t words[8]) {
+  for (int i = 0; i < 8; i++) words[i] = hash32((uint64_t(beat) << 3) | uint64_t(i));
+}
+
+bool two_plane(int fmt) { return fmt == NV12 || fmt == NV21 || fmt == P010; }
+
+int packed_bytes(int fmt) {
+  switch (fmt) {
+    case RGB888: return 3;
+    case RGB565: case ARGB1555: case ARGB4444: case P010: return 2;
+    case INDEX8: case NV12: case NV21: return 1;
+    default: return 4;
+  }
+}
+
+struct Ring {
+  int base = 0, size = 0, low = 0, high = 0, urgent = 0;
+};
+
+struct LayerCfg {
+  int owner = NONE;
+  bool vis = false;
+  int fmt = ARGB8888;
+  bool field_fetch = false;
+  uint32_t base[2] = {0, 0};
+  uint32_t pitch[2] = {0, 0};
+  int crop_x = 0, crop_y = 0, crop_w = 0, crop_h = 0;
+  int src_x = 0, src_y = 0, src_w = 0, src_h = 0;
+  Ring ring[2];
+};
+
+// The beats and bursts of one plane for one frame, from the specification
+struct Plan {
+  bool used = false;
+  int urgent = 0;
+  std::vector<uint32_t> beats;
+  std::vector<std::pair<uint32_t, int>> bursts;
+  uint64_t win_lo = 0, win_hi = 0;
+};
+
+Plan make_plan(const LayerCfg& c, bool chroma, int parity) {
+  Plan p;
+  if (c.owner == NONE || !c.vis) return p;
+  if (chroma && !two_plane(c.fmt)) return p;
+  p.used = true;
+  int pi = chroma ? 1 : 0;
+  p.urgent = c.ring[pi].urgent;
+  uint64_t start = 0, end = 0, crop_end = 0;
+  int cs0 = c.src_x / 2;
+  int cs1 = std::min((c.src_x + c.src_w) / 2, (c.crop_x + c.crop_w - 1) / 2);
+  int cs_max = (c.crop_x + c.crop_w - 1) / 2;
+  std::vector<int> rows;
+  int first_row = 0, last_row = 0;
+  if (chroma) {
+    int s = (c.fmt == P010) ? 2 : 1;
+    start = uint64_t(cs0) * 2 * s;
+    end = uint64_t(cs1 + 1) * 2 * s;
+    crop_end = uint64_t(cs_max + 1) * 2 * s;
+    int cr0 = c.src_y / 2;
+    int cr1 = std::min((c.src_y + c.src_h) / 2, (c.crop_y + c.crop_h - 1) / 2);
+    for (int r = cr0; r <= cr1; r++) rows.push_back(r);
+    first_row = c.crop_y / 2;
+    last_row = (c.crop_y + c.crop_h - 1) / 2;
+  } else {
+    if (c.fmt == UYVY || c.fmt == YUY2) {
+      start = uint64_t(cs0) * 4;
+      end = uint64_t(cs1 + 1) * 4;
+      crop_end = uint64_t(cs_max + 1) * 4;
+    } else {
+      int b = packed_bytes(c.fmt);
+      start = uint64_t(c.src_x) * b;
+      end = uint64_t(c.src_x + c.src_w) * b;
+      crop_end = uint64_t(c.crop_x + c.crop_w) * b;
+    }
+    for (int r = 0; r < c.src_h; r++)
+      rows.push_back(c.field_fetch ? c.src_y + 2 * r + parity : c.src_y + r);
+    first_row = c.crop_y;
+    last_row = c.field_fetch ? c.crop_y + 2 * c.crop_h - 1 : c.crop_y + c.crop_h - 1;
+  }
+  for (int y : rows) {
+    uint64_t row = c.base[pi] + uint64_t(y) * c.pitch[pi];
+    uint32_t first = uint32_t((row + start) >> 5);
+    uint32_t last = uint32_t((row + end - 1) >> 5);
+    for (uint32_t b = first; b <= last;) {
+      int n = std::min<int>(4 - int(b & 3), int(last - b + 1));
+      p.bursts.push_back({b, n});
+      for (int i = 0; i < n; i++) p.beats.push_back(b + i);
+      b += n;
+    }
+  }
+  p.win_lo = c.base[pi] + uint64_t(first_row) * c.pitch[pi];
+  p.win_hi = (c.base[pi] + uint64_t(last_row) * c.pitch[pi] + crop_end + 31) & ~uint64_t(31);
+  return p;
+}
+
+// Random numbers of one test
+struct Rng {
+  std::mt19937_64 gen;
+  explicit Rng(uint64_t seed) : gen(seed) {}
+  int range(int lo, int hi) { return lo + int(gen() % uint64_t(hi - lo + 1)); }
+  bool chance(double p) { return double(gen() % 1000000) < p * 1000000.0; }
+};
+
+// Knobs of one test
+struct Params {
+  double arready = 1.0;
+  double r_stall = 0.0;
+  int latency_min = 4, latency_max = 40;
+  bool interleave = true;
+  double resp_error = 0.0, early_last = 0.0, late_last = 0.0;
+  double stray = 0.0, stray_foreign = 0.0;
+  bool error_on_last = false;
+  double lost_last = 0.0;
+  double pop = 1.0;
+  int fifo_depth = 8;
+};
+
+// Burst as the memory serves it
+struct MemBurst {
+  uint32_t beat = 0;
+  int len = 0;
+  int sent = 0;
+  int fault = FAULT_NONE;
+  int fault_beat = 0;
+  int resp = 2;
+  bool extra = false;
+  uint64_t ready = 0;
+};
+
+// Burst as the specification says the fetch records it
+struct Record {
+  int len = 0;
+  int epoch = 0;
+  bool bad = false;
+};
+
+struct LayerRef {
+  std::deque<Record> records;
+  int quiet = 0;
+  int count = 0;
+  bool stray_open = false;
+  bool hit = false;
+  int epoch = 0;
+  int gen = 0;
+};
+
+struct Consumer {
+  bool active = false;
+  bool aborted = false;
+  Plan plan;
+  size_t index = 0;
+  int level = 0;
+  uint64_t frames = 0;
+  uint64_t words = 0;
+  uint64_t idle_since = 0;
+};
+
+struct Beat {
+  bool valid = false;
+  int id = 0;
+  uint32_t beat = 0;
+  bool last = false;
+  int resp = 0;
+  bool junk = false;
+};
+
+class Bench {
+ public:
+  Bench(Vtb_memory* top, uint64_t seed) : top_(top), rng_(seed) {}
+
+  Vtb_memory* top_;
+  Rng rng_;
+  Params prm;
+  LayerCfg cfg[NUM_LAYERS];
+  LayerCfg written[NUM_LAYERS];
+  LayerRef ref[NUM_LAYERS];
+  std::map<int, Plan> plans[NUM_PLANES];
+  size_t plan_next[NUM_PLANES] = {};
+  Consumer cons[NUM_PLANES];
+  std::deque<MemBurst> mq[8];
+  Beat present;
+  Beat accepted_prev;
+  int in_flight = 0;
+  int field[NUM_LAYERS] = {};
+
+  // Cycle inputs chosen by the scenario
+  unsigned start_mask = 0;
+  std::deque<std::pair<unsigned, uint32_t>> cfg_queue;
+  bool reset_now = false;
+  bool force_stray_ahead = false;
+
+  // Previous-cycle state used for edge-relative checks
+  bool prev_arvalid = false;
+  bool prev_ar_fire = false;
+  int epoch_begin_prev[NUM_LAYERS] = {};
+  int gen_begin_prev[NUM_LAYERS] = {};
+  unsigned expect_hit = 0, expect_error = 0;
+  uint64_t hits_seen = 0, errors_seen = 0, strays_sent = 0, faults_sent = 0;
+  uint64_t r_beats = 0, pushed_words = 0, ar_count = 0;
+  uint64_t max_in_flight = 0;
+  uint64_t dr3_dropped = 0;
+  uint64_t lost_sent = 0;
+  uint64_t starved_pulses = 0, urgent_cycles = 0, owed_since = 0;
+  uint64_t urgent_first = 0, normal_first = 0;
+  int disabled_layer = -1;
+  uint64_t trace_from = ~0ULL;
+
+  // Queue a bank write; the top takes one field a cycle
+  void write_cfg(int layer, const LayerCfg& c) {
+    auto put = [&](int field_id, uint32_t value) {
+      cfg_queue.push_back({unsigned(layer << 5 | field_id), value});
+    };
+    put(0, unsigned(c.owner));
+    put(1, c.vis);
+    put(2, unsigned(c.fmt));
+    put(3, c.field_fetch);
+    put(4, c.base[0]);
+    put(5, c.base[1]);
+    put(6, c.pitch[0]);
+    put(7, c.pitch[1]);
+    put(8, unsigned(c.crop_x));
+    put(9, unsigned(c.crop_y));
+    put(10, unsigned(c.crop_w));
+    put(11, unsigned(c.crop_h));
+    put(12, unsigned(c.src_x));
+    put(13, unsigned(c.src_y));
+    put(14, unsigned(c.src_w));
+    put(15, unsigned(c.src_h));
+    for (int r = 0; r < 2; r++) {
+      put(16 + 2 * r, unsigned(c.ring[r].base | c.ring[r].size << 8));
+      put(17 + 2 * r, unsigned(c.ring[r].low | c.ring[r].high << 8 | c.ring[r].urgent << 16));
+    }
+    written[layer] = c;
+  }
+
+  void set_data(const uint32_t words[8]) {
+    for (int i = 0; i < 8; i++) top_->i_rdata[i] = words[i];
+  }
+
+  // One clock cycle
+  void step() {
+    // Drive this cycle's inputs
+    top_->i_rst_n = !reset_now;
+    top_->i_layer_start = reset_now ? 0 : start_mask;
+    unsigned field_bits = 0;
+    for (int l = 0; l < NUM_LAYERS; l++) field_bits |= unsigned(field[l]) << l;
+    top_->i_layer_field = field_bits;
+    top_->i_qos_normal = QOS_NORMAL;
+    top_->i_qos_urgent = QOS_URGENT;
+    top_->i_cfg_we = 0;
+    if (!cfg_queue.empty()) {
+      top_->i_cfg_we = 1;
+      top_->i_cfg_layer = cfg_queue.front().first >> 5;
+      top_->i_cfg_field = cfg_queue.front().first & 31;
+      top_->i_cfg_value = cfg_queue.front().second;
+    }
+    top_->i_arready = rng_.chance(prm.arready);
+    top_->i_rvalid = present.valid;
+    top_->i_rid = present.id;
+    top_->i_rlast = present.last;
+    top_->i_rresp = present.resp;
+    uint32_t words[8];
+    if (present.junk) {
+      for (int i = 0; i < 8; i++) words[i] = 0xdead0000u | unsigned(i);
+    } else {
+      beat_words(present.beat, words);
+    }
+    set_data(words);
+    unsigned room = 0;
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (prm.fifo_depth - cons[p].level >= 2) room |= 1u << p;
+    }
+    top_->i_pb_room = room;
+
+    // Sample the cycle's outputs, then take the clock edge
+    top_->i_clk = 0;
+    top_->eval();
+    bool arvalid = top_->o_arvalid;
+    bool ar_fire = arvalid && top_->i_arready;
+    int arid = top_->o_arid;
+    uint32_t araddr = top_->o_araddr;
+    int arlen = top_->o_arlen;
+    bool ar_ok = top_->o_arsize == 5 && top_->o_arburst == 1 && top_->o_arlock == 0 &&
+                 top_->o_arcache == 3 && top_->o_arprot == 0;
+    bool r_fire = present.valid && top_->o_rready;
+    bool rready = top_->o_rready;
+    unsigned pb_valid = top_->o_pb_valid;
+    unsigned pb_wvalid = top_->o_pb_wvalid;
+    uint32_t pb_data[16];
+    for (int i = 0; i < 16; i++) pb_data[i] = top_->o_pb_data[i];
+    unsigned layer_hit = top_->o_layer_hit;
+    unsigned bus_error = top_->o_bus_error;
+    int arqos = top_->o_arqos;
+    bool urgent = top_->o_urgent;
+    unsigned starved = top_->o_starved;
+    top_->i_clk = 1;
+    top_->eval();
+    cycle_count++;
+    if (!cfg_queue.empty()) {
+      unsigned key = cfg_queue.front().first;
+      cfg_queue.pop_front();
+      if ((key & 31) == 19) cfg[key >> 5] = written[key >> 5];
+    }
+
+    if (reset_now) {
+      CHECK(!arvalid && !rready, "AXI handshake enabled in reset");
+      reset_models();
+      return;
+    }
+
+    int epoch_begin[NUM_LAYERS];
+    int gen_begin[NUM_LAYERS];
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      epoch_begin[l] = ref[l].epoch;
+      gen_begin[l] = ref[l].gen;
+    }
+
+    if (cycle_count >= trace_from) {
+      std::printf("[%llu] start %x ar %d/%d id %d %08x len %d r %d/%d id %d last %d resp %d junk %d "
+                  "push %x/%x hit %x err %x\n",
+                  (unsigned long long)cycle_count, start_mask, arvalid, ar_fire, arid, araddr,
+                  arlen + 1, present.valid, r_fire, present.id, present.last, present.resp,
+                  present.junk, pb_valid, pb_wvalid, layer_hit, bus_error);
+    }
+
+    // A new address is the burst picked in the previous cycle
+    if (arvalid && (!prev_arvalid || prev_ar_fire)) {
+      CHECK(ar_ok, "AR attributes wrong");
+      CHECK(arid < NUM_LAYERS, "ARID %d is not a layer", arid);
+      CHECK((araddr & 31) == 0, "ARADDR %08x not beat aligned", araddr);
+      CHECK(arlen <= 3 && int(((araddr >> 5) & 3) + arlen) <= 3,
+            "burst %08x len %d crosses 128 bytes", araddr, arlen + 1);
+      CHECK(arqos == QOS_NORMAL || arqos == QOS_URGENT, "ARQOS %d", arqos);
+      if (arid < NUM_LAYERS) {
+        check_qos(arid, araddr >> 5, arqos, gen_begin_prev[arid]);
+        for (const auto& old : ref[arid].records) {
+          CHECK(old.epoch == epoch_begin_prev[arid],
+                "layer %d issued while bursts of an older epoch were outstanding", arid);
+        }
+        Record rec;
+        rec.len = arlen + 1;
+        rec.epoch = epoch_begin_prev[arid];
+        ref[arid].records.push_back(rec);
+        check_ar(arid, araddr >> 5, arlen + 1, gen_begin_prev[arid]);
+      }
+      ar_count++;
+    }
+    if (ar_fire) {
+      MemBurst b;
+      b.beat = araddr >> 5;
+      b.len = arlen + 1;
+      b.ready = cycle_count + rng_.range(prm.latency_min, prm.latency_max);
+      pick_fault(b);
+      mq[arid & 7].push_back(b);
+      in_flight++;
+      CHECK(in_flight <= MAX_READS, "%d bursts in flight", in_flight);
+      max_in_flight = std::max<uint64_t>(max_in_flight, in_flight);
+    }
+    prev_arvalid = arvalid;
+    prev_ar_fire = ar_fire;
+
+    // Forget the bursts of a quiet ID, then classify last cycle's beat
+    unsigned hit_next = 0, error_next = 0;
+    size_t records_begin[NUM_LAYERS];
+    for (int l = 0; l < NUM_LAYERS; l++) records_begin[l] = ref[l].records.size();
+    forget_lost(hit_next, error_next);
+    if (accepted_prev.valid) classify(accepted_prev, hit_next, error_next);
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      bool beat_of = accepted_prev.valid && accepted_prev.id == l;
+      if (records_begin[l] == 0 || beat_of || (start_mask >> l & 1) || lost_now[l]) {
+        ref[l].quiet = 0;
+      } else if (ref[l].quiet < LOST_CYCLES - 1) {
+        ref[l].quiet++;
+      }
+    }
+
+    // Layer events must match the prediction of the previous cycle
+    CHECK(layer_hit == expect_hit, "o_layer_hit %x, expected %x", layer_hit, expect_hit);
+    CHECK(bus_error == expect_error, "o_bus_error %x, expected %x", bus_error, expect_error);
+    expect_hit = hit_next;
+    expect_error = error_next;
+    hits_seen += __builtin_popcount(layer_hit);
+    errors_seen += __builtin_popcount(bus_error);
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (layer_hit >> PLANE_LAYER[p] & 1) cons[p].aborted = true;
+    }
+
+    // Check every pushed word against the surface
+    CHECK((pb_valid & (pb_valid - 1)) == 0, "push to several planes");
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (!(pb_valid >> p & 1)) continue;
+      CHECK(!(start_mask >> PLANE_LAYER[p] & 1), "push to plane %d in its start cycle", p);
+      CHECK(pb_wvalid & 1, "push without word 0");
+      int n = (pb_wvalid & 2) ? 2 : 1;
+      Consumer& c = cons[p];
+      for (int w = 0; w < n; w++) {
+        if (!c.active || c.index >= c.plan.beats.size()) {
+          CHECK(false, "push to plane %d with no word due", p);
+          continue;
+        }
+        uint32_t expect[8];
+        beat_words(c.plan.beats[c.index], expect);
+        CHECK(std::memcmp(expect, &pb_data[8 * w], 32) == 0,
+              "plane %d word %zu (beat %08x) wrong data %08x, expected %08x", p, c.index,
+              c.plan.beats[c.index] << 5, pb_data[8 * w], expect[0]);
+        c.index++;
+        c.words++;
+        pushed_words++;
+      }
+      c.level += n;
+      CHECK(c.level <= prm.fifo_depth, "plane %d FIFO overflow", p);
+      if (c.index == c.plan.beats.size()) c.frames++;
+    }
+
+    // Urgency and starvation only while a frame is owed
+    bool owed = false;
+    for (int p = 0; p < NUM_PLANES; p++) {
+      const Consumer& c = cons[p];
+      bool plane_owed = c.active && !c.aborted && c.index < c.plan.beats.size();
+      owed = owed || plane_owed;
+      if (plane_owed) {
+        cons[p].idle_since = cycle_count;
+      } else if (cycle_count > cons[p].idle_since + 2) {
+        CHECK(!(starved >> p & 1), "plane %d starved with no frame owed", p);
+      }
+      if (starved >> p & 1) starved_pulses++;
+    }
+    if (owed) owed_since = cycle_count;
+    CHECK(!urgent || cycle_count <= owed_since + 2, "o_urgent with no frame owed");
+    if (urgent) urgent_cycles++;
+
+    // Consumers read at their own pace
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (cons[p].level > 0 && rng_.chance(prm.pop)) cons[p].level--;
+    }
+
+    // Starts: new epoch, new frame plan, empty consumer
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      if (!(start_mask >> l & 1)) continue;
+      LayerRef& r = ref[l];
+      r.epoch++;
+      r.gen++;
+      r.hit = false;
+      for (int p = 0; p < NUM_PLANES; p++) {
+        if (PLANE_LAYER[p] != l) continue;
+        Plan plan = make_plan(cfg[l], PLANE_CHROMA[p], field[l]);
+        plans[p][r.gen] = plan;
+        plans[p].erase(r.gen - 3);
+        plan_next[p] = 0;
+        Consumer& c = cons[p];
+        c.active = plan.used && !plan.beats.empty();
+        c.aborted = false;
+        c.plan = plan;
+        c.index = 0;
+        c.level = 0;
+      }
+    }
+    start_mask = 0;
+
+    // Read data handshake
+    if (r_fire) {
+      accepted_prev = present;
+      r_beats++;
+      present.valid = false;
+    } else {
+      accepted_prev.valid = false;
+    }
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      epoch_begin_prev[l] = epoch_begin[l];
+      gen_begin_prev[l] = gen_begin[l];
+    }
+    if (!present.valid) next_beat();
+  }
+
+  // Address checks: the next burst of one of the layer's planes, in window
+  void check_ar(int layer, uint32_t beat, int len, int gen) {
+    bool matched = false;
+    for (int p = 0; p < NUM_PLANES && !matched; p++) {
+      if (PLANE_LAYER[p] != layer) continue;
+      auto it = plans[p].find(gen);
+      if (it == plans[p].end() || !it->second.used) continue;
+      const Plan& plan = it->second;
+      uint64_t lo = uint64_t(beat) << 5, hi = uint64_t(beat + len) << 5;
+      bool in_window = lo >= plan.win_lo && hi <= plan.win_hi;
+      if (gen == ref[layer].gen) {
+        size_t k = plan_next[p];
+        if (k < plan.bursts.size() && plan.bursts[k].first == beat) {
+          CHECK(plan.bursts[k].second == len, "layer %d burst %08x has %d beats, expected %d",
+                layer, beat << 5, len, plan.bursts[k].second);
+          CHECK(in_window, "burst %08x outside the window of plane %d", beat << 5, p);
+          plan_next[p]++;
+          matched = true;
+        }
+      } else if (in_window) {
+        matched = true;
+      }
+    }
+    CHECK(matched, "layer %d burst %08x len %d is not its next burst", layer, beat << 5, len);
+  }
+
+  // The first burst of a plane's frame finds its ring empty, so it is urgent
+  // exactly when the plane's URGENT threshold is above zero
+  void check_qos(int layer, uint32_t beat, int qos, int gen) {
+    if (gen != ref[layer].gen) return;
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (PLANE_LAYER[p] != layer) continue;
+      auto it = plans[p].find(ref[layer].gen);
+      if (it == plans[p].end() || it->second.bursts.empty()) continue;
+      if (plan_next[p] != 0 || it->second.bursts[0].first != beat) continue;
+      bool want = it->second.urgent > 0;
+      CHECK(qos == (want ? QOS_URGENT : QOS_NORMAL), "plane %d first burst ARQOS %d", p, qos);
+      if (want) urgent_first++; else normal_first++;
+    }
+  }
+
+  // Faults injected into a burst at its acceptance
+  void pick_fault(MemBurst& b) {
+    b.fault = FAULT_NONE;
+    b.resp = rng_.chance(0.5) ? 2 : 3;
+    if (rng_.chance(prm.resp_error)) {
+      b.fault = FAULT_RESP;
+      b.fault_beat = prm.error_on_last ? b.len - 1 : rng_.range(0, b.len - 1);
+    } else if (b.len > 1 && rng_.chance(prm.early_last)) {
+      b.fault = FAULT_EARLY;
+      b.fault_beat = rng_.range(0, b.len - 2);
+    } else if (rng_.chance(prm.late_last)) {
+      b.fault = FAULT_LATE;
+    }
+    if (b.fault != FAULT_NONE) faults_sent++;
+  }
+
+  // The memory chooses the next beat to present
+  void next_beat() {
+    present = Beat();
+    if (rng_.chance(prm.r_stall)) return;
+
+    // Stray beats: an ID with nothing outstanding, or an ID of no layer
+    if (rng_.chance(prm.stray_foreign)) {
+      present.valid = true;
+      present.id = rng_.range(NUM_LAYERS, 7);
+      present.last = true;
+      present.junk = true;
+      strays_sent++;
+      return;
+    }
+    if (force_stray_ahead || rng_.chance(prm.stray)) {
+      int l = rng_.range(0, NUM_LAYERS - 1);
+      bool ahead = force_stray_ahead;
+      if (ahead) {
+        for (int k = 0; k < NUM_LAYERS; k++) {
+          if (!mq[k].empty() && mq[k].front().sent == 0 && ref[k].count == 0) {
+            l = k;
+            break;
+          }
+        }
+      }
+      // Without RLAST a stray is caught even if a burst of that ID is
+      // outstanding, unless that burst also ends early: the two faults
+      // cancel. Otherwise only an ID that cannot issue is safe.
+      bool idle = mq[l].empty() && ref[l].records.empty() && !prev_arvalid;
+      bool quiet = idle && (ref[l].hit || !layer_fetching(l));
+      if (ahead || quiet || (idle && prm.early_last == 0.0)) {
+        present.valid = true;
+        present.id = l;
+        present.last = quiet && !ahead && rng_.chance(0.5);
+        present.junk = true;
+        strays_sent++;
+        force_stray_ahead = false;
+        return;
+      }
+    }
+
+    std::vector<int> ready;
+    for (int id = 0; id < 8; id++) {
+      if (!mq[id].empty() && mq[id].front().ready <= cycle_count) ready.push_back(id);
+    }
+    if (ready.empty()) return;
+    int id = ready[prm.interleave ? rng_.range(0, int(ready.size()) - 1) : 0];
+    MemBurst& b = mq[id].front();
+    present.valid = true;
+    present.id = id;
+    if (b.extra) {
+      present.junk = true;
+      present.last = true;
+      present.resp = 0;
+      mq[id].pop_front();
+      in_flight--;
+      return;
+    }
+    present.beat = b.beat + b.sent;
+    present.resp = rng_.chance(0.1) ? 1 : 0;
+    bool last = b.sent == b.len - 1;
+
+    // The last beat of a layer's final burst comes back with another ID,
+    // one whose layer has nothing outstanding and cannot issue
+    if (last && b.fault == FAULT_NONE && mq[id].size() == 1 && id < NUM_LAYERS &&
+        !layer_fetching(id) && rng_.chance(prm.lost_last)) {
+      for (int other = 0; other < NUM_LAYERS; other++) {
+        if (other == id || !mq[other].empty() || !ref[other].records.empty()) continue;
+        if (!ref[other].hit && layer_fetching(other)) continue;
+        present.id = other;
+        present.last = true;
+        present.junk = true;
+        mq[id].pop_front();
+        in_flight--;
+        faults_sent++;
+        lost_sent++;
+        return;
+      }
+    }
+    if (b.fault == FAULT_RESP && b.sent == b.fault_beat) present.resp = b.resp;
+    if (b.fault == FAULT_EARLY && b.sent == b.fault_beat) last = true;
+    present.last = last;
+    b.sent++;
+    if (b.fault == FAULT_LATE && b.sent == b.len) {
+      present.last = false;
+      b.extra = true;
+      return;
+    }
+    if (present.last) {
+      mq[id].pop_front();
+      in_flight--;
+    }
+  }
+
+  bool layer_fetching(int l) {
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (PLANE_LAYER[p] != l) continue;
+      auto it = plans[p].find(ref[l].gen);
+      if (it != plans[p].end() && plan_next[p] < it->second.bursts.size()) return true;
+    }
+    return false;
+  }
+
+  // Bursts of an ID that returns nothing for LOST_CYCLES are forgotten, one
+  // layer per cycle; a lost burst of the current epoch hits the layer
+  bool lost_now[NUM_LAYERS] = {};
+  uint64_t lost_events = 0;
+
+  void forget_lost(unsigned& hit_next, unsigned& error_next) {
+    bool taken = false;
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      LayerRef& r = ref[l];
+      bool beat_of = accepted_prev.valid && accepted_prev.id == l;
+      bool starting = start_mask >> l & 1;
+      lost_now[l] = !taken && r.quiet == LOST_CYCLES - 1 && !beat_of && !starting;
+      if (!lost_now[l]) continue;
+      taken = true;
+      lost_events++;
+      bool current = false;
+      for (const auto& rec : r.records) current = current || rec.epoch == r.epoch;
+      if (current) {
+        error_next |= 1u << l;
+        if (!r.hit) {
+          hit_next |= 1u << l;
+          r.hit = true;
+          r.epoch++;
+        }
+      }
+      CHECK(mq[l].empty() && !(present.valid && present.id == l),
+            "layer %d forgot bursts the memory still holds", l);
+      r.records.clear();
+      r.count = 0;
+    }
+  }
+
+  // The response rules of the specification, one beat at a time
+  void classify(const Beat& b, unsigned& hit_next, unsigned& error_next) {
+    if (b.id >= NUM_LAYERS) return;
+    int l = b.id;
+    LayerRef& r = ref[l];
+    bool starting = start_mask >> l & 1;
+    bool error = b.resp >= 2;
+    bool event = false, cause = false;
+    if (r.records.empty()) {
+      event = !r.stray_open;
+      cause = true;
+      r.stray_open = !b.last;
+    } else {
+      r.stray_open = false;
+      Record& h = r.records.front();
+      int number = r.count + 1;
+      bool stale = h.epoch != r.epoch || starting;
+      bool early = b.last && number < h.len;
+      bool late = !b.last && number == h.len;
+      bool beyond = number > h.len;
+      if (error || early || late || beyond) {
+        event = !h.bad;
+        h.bad = true;
+        cause = !stale;
+      }
+      if (stale && disabled_layer == l) dr3_dropped++;
+      if (b.last) {
+        r.records.pop_front();
+        r.count = 0;
+      } else {
+        r.count = std::min(r.count + 1, 5);
+      }
+    }
+    if (event) error_next |= 1u << l;
+    if (cause && !r.hit && !starting) {
+      hit_next |= 1u << l;
+      r.hit = true;
+      r.epoch++;
+    }
+  }
+
+  void reset_models() {
+    for (auto& q : mq) q.clear();
+    present = Beat();
+    accepted_prev = Beat();
+    in_flight = 0;
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      ref[l].records.clear();
+      ref[l].quiet = 0;
+      ref[l].count = 0;
+      ref[l].stray_open = false;
+      ref[l].hit = false;
+      epoch_begin_prev[l] = ref[l].epoch;
+      gen_begin_prev[l] = ref[l].gen;
+    }
+    for (auto& c : cons) {
+      c.active = false;
+      c.level = 0;
+    }
+    prev_arvalid = false;
+    prev_ar_fire = false;
+    expect_hit = 0;
+    expect_error = 0;
+    start_mask = 0;
+  }
+
+  // Frames still owed to a consumer
+  bool frames_done() const {
+    for (const auto& c : cons) {
+      if (c.active && !c.aborted && c.index < c.plan.beats.size()) return false;
+    }
+    return true;
+  }
+
+  bool wait_frames(uint64_t limit) {
+    uint64_t end = cycle_count + limit;
+    while (cycle_count < end) {
+      if (frames_done() && cfg_queue.empty()) return true;
+      step();
+    }
+    CHECK(false, "frames not delivered within %llu cycles", (unsigned long long)limit);
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (cons[p].active && !cons[p].aborted && cons[p].index < cons[p].plan.beats.size()) {
+        std::printf("  plane %d: %zu of %zu words\n", p, cons[p].index, cons[p].plan.beats.size());
+      }
+    }
+    return false;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+  }
+
+  void apply_cfg() {
+    while (!cfg_queue.empty()) step();
+  }
+
+  void start(unsigned mask) {
+    // A stray beat waiting for RREADY must not meet the new frame's bursts
+    while (present.valid && present.junk && present.id < NUM_LAYERS &&
+           (mask >> present.id & 1)) {
+      step();
+    }
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      if (mask >> l & 1) field[l] = cfg[l].field_fetch ? rng_.range(0, 1) : 0;
+    }
+    start_mask = mask;
+    step();
+  }
+
+  // Let all bursts in flight return and the fetch go quiet
+  void drain(uint64_t limit) {
+    uint64_t end = cycle_count + limit;
+    int quiet = 0;
+    while (cycle_count < end && quiet < 16) {
+      step();
+      quiet = (in_flight == 0 && !present.valid && !prev_arvalid) ? quiet + 1 : 0;
+    }
+    CHECK(in_flight == 0, "%d bursts never returned", in_flight);
+    if (in_flight != 0) {
+      for (int id = 0; id < 8; id++) {
+        for (const auto& b : mq[id]) {
+          std::printf("  ID %d burst %08x len %d sent %d fault %d\n", id, b.beat << 5, b.len,
+                      b.sent, b.fault);
+        }
+      }
+      std::printf("  presenting %d ID %d, RREADY %d\n", present.valid, present.id,
+                  top_->o_rready);
+    }
+  }
+};
+
+// Thresholds as the checker allows them: URGENT <= LOW <= HIGH <= 4 SIZE
+Ring random_ring(Rng& rng, int base, int size) {
+  Ring r;
+  r.base = base;
+  r.size = size;
+  r.high = rng.chance(0.5) ? 4 * size : rng.range(1, 4 * size);
+  r.low = rng.chance(0.5) ? r.high : rng.range(1, r.high);
+  r.urgent = rng.range(0, std::min(r.low, 4));
+  return r;
+}
+
+// Random layer geometry within the given ring
+LayerCfg random_layer(Rng& rng, int layer, int owner, int ring_base, int ring_size, bool video,
+                      int max_w, bool odd) {
+  LayerCfg c;
+  c.owner = owner;
+  c.vis = true;
+  static const int gfx_fmts[] = {ARGB8888, ABGR8888, RGBA8888, BGRA8888, RGB888,
+                                 RGB565, ARGB1555, ARGB4444, ARGB2101010, INDEX8};
+  static const int vid_fmts[] = {ARGB8888, RGB888, RGB565, ARGB2101010, UYVY, YUY2, NV12,
+                                 NV21, P010, NV12, NV21, P010};
+  c.fmt = video ? vid_fmts[rng.range(0, 11)] : gfx_fmts[rng.range(0, 9)];
+  c.field_fetch = !two_plane(c.fmt) && rng.chance(0.15);
+  int surf_w = rng.range(8, max_w);
+  int surf_h = rng.range(4, 24);
+  c.crop_x = rng.range(0, surf_w / 3);
+  c.crop_w = rng.range(1, surf_w - c.crop_x);
+  c.crop_y = rng.range(0, surf_h / 3);
+  int rows_avail = surf_h - c.crop_y;
+  c.crop_h = c.field_fetch ? rng.range(1, std::max(1, rows_avail / 2)) : rng.range(1, rows_avail);
+  if (!odd) {
+    c.crop_x &= ~1;
+    c.crop_w = std::max(2, c.crop_w & ~1);
+  }
+  c.src_x = c.crop_x + rng.range(0, c.crop_w - 1);
+  c.src_w = rng.range(1, c.crop_x + c.crop_w - c.src_x);
+  int i0 = rng.range(0, c.crop_h - 1);
+  c.src_y = c.field_fetch ? c.crop_y + 2 * i0 : c.crop_y + i0;
+  c.src_h = rng.range(1, c.crop_h - i0);
+  int bpp = (c.fmt == UYVY || c.fmt == YUY2) ? 2 : packed_bytes(c.fmt);
+  int row_bytes = (c.crop_x + c.crop_w + 1) * bpp;
+  c.pitch[0] = uint32_t((row_bytes + 31) & ~31) + 32u * uint32_t(rng.range(0, 3));
+  int chroma_bytes = ((c.crop_x + c.crop_w - 1) / 2 + 1) * 2 * (c.fmt == P010 ? 2 : 1);
+  c.pitch[1] = uint32_t((chroma_bytes + 31) & ~31) + 32u * uint32_t(rng.range(0, 2));
+  int rows = c.field_fetch ? c.crop_y + 2 * c.crop_h + 1 : surf_h;
+  // Surfaces of different layers never overlap
+  uint32_t area = 0x100000u * uint32_t(layer + 1);
+  c.base[0] = area + 32u * uint32_t(rng.range(0, 64));
+  c.base[1] = (c.base[0] + c.pitch[0] * uint32_t(rows) + 4095u) & ~4095u;
+  int half = std::max(1, ring_size / 2);
+  int size0 = two_plane(c.fmt) ? ring_size - half : ring_size;
+  c.ring[0] = random_ring(rng, ring_base, size0);
+  if (two_plane(c.fmt)) c.ring[1] = random_ring(rng, ring_base + size0, half);
+  return c;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string test = "random";
+  uint64_t seed = 1;
+  if (const char* a = Verilated::commandArgsPlusMatch("test=")) {
+    if (*a) test = std::string(a).substr(std::strlen("+test="));
+  }
+  if (const char* a = Verilated::commandArgsPlusMatch("seed=")) {
+    if (*a) seed = std::strtoull(a + std::strlen("+seed="), nullptr, 10);
+  }
+  int scale = 8;
+  if (const char* a = Verilated::commandArgsPlusMatch("scale=")) {
+    if (*a) scale = std::atoi(a + std::strlen("+scale="));
+  }
+  auto* top = new Vtb_memory;
+  Bench tb(top, seed * 7919 + 17);
+  if (const char* a = Verilated::commandArgsPlusMatch("trace_from=")) {
+    if (*a) tb.trace_from = std::strtoull(a + std::strlen("+trace_from="), nullptr, 10);
+  }
+  Rng& rng = tb.rng_;
+  std::printf("memory: test %s seed %llu\n", test.c_str(), (unsigned long long)seed);
+
+  // Reset from random state, clearing the banks
+  tb.reset_now = true;
+  tb.idle(4);
+  tb.reset_now = false;
+  tb.cfg_queue.push_back({31, 0});
+  tb.idle(2);
+
+  int frames = 0;
+  const unsigned ALL = 0xf;
+
+  // Four layers with rings that share the buffer; owners split over outputs
+  auto setup_all = [&](bool odd, int max_w) {
+    int seg = 0;
+    const int sizes[NUM_LAYERS] = {12, 12, 12, 12};
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      tb.write_cfg(l, random_layer(rng, l, l % 2, seg, sizes[l], l >= 2, max_w, odd));
+      seg += sizes[l];
+    }
+    tb.apply_cfg();
+  };
+
+  // Run frames, each started per output, and require every one complete
+  auto run_frames = [&](int count, uint64_t limit) {
+    for (int f = 0; f < count; f++) {
+      tb.start(ALL);
+      if (!tb.wait_frames(limit)) return false;
+      frames++;
+      if (frames % 100 == 0) {
+        std::printf("memory: %d frames, %llu cycles\n", frames, (unsigned long long)cycle_count);
+      }
+    }
+    return true;
+  };
+
+  if (test == "basic") {
+    for (int round = 0; round < 100 * scale && error_count == 0; round++) {
+      setup_all(false, 96);
+      run_frames(4, 200000);
+    }
+  } else if (test == "formats") {
+    tb.prm.latency_min = 2;
+    tb.prm.latency_max = 60;
+    tb.prm.pop = 0.5;
+    tb.prm.arready = 0.7;
+    tb.prm.r_stall = 0.2;
+    for (int round = 0; round < 200 * scale && error_count == 0; round++) {
+      setup_all(true, 160);
+      run_frames(3, 200000);
+    }
+  } else if (test == "dr2_stray_id" || test == "dr2_early_rlast" || test == "dr2_late_rlast" ||
+             test == "dr2_error_last_beat") {
+    // Faults in every other frame; the frame after a fault must be exact
+    for (int round = 0; round < 150 * scale && error_count == 0; round++) {
+      setup_all(true, 128);
+      bool faulty = round % 2 == 0;
+      tb.prm.stray = (faulty && test == "dr2_stray_id") ? 0.02 : 0.0;
+      tb.prm.stray_foreign = (faulty && test == "dr2_stray_id") ? 0.01 : 0.0;
+      tb.prm.early_last = (faulty && test == "dr2_early_rlast") ? 0.2 : 0.0;
+      tb.prm.late_last = (faulty && test == "dr2_late_rlast") ? 0.2 : 0.0;
+      tb.prm.resp_error = 0.0;
+      if (faulty && test == "dr2_error_last_beat") tb.prm.resp_error = 0.2;
+      tb.prm.error_on_last = true;
+      run_frames(1, 200000);
+      tb.prm.stray = tb.prm.stray_foreign = tb.prm.early_last = tb.prm.late_last = 0.0;
+      tb.prm.resp_error = 0.0;
+      tb.drain(20000);
+      run_frames(2, 200000);
+    }
+    if (test == "dr2_error_last_beat") {
+      CHECK(tb.hits_seen > 0, "no layer was hit");
+    } else {
+      CHECK(tb.hits_seen > 0 && tb.faults_sent + tb.strays_sent > 0, "no fault reached a layer");
+    }
+  } else if (test == "dr3_two_outputs") {
+    // G1 on output 1 is behind, output 1 releases it, output 0 gives its
+    // range to V0 while G1's bursts are still in flight
+    tb.prm.latency_min = 300;
+    tb.prm.latency_max = 700;
+    tb.prm.pop = 0.3;
+    for (int round = 0; round < 40 * scale && error_count == 0; round++) {
+      LayerCfg g1 = random_layer(rng, 1, OUT1, 0, 16, false, 480, true);
+      g1.fmt = ARGB8888;
+      g1.ring[0] = Ring{0, 16, 64, 64, 2};
+      g1.field_fetch = false;
+      g1.crop_x = g1.src_x = rng.range(0, 7);
+      g1.crop_y = g1.src_y = 0;
+      g1.crop_w = g1.src_w = rng.range(300, 480);
+      g1.crop_h = g1.src_h = 8;
+      g1.pitch[0] = uint32_t(((g1.crop_x + g1.crop_w) * 4 + 31) & ~31);
+      LayerCfg v0 = random_layer(rng, 2, OUT0, 16, 16, true, 200, true);
+      tb.write_cfg(1, g1);
+      tb.write_cfg(2, v0);
+      tb.apply_cfg();
+      tb.start(0x2);
+      tb.start(0x4);
+      uint64_t until = cycle_count + 20000;
+      while (tb.ref[1].records.size() < 8 && cycle_count < until) tb.step();
+      CHECK(tb.ref[1].records.size() >= 8, "G1 never had 8 bursts in flight");
+      // Output 1 commits G1 disabled
+      LayerCfg off = g1;
+      off.owner = NONE;
+      tb.write_cfg(1, off);
+      tb.apply_cfg();
+      tb.disabled_layer = 1;
+      tb.start(0x2);
+      // Output 0 commits V0 onto G1's old range and starts its frame
+      LayerCfg moved = v0;
+      moved.ring[0].base = 0;
+      if (two_plane(moved.fmt)) moved.ring[1].base = moved.ring[0].size;
+      tb.write_cfg(2, moved);
+      tb.apply_cfg();
+      tb.start(0x4);
+      tb.wait_frames(400000);
+      frames++;
+      tb.drain(20000);
+      tb.disabled_layer = -1;
+      std::printf("memory: round %d, %llu late G1 beats dropped\n", round,
+                  (unsigned long long)tb.dr3_dropped);
+    }
+    CHECK(tb.dr3_dropped > 0, "no late beat of the released layer came back");
+    CHECK(tb.starved_pulses > 0, "slow memory never starved a plane");
+  } else if (test == "dr11_rate") {
+    // Four planes, interleaved read data at full rate, consumers always ready
+    tb.prm.latency_min = 20;
+    tb.prm.latency_max = 20;
+    tb.prm.fifo_depth = 16;
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      LayerCfg c;
+      c.owner = l % 2;
+      c.vis = true;
+      c.fmt = ARGB8888;
+      c.crop_w = c.src_w = 1920;
+      c.crop_h = c.src_h = 16;
+      c.pitch[0] = 1920 * 4;
+      c.base[0] = 0x1000000u * uint32_t(l + 1);
+      c.ring[0] = Ring{12 * l, 12, 48, 48, 2};
+      tb.write_cfg(l, c);
+    }
+    tb.apply_cfg();
+    tb.start(ALL);
+    tb.idle(2000);
+    uint64_t c0 = cycle_count, r0 = tb.r_beats, w0 = tb.pushed_words;
+    tb.idle(8000);
+    double in_rate = double(tb.r_beats - r0) / double(cycle_count - c0);
+    double out_rate = double(tb.pushed_words - w0) / double(cycle_count - c0);
+    std::printf("memory: read data %.3f beats per cycle (%.1f bytes), push %.3f words per cycle "
+                "(%.1f bytes)\n", in_rate, in_rate * 32, out_rate, out_rate * 32);
+    CHECK(in_rate >= 0.97, "read data rate %.3f below 32 bytes per clock", in_rate);
+    CHECK(out_rate >= 0.97, "push rate %.3f below 32 bytes per clock", out_rate);
+    tb.wait_frames(200000);
+    frames++;
+  } else if (test == "dr12_window") {
+    // Odd crops at the ends of the surface, every format, field fetch
+    tb.prm.pop = 0.7;
+    for (int round = 0; round < 300 * scale && error_count == 0; round++) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        LayerCfg c = random_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 200, true);
+        if (rng.chance(0.5)) {
+          c.src_x = c.crop_x;
+          c.src_w = c.crop_w;
+        }
+        if (rng.chance(0.5)) {
+          int i0 = c.crop_h - 1;
+          c.src_y = c.field_fetch ? c.crop_y + 2 * i0 : c.crop_y + i0;
+          c.src_h = 1;
+        }
+        tb.write_cfg(l, c);
+      }
+      tb.apply_cfg();
+      run_frames(2, 200000);
+    }
+  } else if (test == "cex_stray_ahead_of_burst") {
+    // A stray beat without RLAST reaches an ID whose burst is outstanding
+    tb.prm.latency_min = 40;
+    tb.prm.latency_max = 80;
+    for (int round = 0; round < 150 * scale && error_count == 0; round++) {
+      setup_all(true, 128);
+      tb.start(ALL);
+      tb.idle(rng.range(10, 30));
+      tb.force_stray_ahead = true;
+      tb.wait_frames(200000);
+      tb.drain(20000);
+      run_frames(1, 200000);
+    }
+    CHECK(tb.hits_seen > 0, "no layer was hit");
+  } else if (test == "cex_start_with_beats_in_pipeline") {
+    // Restart layers at every offset while their beats are on the way in
+    tb.prm.latency_min = 1;
+    tb.prm.latency_max = 6;
+    tb.prm.pop = 0.8;
+    for (int round = 0; round < 200 * scale && error_count == 0; round++) {
+      setup_all(true, 128);
+      tb.start(ALL);
+      for (int k = 0; k < 30; k++) {
+        tb.idle(rng.range(0, 12));
+        tb.start(1u << rng.range(0, 3));
+      }
+      tb.wait_frames(200000);
+      frames++;
+    }
+  } else if (test == "cex_rings_swapped_in_flight") {
+    // Two layers of one output exchange rings at a frame start
+    tb.prm.latency_min = 10;
+    tb.prm.latency_max = 200;
+    for (int round = 0; round < 150 * scale && error_count == 0; round++) {
+      LayerCfg a = random_layer(rng, 0, OUT0, 0, 12, false, 160, true);
+      LayerCfg b = random_layer(rng, 2, OUT0, 12, 12, true, 160, true);
+      tb.write_cfg(0, a);
+      tb.write_cfg(2, b);
+      tb.apply_cfg();
+      tb.start(0x5);
+      tb.idle(rng.range(20, 200));
+      std::swap(a.ring[0].base, b.ring[0].base);
+      if (two_plane(b.fmt)) b.ring[1].base = b.ring[0].base + b.ring[0].size;
+      tb.write_cfg(0, a);
+      tb.write_cfg(2, b);
+      tb.apply_cfg();
+      tb.start(0x5);
+      tb.wait_frames(200000);
+      frames++;
+    }
+  } else if (test == "cex_hit_then_start") {
+    // A start in the cycles right after a hit, and on the hit's own cycle
+    tb.prm.resp_error = 0.05;
+    tb.prm.latency_min = 2;
+    tb.prm.latency_max = 20;
+    for (int round = 0; round < 150 * scale && error_count == 0; round++) {
+      setup_all(true, 128);
+      tb.start(ALL);
+      for (int k = 0; k < 2000 && !tb.frames_done(); k++) {
+        // Start in the cycle the error beat is classified, in the cycle of
+        // the hit pulse, or in the cycle after it
+        const Beat& b = tb.accepted_prev;
+        int choice = rng.range(0, 2);
+        if (b.valid && b.resp >= 2 && b.id < NUM_LAYERS && choice == 0) {
+          tb.start(1u << b.id);
+        } else if (tb.expect_hit && choice == 1) {
+          tb.start(tb.expect_hit);
+        } else if (tb.expect_hit) {
+          unsigned hits = tb.expect_hit;
+          tb.step();
+          tb.start(hits);
+        } else {
+          tb.step();
+        }
+      }
+      tb.prm.resp_error = 0.0;
+      tb.drain(20000);
+      run_frames(1, 200000);
+      tb.prm.resp_error = 0.05;
+    }
+  } else if (test == "cex_one_grant_fifo") {
+    // Consumers that hold one grant: room only when empty
+    tb.prm.fifo_depth = 2;
+    tb.prm.pop = 0.4;
+    for (int round = 0; round < 100 * scale && error_count == 0; round++) {
+      setup_all(true, 128);
+      run_frames(3, 200000);
+    }
+  } else if (test == "cex_partner_oldest_of_plane") {
+    // Short rows of many planes, read data interleaved beat by beat
+    tb.prm.latency_min = 1;
+    tb.prm.latency_max = 3;
+    for (int round = 0; round < 300 * scale && error_count == 0; round++) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        LayerCfg c = random_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 40, true);
+        tb.write_cfg(l, c);
+      }
+      tb.apply_cfg();
+      run_frames(3, 200000);
+    }
+  } else if (test == "cex_lost_rlast") {
+    // The last beat of a frame's last burst comes back with another ID. The
+    // layer is hit once the ID has been quiet long enough, or its next frame
+    // waits until then, and the frame after the loss is exact.
+    tb.prm.latency_min = 5;
+    tb.prm.latency_max = 50;
+    for (int round = 0; round < 2 * scale && error_count == 0; round++) {
+      setup_all(true, 128);
+      tb.prm.lost_last = 1.0;
+      tb.start(ALL);
+      if (round % 2 == 0) {
+        tb.wait_frames(3 * LOST_CYCLES);
+      } else {
+        tb.idle(rng.range(200, 2000));
+      }
+      tb.prm.lost_last = 0.0;
+      run_frames(1, 4 * LOST_CYCLES);
+      tb.drain(4 * LOST_CYCLES);
+    }
+    CHECK(tb.lost_sent > 0 && tb.lost_events > 0, "no last beat was lost");
+    std::printf("memory: %llu last beats lost, %llu times bursts forgotten\n",
+                (unsigned long long)tb.lost_sent, (unsigned long long)tb.lost_events);
+  } else if (test == "reset_mid_traffic") {
+    tb.prm.latency_min = 2;
+    tb.prm.latency_max = 60;
+    tb.prm.pop = 0.6;
+    for (int round = 0; round < 150 * scale && error_count == 0; round++) {
+      setup_all(true, 160);
+      tb.start(ALL);
+      tb.idle(rng.range(1, 400));
+      tb.reset_now = true;
+      tb.idle(rng.range(1, 8));
+      tb.reset_now = false;
+      // Start in the first cycle after the reset
+      run_frames(2, 200000);
+    }
+  } else if (test == "random") {
+    tb.prm.latency_min = rng.range(1, 20);
+    tb.prm.latency_max = tb.prm.latency_min + rng.range(0, 300);
+    tb.prm.arready = 0.5 + 0.5 * rng.range(0, 100) / 100.0;
+    tb.prm.r_stall = rng.range(0, 30) / 100.0;
+    tb.prm.pop = 0.3 + rng.range(0, 70) / 100.0;
+    tb.prm.fifo_depth = 2 * rng.range(1, 6);
+    tb.prm.resp_error = 0.004;
+    tb.prm.early_last = 0.004;
+    tb.prm.late_last = 0.004;
+    tb.prm.stray = 0.002;
+    tb.prm.stray_foreign = 0.001;
+    tb.prm.lost_last = 0.002;
+    for (int round = 0; round < 400 * scale && error_count == 0; round++) {
+      setup_all(true, 200);
+      int n = rng.range(1, 3);
+      for (int f = 0; f < n; f++) {
+        tb.start(ALL);
+        // Frames often end early, as when an output falls behind
+        if (rng.chance(0.3)) {
+          tb.idle(rng.range(1, 300));
+        } else {
+          tb.wait_frames(400000);
+        }
+        frames++;
+      }
+      if (rng.chance(0.2)) {
+        tb.reset_now = true;
+        tb.idle(rng.range(1, 4));
+        tb.reset_now = false;
+      }
+      if (round % 50 == 49) {
+        std::printf("memory: round %d, %llu cycles, %llu hits\n", round + 1,
+                    (unsigned long long)cycle_count, (unsigned long long)tb.hits_seen);
+      }
+    }
+    tb.prm.resp_error = tb.prm.early_last = tb.prm.late_last = 0.0;
+    tb.prm.stray = tb.prm.stray_foreign = tb.prm.lost_last = 0.0;
+    tb.drain(40000);
+    run_frames(2, 400000);
+    CHECK(tb.urgent_first > 0 && tb.normal_first > 0, "first bursts of one QoS class only");
+    CHECK(tb.urgent_cycles > 0 && tb.starved_pulses > 0, "never urgent or never starved");
+  } else {
+    std::printf("FAIL: unknown test %s\n", test.c_str());
+    return 1;
+  }
+
+  tb.drain(100000);
+  std::printf("memory: %llu cycles, %d frames, %llu bursts, %llu beats, %llu words pushed, "
+              "%llu most in flight\n",
+              (unsigned long long)cycle_count, frames, (unsigned long long)tb.ar_count,
+              (unsigned long long)tb.r_beats, (unsigned long long)tb.pushed_words,
+              (unsigned long long)tb.max_in_flight);
+  std::printf("memory: %llu first bursts urgent, %llu normal, %llu urgent cycles, "
+              "%llu starved pulses\n",
+              (unsigned long long)tb.urgent_first, (unsigned long long)tb.normal_first,
+              (unsigned long long)tb.urgent_cycles, (unsigned long long)tb.starved_pulses);
+  std::printf("memory: %llu faults, %llu strays, %llu bus errors, %llu hits\n",
+              (unsigned long long)tb.faults_sent, (unsigned long long)tb.strays_sent,
+              (unsigned long long)tb.errors_seen, (unsigned long long)tb.hits_seen);
+  top->final();
+  delete top;
+  if (error_count != 0) {
+    std::printf("FAIL: %s, %d errors\n", test.c_str(), error_count);
+    return 1;
+  }
+  std::printf("PASS: %s\n", test.c_str());
+  return 0;
+}

@@ -1,0 +1,254 @@
+// Plane address generator
+
+module mdp_fetch_agen
+  import mdp_pkg::*;
+#(
+    parameter  bit          CHROMA      = 1'b0,
+    localparam int unsigned BEAT_SHIFT  = $clog2(AXI_BEAT_BYTES),
+    localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_SHIFT
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // Only the format, geometry and surface fields of the bank are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  layer_cfg_t                   i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         i_start,
+    input  logic                         i_field,
+    input  logic                         i_abort,
+    output logic                         o_valid,
+    output logic       [BEAT_ADDR_W-1:0] o_beat_addr,
+    output logic       [            2:0] o_beats,
+    input  logic                         i_take,
+    output logic                         o_active
+);
+
+  localparam int unsigned POS_W = COORD_W + 1;
+  localparam int unsigned BYTE_W = COORD_W + 3;
+  localparam int unsigned ROW_BEATS_W = BYTE_W - BEAT_SHIFT + 1;
+  localparam int unsigned STEP_W_BEATS = PITCH_W - BEAT_SHIFT + 1;
+  localparam int unsigned SETUP_STEPS = 7;
+
+  typedef enum logic [1:0] {
+    AGEN_IDLE,
+    AGEN_SETUP,
+    AGEN_RUN
+  } agen_state_e;
+
+  agen_state_e state_r;
+  logic [2:0] step_r;
+
+  // Frame settings latched at the start
+  logic [COORD_W-1:0] src_x_r;
+  logic [COORD_W-1:0] src_y_r;
+  logic [COORD_W-1:0] src_w_r;
+  logic [COORD_W-1:0] src_h_r;
+  logic [COORD_W-1:0] crop_x_r;
+  logic [COORD_W-1:0] crop_y_r;
+  logic [COORD_W-1:0] crop_w_r;
+  logic [COORD_W-1:0] crop_h_r;
+  logic [BEAT_ADDR_W-1:0] base_beat_r;
+  logic [PITCH_W-1:0] pitch_r;
+  logic [2:0] unit_bytes_r;
+  logic by_sample_r;
+  logic field_fetch_r;
+  logic parity_r;
+
+  // Setup values
+  logic [POS_W-1:0] x_end_r;
+  logic [POS_W-1:0] x_last_r;
+  logic [POS_W-1:0] crop_x_last_r;
+  logic [POS_W-1:0] y_end_r;
+  logic [POS_W-1:0] crop_y_last_r;
+  logic [POS_W-1:0] unit_first_r;
+  logic [POS_W-1:0] unit_last_r;
+  logic [POS_W-1:0] row_first_r;
+  logic [POS_W-1:0] row_last_r;
+  logic [BYTE_W-1:0] byte_first_r;
+  logic [BYTE_W-1:0] byte_last_r;
+  logic [POS_W-1:0] rows_r;
+  logic [BEAT_ADDR_W-1:0] row_offset_r;
+  logic [ROW_BEATS_W-1:0] first_beat_r;
+  logic [ROW_BEATS_W-1:0] row_beats_r;
+  logic [STEP_W_BEATS-1:0] step_beats_r;
+  logic [BEAT_ADDR_W-1:0] row_beat_r;
+
+  // Walk
+  logic [BEAT_ADDR_W-1:0] cur_r;
+  logic [BEAT_ADDR_W-1:0] next_row_r;
+  logic [ROW_BEATS_W-1:0] row_left_r;
+  logic [POS_W-1:0] rows_left_r;
+
+  logic plane_used;
+  logic [2:0] unit_bytes;
+  logic by_sample;
+  logic [2:0] to_boundary;
+  logic [2:0] burst_beats;
+  logic row_done;
+
+  // Select the bytes per unit and whether units are chroma samples
+  always_comb begin
+    plane_used = 1'b1;
+    by_sample  = 1'b0;
+    unit_bytes = 3'd4;
+    if (CHROMA) begin
+      by_sample  = 1'b1;
+      unit_bytes = (i_cfg.fmt == FMT_P010) ? 3'd4 : 3'd2;
+      plane_used = (i_cfg.fmt == FMT_NV12) || (i_cfg.fmt == FMT_NV21) || (i_cfg.fmt == FMT_P010);
+    end else begin
+      unique case (i_cfg.fmt)
+        FMT_RGB888: unit_bytes = 3'd3;
+        FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_P010: unit_bytes = 3'd2;
+        FMT_INDEX8, FMT_NV12, FMT_NV21: unit_bytes = 3'd1;
+        FMT_UYVY, FMT_YUY2: begin
+          unit_bytes = 3'd4;
+          by_sample  = 1'b1;
+        end
+        default: unit_bytes = 3'd4;
+      endcase
+    end
+  end
+
+  // Multiply a unit index by 1 to 4 bytes
+  function automatic logic [BYTE_W-1:0] unit_to_byte(input logic [POS_W-1:0] unit,
+                                                     input logic [2:0] bytes);
+    logic [BYTE_W-1:0] wide;
+    wide = BYTE_W'(unit);
+    unique case (bytes)
+      3'd1: return wide;
+      3'd2: return wide << 1;
+      3'd3: return (wide << 1) + wide;
+      default: return wide << 2;
+    endcase
+  endfunction
+
+  function automatic logic [POS_W-1:0] min_pos(input logic [POS_W-1:0] a,
+                                               input logic [POS_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Latch the frame and walk the setup steps
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      src_x_r <= i_cfg.src_x;
+      src_y_r <= i_cfg.src_y;
+      src_w_r <= i_cfg.src_w;
+      src_h_r <= i_cfg.src_h;
+      crop_x_r <= i_cfg.crop_x;
+      crop_y_r <= i_cfg.crop_y;
+      crop_w_r <= i_cfg.crop_w;
+      crop_h_r <= i_cfg.crop_h;
+      base_beat_r <= CHROMA ? i_cfg.base1[AXI_ADDR_W-1:BEAT_SHIFT] :
+          i_cfg.base0[AXI_ADDR_W-1:BEAT_SHIFT];
+      pitch_r <= CHROMA ? i_cfg.pitch1 : i_cfg.pitch0;
+      unit_bytes_r <= unit_bytes;
+      by_sample_r <= by_sample;
+      field_fetch_r <= i_cfg.field_fetch && !CHROMA;
+      parity_r <= i_field;
+    end
+
+    // Ends of the needed columns and rows
+    x_end_r <= POS_W'(src_x_r) + POS_W'(src_w_r);
+    x_last_r <= POS_W'(src_x_r) + POS_W'(src_w_r) - 1'b1;
+    crop_x_last_r <= POS_W'(crop_x_r) + POS_W'(crop_w_r) - 1'b1;
+    y_end_r <= POS_W'(src_y_r) + POS_W'(src_h_r);
+    crop_y_last_r <= POS_W'(crop_y_r) + POS_W'(crop_h_r) - 1'b1;
+
+    // Units and rows, chroma samples where the plane is subsampled
+    if (by_sample_r) begin
+      unit_first_r <= POS_W'(src_x_r >> 1);
+      unit_last_r  <= min_pos(x_end_r >> 1, crop_x_last_r >> 1);
+    end else begin
+      unit_first_r <= POS_W'(src_x_r);
+      unit_last_r  <= x_last_r;
+    end
+    if (CHROMA) begin
+      row_first_r <= POS_W'(src_y_r >> 1);
+    end else begin
+      row_first_r <= POS_W'(src_y_r) + POS_W'(field_fetch_r && parity_r);
+    end
+    row_last_r <= min_pos(y_end_r >> 1, crop_y_last_r >> 1);
+
+    // Bytes of the row and the row count
+    byte_first_r <= unit_to_byte(unit_first_r, unit_bytes_r);
+    byte_last_r <= unit_to_byte(unit_last_r, unit_bytes_r) + BYTE_W'(unit_bytes_r) - 1'b1;
+    rows_r <= CHROMA ? (row_last_r - row_first_r + 1'b1) : POS_W'(src_h_r);
+
+    // Beats of a row, row offset and row step
+    first_beat_r <= ROW_BEATS_W'(byte_first_r >> BEAT_SHIFT);
+    row_beats_r <= ROW_BEATS_W'(byte_last_r >> BEAT_SHIFT) -
+        ROW_BEATS_W'(byte_first_r >> BEAT_SHIFT) + 1'b1;
+    row_offset_r <= BEAT_ADDR_W'((row_first_r * pitch_r) >> BEAT_SHIFT);
+    step_beats_r <= field_fetch_r ? STEP_W_BEATS'(pitch_r >> (BEAT_SHIFT - 1)) :
+        STEP_W_BEATS'(pitch_r >> BEAT_SHIFT);
+
+    // First beat of the first row
+    row_beat_r <= base_beat_r + row_offset_r;
+  end
+
+  // Size the next burst: up to four beats, never across 128 bytes
+  assign to_boundary = 3'd4 - {1'b0, cur_r[1:0]};
+  assign burst_beats = (row_left_r < ROW_BEATS_W'(to_boundary)) ? row_left_r[2:0] : to_boundary;
+  assign row_done = row_left_r == ROW_BEATS_W'(burst_beats);
+
+  // Run the setup, then one burst per take
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= AGEN_IDLE;
+      step_r <= '0;
+      cur_r <= '0;
+      next_row_r <= '0;
+      row_left_r <= '0;
+      rows_left_r <= '0;
+    end else if (i_start) begin
+      state_r <= (i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used) ? AGEN_SETUP : AGEN_IDLE;
+      step_r  <= '0;
+    end else if (i_abort) begin
+      state_r <= AGEN_IDLE;
+    end else begin
+      unique case (state_r)
+        AGEN_SETUP: begin
+          step_r <= step_r + 1'b1;
+          if (step_r == 3'(SETUP_STEPS - 2)) begin
+            cur_r <= row_beat_r + BEAT_ADDR_W'(first_beat_r);
+          end
+          if (step_r == 3'(SETUP_STEPS - 1)) begin
+            next_row_r <= cur_r + BEAT_ADDR_W'(step_beats_r);
+            row_left_r <= row_beats_r;
+            rows_left_r <= rows_r;
+            state_r <= AGEN_RUN;
+          end
+        end
+        AGEN_RUN: begin
+          if (i_take) begin
+            if (!row_done) begin
+              cur_r <= cur_r + BEAT_ADDR_W'(burst_beats);
+              row_left_r <= row_left_r - ROW_BEATS_W'(burst_beats);
+            end else if (rows_left_r == POS_W'(1)) begin
+              state_r <= AGEN_IDLE;
+            end else begin
+              cur_r <= next_row_r;
+              next_row_r <= next_row_r + BEAT_ADDR_W'(step_beats_r);
+              row_left_r <= row_beats_r;
+              rows_left_r <= rows_left_r - 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign o_valid = state_r == AGEN_RUN;
+  assign o_beat_addr = cur_r;
+  assign o_beats = burst_beats;
+  assign o_active = state_r != AGEN_IDLE;
+
+  take_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
+
+  burst_in_128_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> (burst_beats != 3'd0) && ({1'b0, cur_r[1:0]} + burst_beats <= 3'd4));
+
+endmodule

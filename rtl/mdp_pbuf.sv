@@ -1,0 +1,371 @@
+// Pixel buffer: rings, staging queue, RAM slots and push ports
+
+module mdp_pbuf
+  import mdp_pkg::*;
+#(
+    localparam int unsigned PLANE_W = $clog2(NUM_PLANES),
+    localparam int unsigned FREE_W  = $clog2(PBUF_WORDS + 1)
+) (
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input layer_cfg_t [NUM_LAYERS-1:0] i_layer_cfg,
+    input logic       [NUM_LAYERS-1:0] i_layer_start,
+    input logic       [NUM_LAYERS-1:0] i_layer_hit,
+
+    // Fetch: plane state
+    input  logic [NUM_PLANES-1:0]             i_plane_active,
+    output logic [NUM_PLANES-1:0]             o_plane_request,
+    output logic [NUM_PLANES-1:0]             o_plane_urgent,
+    output logic [NUM_PLANES-1:0][FREE_W-1:0] o_plane_free,
+    output logic                              o_stage_ready,
+
+    // Fetch: reservations and beats
+    input logic                  i_issue_valid,
+    input logic [   PLANE_W-1:0] i_issue_plane,
+    input logic [           2:0] i_issue_beats,
+    input logic                  i_beat_valid,
+    input logic [   PLANE_W-1:0] i_beat_plane,
+    input logic [AXI_DATA_W-1:0] i_beat_data,
+    input logic                  i_beat_publish,
+    input logic [           2:0] i_beat_burst,
+
+    // Push ports of the layers
+    output logic [      NUM_PLANES-1:0]                 o_pb_valid,
+    output logic [PBUF_GRANT_WORDS-1:0]                 o_pb_wvalid,
+    output logic [PBUF_GRANT_WORDS-1:0][AXI_DATA_W-1:0] o_pb_data,
+    input  logic [      NUM_PLANES-1:0]                 i_pb_room,
+
+    // Status
+    output logic [NUM_PLANES-1:0] o_starved,
+    output logic                  o_urgent
+);
+
+  localparam int unsigned STAGE_DEPTH = 8;
+  localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned COLUMNS = 2;
+  localparam int unsigned ROW_W = PBUF_WORD_AW - 1;
+  localparam int unsigned LAYER_W = $clog2(NUM_LAYERS);
+  localparam int unsigned FILL_W = FREE_W;
+
+  // Beats already past the R handshake can still arrive after RREADY drops:
+  // one in the fetch's R register and one in its output register
+  localparam int unsigned STAGE_MARGIN = 3;
+
+  localparam logic [NUM_PLANES-1:0][LAYER_W-1:0] PLANE_LAYER = {
+    LAYER_W'(LAYER_V1),
+    LAYER_W'(LAYER_V1),
+    LAYER_W'(LAYER_V0),
+    LAYER_W'(LAYER_V0),
+    LAYER_W'(LAYER_G1),
+    LAYER_W'(LAYER_G0)
+  };
+  localparam logic [NUM_PLANES-1:0] PLANE_CHROMA = 6'b101000;
+
+  logic [   NUM_PLANES-1:0]                   flush;
+  logic [   NUM_PLANES-1:0]                   load;
+
+  // Ring tables
+  logic [   NUM_PLANES-1:0][             2:0] reserve;
+  logic [   NUM_PLANES-1:0]                   push_plane;
+  logic [   NUM_PLANES-1:0][             3:0] publish;
+  logic [   NUM_PLANES-1:0][             1:0] grant;
+  logic [   NUM_PLANES-1:0][             1:0] release_words;
+  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] write_addr;
+  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] read_addr0;
+  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] read_addr1;
+  logic [   NUM_PLANES-1:0][      FILL_W-1:0] level;
+  logic [   NUM_PLANES-1:0]                   pending;
+
+  // Staging queue
+  logic                                       stage_push;
+  logic                                       stage_take;
+  logic [STAGE_COUNT_W-1:0]                   stage_count;
+  logic [STAGE_COUNT_W-1:0]                   stage_count_next;
+  logic                                       head_valid;
+  logic                                       head_live;
+  logic [      PLANE_W-1:0]                   head_plane;
+  logic [ PBUF_WORD_AW-1:0]                   head_addr;
+  logic [   AXI_DATA_W-1:0]                   head_data;
+  logic                                       head_publish;
+  logic [              2:0]                   head_burst;
+  logic                                       pair_valid;
+  logic                                       pair_live;
+  logic [      PLANE_W-1:0]                   pair_plane;
+  logic [ PBUF_WORD_AW-1:0]                   pair_addr;
+  logic [   AXI_DATA_W-1:0]                   pair_data;
+  logic                                       pair_publish;
+  logic [              2:0]                   pair_burst;
+
+  // Slot decision and RAM command
+  logic                                       wslot_r;
+  logic                                       write_next;
+  logic [   NUM_PLANES-1:0]                   busy;
+  logic [   NUM_PLANES-1:0]                   readable;
+  logic                                       pick_valid;
+  logic [      PLANE_W-1:0]                   pick;
+  logic [      PLANE_W-1:0]                   rr_r;
+  logic [              1:0]                   pick_words;
+  logic                                       cmd_write_r;
+  logic [      COLUMNS-1:0]                   cmd_wvalid_r;
+  logic [      COLUMNS-1:0][     PLANE_W-1:0] cmd_wplane_r;
+  logic [      COLUMNS-1:0][       ROW_W-1:0] cmd_row_r;
+  logic [      COLUMNS-1:0][  AXI_DATA_W-1:0] cmd_wdata_r;
+  logic [      COLUMNS-1:0]                   cmd_wpublish_r;
+  logic [      COLUMNS-1:0][             2:0] cmd_wburst_r;
+  logic                                       cmd_read_r;
+  logic [      PLANE_W-1:0]                   cmd_rplane_r;
+  logic [              1:0]                   cmd_rwords_r;
+  logic                                       cmd_rfirst_r;
+  logic [      COLUMNS-1:0]                   ram_en;
+  logic [      COLUMNS-1:0]                   ram_we;
+  logic [      COLUMNS-1:0][  AXI_DATA_W-1:0] ram_rdata;
+  logic [      COLUMNS-1:0]                   write_live;
+  logic                                       read_live;
+
+  // Read pipeline
+  logic                                       data_valid_r;
+  logic [      PLANE_W-1:0]                   data_plane_r;
+  logic [              1:0]                   data_words_r;
+  logic                                       data_first_r;
+  logic                                       out_valid_r;
+  logic [      PLANE_W-1:0]                   out_plane_r;
+  logic [              1:0]                   out_words_r;
+
+  // Flush a layer's planes at its start and at a hit, load rings at start
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
+    assign flush[p] = i_layer_start[PLANE_LAYER[p]] || i_layer_hit[PLANE_LAYER[p]];
+    assign load[p] = i_layer_start[PLANE_LAYER[p]];
+    assign reserve[p] = (i_issue_valid && (i_issue_plane == PLANE_W'(p))) ? i_issue_beats : '0;
+    assign push_plane[p] = stage_push && (i_beat_plane == PLANE_W'(p));
+
+    mdp_pbuf_ring u_ring (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_cfg       (i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]]),
+        .i_load      (load[p]),
+        .i_flush     (flush[p]),
+        .i_active    (i_plane_active[p]),
+        .i_reserve   (reserve[p]),
+        .i_push      (push_plane[p]),
+        .i_publish   (publish[p]),
+        .i_grant     (grant[p]),
+        .i_release   (release_words[p]),
+        .o_write_addr(write_addr[p]),
+        .o_read_addr0(read_addr0[p]),
+        .o_read_addr1(read_addr1[p]),
+        .o_level     (level[p]),
+        .o_free      (o_plane_free[p]),
+        .o_request   (o_plane_request[p]),
+        .o_urgent    (o_plane_urgent[p]),
+        .o_pending   (pending[p])
+    );
+  end
+
+  // Stage returning beats at their plane's write pointer
+  assign stage_push = i_beat_valid && !flush[i_beat_plane];
+
+  mdp_pbuf_stage #(
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (stage_push),
+      .i_plane       (i_beat_plane),
+      .i_addr        (write_addr[i_beat_plane]),
+      .i_data        (i_beat_data),
+      .i_publish     (i_beat_publish),
+      .i_burst       (i_beat_burst),
+      .i_flush       (flush),
+      .i_take        (stage_take),
+      .o_count       (stage_count),
+      .o_count_next  (stage_count_next),
+      .o_head_valid  (head_valid),
+      .o_head_live   (head_live),
+      .o_head_plane  (head_plane),
+      .o_head_addr   (head_addr),
+      .o_head_data   (head_data),
+      .o_head_publish(head_publish),
+      .o_head_burst  (head_burst),
+      .o_pair_valid  (pair_valid),
+      .o_pair_live   (pair_live),
+      .o_pair_plane  (pair_plane),
+      .o_pair_addr   (pair_addr),
+      .o_pair_data   (pair_data),
+      .o_pair_publish(pair_publish),
+      .o_pair_burst  (pair_burst)
+  );
+
+  // Decide the next slot: write staged beats in a write slot, else read
+  assign write_next = !wslot_r && head_valid;
+  assign stage_take = write_next;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      busy[p] = (cmd_read_r && (cmd_rplane_r == PLANE_W'(p))) ||
+          (data_valid_r && (data_plane_r == PLANE_W'(p))) ||
+          (out_valid_r && (out_plane_r == PLANE_W'(p)));
+      readable[p] = (level[p] != '0) && i_pb_room[p] && !busy[p] && !flush[p];
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int i = NUM_PLANES - 1; i >= 0; i--) begin
+      logic [PLANE_W:0] index;
+      index = {1'b0, rr_r} + (PLANE_W + 1)'(i);
+      if (index >= (PLANE_W + 1)'(NUM_PLANES)) begin
+        index = index - (PLANE_W + 1)'(NUM_PLANES);
+      end
+      if (!write_next && readable[index[PLANE_W-1:0]]) begin
+        pick_valid = 1'b1;
+        pick = index[PLANE_W-1:0];
+      end
+    end
+    pick_words = (level[pick] >= FILL_W'(PBUF_GRANT_WORDS)) ? 2'd2 : 2'd1;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      grant[p] = (pick_valid && (pick == PLANE_W'(p))) ? pick_words : 2'd0;
+    end
+  end
+
+  // Register the RAM command of the next slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wslot_r <= 1'b0;
+      rr_r <= '0;
+      cmd_write_r <= 1'b0;
+      cmd_wvalid_r <= '0;
+      cmd_read_r <= 1'b0;
+    end else begin
+      wslot_r <= !wslot_r;
+      cmd_write_r <= write_next;
+      cmd_wvalid_r <= '0;
+      if (write_next) begin
+        cmd_wvalid_r[head_addr[0]] <= head_live && !flush[head_plane];
+        if (pair_valid) begin
+          cmd_wvalid_r[pair_addr[0]] <= pair_live && !flush[pair_plane];
+        end
+      end
+      cmd_read_r <= pick_valid;
+      if (pick_valid) begin
+        rr_r <= (pick == PLANE_W'(NUM_PLANES - 1)) ? '0 : pick + 1'b1;
+      end
+    end
+    if (write_next) begin
+      cmd_wplane_r[head_addr[0]] <= head_plane;
+      cmd_row_r[head_addr[0]] <= head_addr[PBUF_WORD_AW-1:1];
+      cmd_wdata_r[head_addr[0]] <= head_data;
+      cmd_wpublish_r[head_addr[0]] <= head_publish;
+      cmd_wburst_r[head_addr[0]] <= head_burst;
+      if (pair_valid) begin
+        cmd_wplane_r[pair_addr[0]] <= pair_plane;
+        cmd_row_r[pair_addr[0]] <= pair_addr[PBUF_WORD_AW-1:1];
+        cmd_wdata_r[pair_addr[0]] <= pair_data;
+        cmd_wpublish_r[pair_addr[0]] <= pair_publish;
+        cmd_wburst_r[pair_addr[0]] <= pair_burst;
+      end
+    end else if (pick_valid) begin
+      cmd_rplane_r <= pick;
+      cmd_rwords_r <= pick_words;
+      cmd_rfirst_r <= read_addr0[pick][0];
+      cmd_row_r[read_addr0[pick][0]] <= read_addr0[pick][PBUF_WORD_AW-1:1];
+      cmd_row_r[!read_addr0[pick][0]] <= read_addr1[pick][PBUF_WORD_AW-1:1];
+    end
+  end
+
+  // Drive the RAM; a flush in this cycle cancels the slot's beats of that plane
+  always_comb begin
+    read_live = i_rst_n && cmd_read_r && !flush[cmd_rplane_r];
+    for (int c = 0; c < COLUMNS; c++) begin
+      write_live[c] = i_rst_n && cmd_write_r && cmd_wvalid_r[c] && !flush[cmd_wplane_r[c]];
+      ram_we[c] = write_live[c];
+      ram_en[c] = write_live[c] ||
+          (read_live && ((cmd_rfirst_r == c[0]) || (cmd_rwords_r == 2'd2)));
+    end
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      publish[p] = '0;
+      release_words[p] = '0;
+      for (int c = 0; c < COLUMNS; c++) begin
+        if (write_live[c] && cmd_wpublish_r[c] && (cmd_wplane_r[c] == PLANE_W'(p))) begin
+          publish[p] = publish[p] + 4'(cmd_wburst_r[c]);
+        end
+      end
+      if (read_live && (cmd_rplane_r == PLANE_W'(p))) begin
+        release_words[p] = cmd_rwords_r;
+      end
+    end
+  end
+
+  mdp_pbuf_ram u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_row  (cmd_row_r),
+      .i_wdata(cmd_wdata_r),
+      .o_rdata(ram_rdata)
+  );
+
+  // Carry reads to the push port, dropping planes flushed on the way
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_valid_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      data_valid_r <= read_live;
+      out_valid_r  <= data_valid_r && !flush[data_plane_r];
+    end
+    if (read_live) begin
+      data_plane_r <= cmd_rplane_r;
+      data_words_r <= cmd_rwords_r;
+      data_first_r <= cmd_rfirst_r;
+    end
+    if (data_valid_r) begin
+      out_plane_r  <= data_plane_r;
+      out_words_r  <= data_words_r;
+      o_pb_data[0] <= ram_rdata[data_first_r];
+      o_pb_data[1] <= ram_rdata[!data_first_r];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      o_pb_valid[p] = out_valid_r && (out_plane_r == PLANE_W'(p)) && !flush[p];
+    end
+    o_pb_wvalid = {out_valid_r && (out_words_r == 2'd2), out_valid_r};
+  end
+
+  // Throttle read data and report status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stage_ready <= 1'b0;
+      o_starved <= '0;
+      o_urgent <= 1'b0;
+    end else begin
+      o_stage_ready <= 32'(stage_count_next) + STAGE_MARGIN <= STAGE_DEPTH;
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p];
+      end
+      o_urgent <= |o_plane_urgent;
+    end
+  end
+
+  push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pb_valid & ~i_pb_room) == '0);
+
+  push_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pb_valid));
+
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_check
+    row_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ram_en[c] |-> 32'(cmd_row_r[c]) < PBUF_WORDS / COLUMNS);
+  end
+
+  write_in_write_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_write_r |-> wslot_r && !cmd_read_r);
+
+  stage_push_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid |-> 32'(stage_count) < STAGE_DEPTH || stage_take);
+
+endmodule

@@ -1,0 +1,141 @@
+// Ring state of one plane
+
+module mdp_pbuf_ring
+  import mdp_pkg::*;
+#(
+    localparam int unsigned ADDR_W = PBUF_WORD_AW,
+    localparam int unsigned FILL_W = $clog2(PBUF_WORDS + 1)
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  ring_cfg_t              i_cfg,
+    input  logic                   i_load,
+    input  logic                   i_flush,
+    input  logic                   i_active,
+    input  logic      [       2:0] i_reserve,
+    input  logic                   i_push,
+    input  logic      [       3:0] i_publish,
+    input  logic      [       1:0] i_grant,
+    input  logic      [       1:0] i_release,
+    output logic      [ADDR_W-1:0] o_write_addr,
+    output logic      [ADDR_W-1:0] o_read_addr0,
+    output logic      [ADDR_W-1:0] o_read_addr1,
+    output logic      [FILL_W-1:0] o_level,
+    output logic      [FILL_W-1:0] o_free,
+    output logic                   o_request,
+    output logic                   o_urgent,
+    output logic                   o_pending
+);
+
+  localparam int unsigned SEG_WORDS_SHIFT = $clog2(PBUF_SEG_BYTES / AXI_BEAT_BYTES);
+  localparam int unsigned THRESH_SHIFT = $clog2(PBUF_THRESH_UNIT / AXI_BEAT_BYTES);
+  localparam int unsigned THRESH_WORDS_W = PBUF_THRESH_W + THRESH_SHIFT;
+
+  logic [        ADDR_W-1:0] base_r;
+  logic [        FILL_W-1:0] size_r;
+  logic [THRESH_WORDS_W-1:0] low_r;
+  logic [THRESH_WORDS_W-1:0] high_r;
+  logic [THRESH_WORDS_W-1:0] urgent_r;
+  logic [        FILL_W-1:0] wr_r;
+  logic [        FILL_W-1:0] rd_r;
+  logic [        FILL_W-1:0] level_r;
+  logic [        FILL_W-1:0] used_r;
+  logic [        FILL_W-1:0] free_r;
+  logic                      filling_r;
+  logic [        FILL_W-1:0] wr_next;
+  logic [        FILL_W-1:0] rd_plus_one;
+  logic [        FILL_W-1:0] rd_plus_two;
+  logic [        FILL_W-1:0] rd_second;
+  logic [        FILL_W-1:0] rd_third;
+  logic [        FILL_W-1:0] rd_next;
+  logic                      request;
+
+  // Step the ring pointers with wrap at the ring size
+  // Both read steps are formed from registers so that the grant, which comes
+  // late from the read arbiter, only selects one of them.
+  assign wr_next = (wr_r + 1'b1 == size_r) ? '0 : wr_r + 1'b1;
+  assign rd_plus_one = rd_r + 1'b1;
+  assign rd_plus_two = rd_r + FILL_W'(2);
+  assign rd_second = (rd_plus_one == size_r) ? '0 : rd_plus_one;
+  assign rd_third = (rd_plus_two >= size_r) ? rd_plus_two - size_r : rd_plus_two;
+
+  always_comb begin
+    unique case (i_grant)
+      2'd1: rd_next = rd_second;
+      2'd2: rd_next = rd_third;
+      default: rd_next = rd_r;
+    endcase
+  end
+
+  // Request from LOW until HIGH, counting reserved space
+  assign request = i_active && (32'(used_r) < 32'(high_r)) &&
+      (filling_r || (32'(used_r) < 32'(low_r)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r <= '0;
+      size_r <= '0;
+      low_r <= '0;
+      high_r <= '0;
+      urgent_r <= '0;
+    end else if (i_load) begin
+      base_r <= ADDR_W'(i_cfg.base) << SEG_WORDS_SHIFT;
+      size_r <= FILL_W'(i_cfg.size) << SEG_WORDS_SHIFT;
+      low_r <= THRESH_WORDS_W'(i_cfg.low) << THRESH_SHIFT;
+      high_r <= THRESH_WORDS_W'(i_cfg.high) << THRESH_SHIFT;
+      urgent_r <= THRESH_WORDS_W'(i_cfg.urgent) << THRESH_SHIFT;
+    end
+  end
+
+  // Empty the ring at a flush, else account for this cycle's traffic
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_r <= '0;
+      rd_r <= '0;
+      level_r <= '0;
+      used_r <= '0;
+      free_r <= '0;
+      filling_r <= 1'b0;
+    end else if (i_flush) begin
+      wr_r <= '0;
+      rd_r <= '0;
+      level_r <= '0;
+      used_r <= '0;
+      free_r <= i_load ? (FILL_W'(i_cfg.size) << SEG_WORDS_SHIFT) : size_r;
+      filling_r <= 1'b0;
+    end else begin
+      if (i_push) begin
+        wr_r <= wr_next;
+      end
+      rd_r <= rd_next;
+      level_r <= level_r + FILL_W'(i_publish) - FILL_W'(i_grant);
+      used_r <= used_r + FILL_W'(i_reserve) - FILL_W'(i_release);
+      free_r <= free_r - FILL_W'(i_reserve) + FILL_W'(i_release);
+      filling_r <= request;
+    end
+  end
+
+  assign o_write_addr = base_r + ADDR_W'(wr_r);
+  assign o_read_addr0 = base_r + ADDR_W'(rd_r);
+  assign o_read_addr1 = base_r + ADDR_W'(rd_second);
+  assign o_level = level_r;
+  assign o_free = free_r;
+  assign o_request = request;
+  assign o_pending = i_active || (used_r != '0);
+  assign o_urgent = o_pending && (32'(level_r) < 32'(urgent_r));
+
+  reservation_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_flush |-> (32'(i_reserve) <= 32'(free_r)));
+
+  data_within_reservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= used_r);
+
+  reservation_within_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r + free_r == size_r);
+
+  grant_within_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_flush |-> (32'(i_grant) <= 32'(level_r)));
+
+endmodule
