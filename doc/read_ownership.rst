@@ -73,7 +73,7 @@ The RAM is two columns of 256-bit words. Even cycles are write slots and odd cyc
 a write slot with nothing staged is given to a read. The decision for a slot is taken in the cycle before
 it and registered as the RAM command. A write slot takes the oldest staged beat and, as its partner,
 the first later beat in the other column that is also the oldest staged beat of its own plane. A read
-slot serves one plane, round robin, reading up to two words from the read pointer. The words reach the
+slot serves one plane, round robin, reading two words from the read pointer whenever the ring holds at least two, and one only when it holds one. The words reach the
 push port two cycles after the RAM command, and the plane is not granted again until its consumer's
 room signal has seen the push.
 

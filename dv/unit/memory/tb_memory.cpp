@@ -257,6 +257,7 @@ class Bench {
   unsigned expect_hit = 0, expect_error = 0;
   uint64_t hits_seen = 0, errors_seen = 0, strays_sent = 0, faults_sent = 0;
   uint64_t r_beats = 0, pushed_words = 0, ar_count = 0;
+  uint64_t pushes = 0;
   uint64_t max_in_flight = 0;
   uint64_t dr3_dropped = 0;
   uint64_t lost_sent = 0;
@@ -452,6 +453,7 @@ class Bench {
       CHECK(!(start_mask >> PLANE_LAYER[p] & 1), "push to plane %d in its start cycle", p);
       CHECK(pb_wvalid & 1, "push without word 0");
       int n = (pb_wvalid & 2) ? 2 : 1;
+      pushes++;
       Consumer& c = cons[p];
       for (int w = 0; w < n; w++) {
         if (!c.active || c.index >= c.plan.beats.size()) {
@@ -1087,6 +1089,111 @@ int main(int argc, char** argv) {
     CHECK(out_rate >= 0.97, "push rate %.3f below 32 bytes per clock", out_rate);
     tb.wait_frames(200000);
     frames++;
+  } else if (test == "two_beat_rate") {
+    // Every row covers exactly two beats, so every burst publishes two words
+    // and a ring never holds an odd word count. A read slot must then always
+    // carry 64 bytes.
+    tb.prm.latency_min = 20;
+    tb.prm.latency_max = 20;
+    tb.prm.fifo_depth = 16;
+    auto two_beat_layer = [&](int layer, int fmt, int rows, int ring_base) {
+      LayerCfg c;
+      c.owner = layer % 2;
+      c.vis = true;
+      c.fmt = fmt;
+      c.crop_w = c.src_w = 64 / packed_bytes(fmt);
+      c.crop_h = c.src_h = rows;
+      c.pitch[0] = c.pitch[1] = 64;
+      c.base[0] = 0x1000000u * uint32_t(layer + 1);
+      c.base[1] = c.base[0] + 0x800000u;
+      c.ring[0] = Ring{ring_base, 6, 24, 24, 0};
+      c.ring[1] = Ring{ring_base + 6, 6, 24, 24, 0};
+      return c;
+    };
+    auto configure = [&](const LayerCfg* layers) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        tb.write_cfg(l, layers[l]);
+        for (int chroma = 0; chroma < 2; chroma++) {
+          Plan plan = make_plan(layers[l], chroma == 1, 0);
+          for (const auto& burst : plan.bursts) {
+            CHECK(burst.second == 2, "layer %d burst %08x has %d beats, not two", l,
+                  burst.first << 5, burst.second);
+          }
+        }
+      }
+      tb.apply_cfg();
+    };
+
+    // Measure pushed words per cycle and per read slot
+    struct Rate {
+      double words_per_cycle = 0.0;
+      double words_per_push = 0.0;
+      uint64_t cycles = 0, words = 0, pushes = 0;
+    };
+    auto measure = [&](const char* name, int warm, int cycles) {
+      tb.idle(warm);
+      uint64_t c0 = cycle_count, w0 = tb.pushed_words, p0 = tb.pushes, r0 = tb.r_beats;
+      tb.idle(cycles);
+      Rate r;
+      r.cycles = cycle_count - c0;
+      r.words = tb.pushed_words - w0;
+      r.pushes = tb.pushes - p0;
+      r.words_per_cycle = double(r.words) / double(r.cycles);
+      r.words_per_push = r.pushes ? double(r.words) / double(r.pushes) : 0.0;
+      double in_rate = double(tb.r_beats - r0) / double(r.cycles);
+      std::printf("memory: %s: read data %.3f beats per cycle, push %.3f words per cycle "
+                  "(%.1f bytes), %.1f bytes per read slot\n",
+                  name, in_rate, r.words_per_cycle, r.words_per_cycle * 32,
+                  r.words_per_push * 32);
+      CHECK(r.pushes > 0, "%s: nothing pushed", name);
+      CHECK(r.words == 2 * r.pushes, "%s: %llu of %llu read slots carried one word", name,
+            (unsigned long long)(2 * r.pushes - r.words), (unsigned long long)r.pushes);
+      return r;
+    };
+    LayerCfg off;
+    off.owner = NONE;
+
+    // Check six planes at full read data rate against 32 bytes per clock, with
+    // the 3% allowance of dr11_rate for randomly interleaved beats
+    std::printf("memory: six planes, rows of two beats\n");
+    LayerCfg six[NUM_LAYERS] = {two_beat_layer(0, ARGB8888, 3000, 0),
+                                two_beat_layer(1, RGB565, 3000, 12),
+                                two_beat_layer(2, NV12, 3000, 24),
+                                two_beat_layer(3, NV21, 3000, 36)};
+    configure(six);
+    tb.start(ALL);
+    Rate all = measure("six planes", 1000, 8000);
+    CHECK(all.words_per_cycle >= 0.97, "six planes: push rate %.3f below 32 bytes per clock",
+          all.words_per_cycle);
+    tb.wait_frames(200000);
+    frames++;
+    tb.drain(20000);
+
+    // Check one plane alone, fed faster than it drains, against one grant of
+    // 64 bytes every 4 cycles. The window can lose one grant at each end.
+    std::printf("memory: one plane, rows of two beats, full read data rate\n");
+    LayerCfg one[NUM_LAYERS] = {two_beat_layer(0, ARGB8888, 2000, 0), off, off, off};
+    configure(one);
+    tb.start(ALL);
+    Rate alone = measure("one plane", 1000, 4000);
+    double alone_bound = 2.0 * (double(alone.cycles) / 4.0 - 2.0) / double(alone.cycles);
+    CHECK(alone.words_per_cycle >= alone_bound,
+          "one plane: push rate %.3f below 64 bytes per 4 cycles (%.3f)", alone.words_per_cycle,
+          alone_bound);
+    tb.wait_frames(200000);
+    frames++;
+    tb.drain(20000);
+
+    // Feed one plane slower than it drains, so that each burst finds its ring
+    // empty and must leave in a single read slot
+    std::printf("memory: one plane, rows of two beats, read data trickling in\n");
+    tb.prm.r_stall = 0.9;
+    configure(one);
+    tb.start(ALL);
+    measure("one plane, slow memory", 200, 16000);
+    tb.wait_frames(200000);
+    frames++;
+    tb.prm.r_stall = 0.0;
   } else if (test == "dr12_window") {
     // Odd crops at the ends of the surface, every format, field fetch
     tb.prm.pop = 0.7;
