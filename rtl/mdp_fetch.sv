@@ -6,13 +6,15 @@ module mdp_fetch
     localparam int unsigned PLANE_W = $clog2(NUM_PLANES),
     localparam int unsigned FREE_W  = $clog2(PBUF_WORDS + 1)
 ) (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input layer_cfg_t [NUM_LAYERS-1:0] i_layer_cfg,
-    input logic       [NUM_LAYERS-1:0] i_layer_start,
-    input logic       [NUM_LAYERS-1:0] i_layer_field,
-    input logic       [ AXI_QOS_W-1:0] i_qos_normal,
-    input logic       [ AXI_QOS_W-1:0] i_qos_urgent,
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input layer_cfg_t [ NUM_LAYERS-1:0] i_layer_cfg,
+    input logic       [ NUM_LAYERS-1:0] i_layer_start,
+    input logic       [ NUM_LAYERS-1:0] i_layer_field,
+    input logic       [NUM_OUTPUTS-1:0] i_frame_start,
+    input logic                         i_wb_start,
+    input logic       [  AXI_QOS_W-1:0] i_qos_normal,
+    input logic       [  AXI_QOS_W-1:0] i_qos_urgent,
 
     // AXI read address
     output logic [  AXI_ID_W-1:0] o_arid,
@@ -87,9 +89,24 @@ module mdp_fetch
   logic [NUM_PLANES-1:0]                  urgent_eligible;
   logic [NUM_PLANES-1:0]                  candidates;
   logic                                   pick_valid;
+  logic [NUM_LAYERS-1:0]                  layer_walk;
   logic [   PLANE_W-1:0]                  pick;
   logic [   PLANE_W-1:0]                  rr_r;
   logic                                   arvalid_r;
+
+  // Walk a frame only at a start of the layer's owner
+  // A commit that moves or releases a layer also pulses its start, which
+  // empties its rings but must not fetch a frame that nothing will show.
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      unique case (i_layer_cfg[l].owner)
+        OWNER_OUT0: layer_walk[l] = i_frame_start[0];
+        OWNER_OUT1: layer_walk[l] = i_frame_start[1];
+        OWNER_WB:   layer_walk[l] = i_wb_start;
+        default:    layer_walk[l] = 1'b0;
+      endcase
+    end
+  end
 
   // One address generator per plane
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_gen
@@ -100,6 +117,7 @@ module mdp_fetch
         .i_rst_n    (i_rst_n),
         .i_cfg      (i_layer_cfg[PLANE_LAYER[p]]),
         .i_start    (i_layer_start[PLANE_LAYER[p]]),
+        .i_walk     (layer_walk[PLANE_LAYER[p]]),
         .i_field    (i_layer_field[PLANE_LAYER[p]]),
         .i_abort    (o_layer_hit[PLANE_LAYER[p]]),
         .o_valid    (gen_valid[p]),

@@ -14,6 +14,7 @@ module mdp_fetch_agen
     input  layer_cfg_t                   i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         i_start,
+    input  logic                         i_walk,
     input  logic                         i_field,
     input  logic                         i_abort,
     output logic                         o_valid,
@@ -201,8 +202,9 @@ module mdp_fetch_agen
       row_left_r <= '0;
       rows_left_r <= '0;
     end else if (i_start) begin
-      state_r <= (i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used) ? AGEN_SETUP : AGEN_IDLE;
-      step_r  <= '0;
+      state_r <= (i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used) ? AGEN_SETUP :
+          AGEN_IDLE;
+      step_r <= '0;
     end else if (i_abort) begin
       state_r <= AGEN_IDLE;
     end else begin

@@ -130,7 +130,7 @@ module mdp_top
   // Hold what only the monitor, write-back and video layers will use
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                              unused;
-  assign unused = ^{i_awready, i_wready, i_bid, i_bresp, i_bvalid, wb_cfg, scoef_wr, wb_start,
+  assign unused = ^{i_awready, i_wready, i_bid, i_bresp, i_bvalid, wb_cfg, scoef_wr,
                     starved, pb_valid[NUM_PLANES-1:NUM_GFX], tap_port_cfg, tap_frame_pulse,
                     tap_active, tap_line, tap_pair};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -206,6 +206,8 @@ module mdp_top
       .i_layer_cfg    (layer_cfg),
       .i_layer_start  (layer_start),
       .i_layer_field  (layer_field),
+      .i_frame_start  (frame_start),
+      .i_wb_start     (wb_start),
       .i_qos_normal   (qos_normal),
       .i_qos_urgent   (qos_urgent),
       .o_arid         (o_arid),

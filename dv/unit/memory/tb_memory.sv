@@ -101,12 +101,15 @@ module tb_memory
     end
   end
 
+  // Every start of this bench is a frame start of the layer's owner
   mdp_fetch u_fetch (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_layer_cfg    (cfg_r),
       .i_layer_start  (i_layer_start),
       .i_layer_field  (i_layer_field),
+      .i_frame_start  ({NUM_OUTPUTS{|i_layer_start}}),
+      .i_wb_start     (|i_layer_start),
       .i_qos_normal   (i_qos_normal),
       .i_qos_urgent   (i_qos_urgent),
       .o_arid         (o_arid),
