@@ -1,0 +1,162 @@
+// AXI4 memory model
+
+#ifndef TB_AXI_H
+#define TB_AXI_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "mdp_model.h"
+#include "tb_pins.h"
+#include "tb_rng.h"
+
+namespace tb {
+
+// Byte memory with a pseudo-random default for bytes never written
+class SparseMemory : public mdp::Memory {
+ public:
+  explicit SparseMemory(uint64_t seed = 1) : seed_(seed) {}
+  void set_seed(uint64_t seed) { seed_ = seed; }
+  uint8_t read8(uint32_t addr) const override;
+  void write8(uint32_t addr, uint8_t value);
+  void write32(uint32_t addr, uint32_t value);
+  void fill_random(uint32_t addr, uint32_t bytes, Rng& rng);
+  uint8_t background(uint32_t addr) const;
+
+ private:
+  static constexpr uint32_t kPageBits = 12;
+  uint64_t seed_;
+  std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> pages_;
+};
+
+enum class Fault { kNone, kSlverr, kDecerr, kEarlyLast, kLateLast, kStray };
+const char* fault_name(Fault fault);
+
+struct FaultPlan {
+  Fault kind = Fault::kNone;
+  int beat = 0;   // beat with the error response, or carrying the early RLAST
+  int extra = 0;  // beats after the expected last one, late RLAST
+};
+
+struct ReadBurst {
+  uint32_t id = 0;
+  uint32_t addr = 0;
+  int beats = 0;  // ARLEN + 1
+  uint32_t qos = 0;
+  uint64_t accept_ps = 0;
+  uint64_t ready_ps = 0;
+  uint64_t accept_cycle = 0;
+  int sent = 0;
+  FaultPlan fault;
+  uint64_t tag = 0;
+  int beats_to_send() const;
+  int last_beat() const { return beats_to_send() - 1; }
+};
+
+struct AxiConfig {
+  double latency_min_ns = 100.0;
+  double latency_max_ns = 300.0;
+  std::array<double, 8> extra_latency_ns{};  // added for bursts of one ID
+  double bandwidth_gbps = 0.0;  // 0: one beat per core cycle
+  double stall_ns = 0.0;        // periodic stall, time based
+  double stall_period_ns = 0.0;
+  double stall_phase_ns = 0.0;
+  double arready_probability = 1.0;
+  double rgap_probability = 0.0;  // random cycles without a new R beat
+  bool interleave = true;         // beat-by-beat interleaving of IDs
+  int max_outstanding = 1024;     // bursts the memory accepts before holding ARREADY low
+  double write_latency_ns = 200.0;
+  double awready_probability = 1.0;
+  double wready_probability = 1.0;
+};
+
+struct WriteBurst {
+  uint32_t id = 0;
+  uint32_t addr = 0;
+  int beats = 0;
+  int received = 0;
+  bool bad = false;
+};
+
+class AxiMemory {
+ public:
+  explicit AxiMemory(Rng& rng) : rng_(rng) {}
+
+  AxiConfig cfg;
+  SparseMemory mem;
+
+  // On every accepted AR (after the protocol checks); returns the bench's tag
+  std::function<uint64_t(const ReadBurst&)> on_ar;
+  // The fault of a burst, chosen when its AR is accepted
+  std::function<FaultPlan(const ReadBurst&)> choose_fault;
+  // A burst retired by RLAST (ok when it carried no fault)
+  std::function<void(const ReadBurst&, bool)> on_burst_done;
+  // A faulty beat taken by the design; burst is null for a stray beat
+  std::function<void(const ReadBurst*, Fault, uint32_t id, uint64_t cycle)> on_fault;
+  // Every completed write burst, bytes with their strobes applied
+  std::function<void(const WriteBurst&)> on_write;
+
+  void pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle);
+  void post_edge(CoreIn& in, uint64_t now_ps, uint64_t cycle);
+  void reset(CoreIn& in);
+  // Outputs idle while the core reset is applied; requested stray beats stay
+  void hold_idle(CoreIn& in);
+  // A stall of R beats and AR acceptance, starting now
+  void stall(uint64_t now_ps, uint64_t duration_ps);
+  bool stalled(uint64_t now_ps) const;
+  // A beat with this ID once no burst of it is outstanding
+  void request_stray(uint32_t id) { stray_requests_.push_back(id); }
+
+  int in_flight() const { return in_flight_; }
+  bool quiet() const { return in_flight_ == 0 && !presented_ && stray_requests_.empty(); }
+  uint64_t beats_delivered() const { return beats_delivered_; }
+  uint64_t ars_accepted() const { return ars_accepted_; }
+  int max_in_flight() const { return max_in_flight_; }
+  uint64_t write_beats() const { return write_beats_; }
+  uint64_t aw_count() const { return aw_count_; }
+
+ private:
+  bool pick_beat(uint64_t now_ps, CoreIn& in);
+  void check_ar(const CoreOut& out);
+  void check_aw(const CoreOut& out);
+
+  Rng& rng_;
+  std::vector<std::deque<ReadBurst>> queues_ = std::vector<std::deque<ReadBurst>>(8);
+  int in_flight_ = 0;
+  int max_in_flight_ = 0;
+  uint64_t stall_until_ps_ = 0;
+  uint64_t next_beat_ps_ = 0;
+  int current_id_ = -1;  // burst being returned when not interleaving
+  std::deque<uint32_t> stray_requests_;
+
+  // Beat on the R channel
+  bool presented_ = false;
+  bool presented_stray_ = false;
+  uint32_t presented_id_ = 0;
+  bool r_taken_ = false;
+  bool ar_taken_ = false;
+
+  // Write channels
+  std::deque<WriteBurst> aw_queue_;
+  std::deque<std::pair<uint64_t, WriteBurst>> b_queue_;
+  bool aw_taken_ = false;
+  bool w_taken_ = false;
+  bool b_taken_ = false;
+  CoreOut sampled_;
+
+  uint64_t beats_delivered_ = 0;
+  uint64_t ars_accepted_ = 0;
+  uint64_t write_beats_ = 0;
+  uint64_t aw_count_ = 0;
+  CoreIn drive_;
+};
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,325 @@
+// Top-level testbench
+
+#ifndef TB_BENCH_H
+#define TB_BENCH_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "mdp_model.h"
+#include "tb_apb.h"
+#include "tb_axi.h"
+#include "tb_dut.h"
+#include "tb_log.h"
+#include "tb_rng.h"
+#include "tb_setup.h"
+#include "tb_sink.h"
+
+namespace tb {
+
+struct BenchOptions {
+  uint64_t seed = 1;
+  uint64_t core_period_ps = 2222;
+  std::array<uint64_t, kPorts> port_period_ps{{3367, 3367}};
+  std::array<bool, kPorts> allow_underflow{{false, false}};  // else underflow outside reset frames is an error
+  bool strict_fetch = true;      // a frame fetched only in part is an error (no hit, no reset)
+  int stall_every_lines = 0;     // stall of the memory every N lines of port 0
+  int stall_line = 0;            // frame line of port 0 at which a stall starts
+  double stall_ns = 0.0;
+  bool verbose = false;
+  uint64_t trace_pairs = 0;  // port levels logged after each settings load
+  std::vector<std::string> plusargs;  // passed to Verilator
+};
+
+// A layer hit by a bus error in one frame
+struct HitRecord {
+  int layer = 0;
+  bool certain = false;
+  int64_t limit = 0;  // window pixel index from which the layer must show fill, at the latest
+  std::string why;
+};
+
+// What one frame or field of an output must show
+struct FrameExpect {
+  uint64_t serial = 0;
+  int parity = 0;
+  uint64_t start_cycle = 0;
+  bool all_underflow = false;  // no composition: the core was in reset or its output disabled
+  bool tolerant = false;       // lines may end early in underflow (reset in the frame)
+  std::vector<std::pair<int, mdp::Model>> models;  // alternative id, model at the frame start
+  std::vector<HitRecord> hits;
+};
+
+// One frame's fetch of one layer against the model's burst list
+struct FetchSeq {
+  bool valid = false;
+  int layer = 0;
+  int owner = 0;
+  uint64_t serial = 0;
+  int parity = 0;
+  uint64_t start_cycle = 0;
+  uint64_t start_slack = 0;  // cycles to the design's frame start, at most
+  mdp::FetchPlan plan;
+  mdp::LayerCfg cfg;
+  std::array<size_t, 2> issued{{0, 0}};
+  std::array<size_t, 2> done{{0, 0}};
+  bool hit = false;
+  uint64_t hit_cycle = 0;
+  bool excused = false;  // may end in part, its output was reset
+  bool complete() const {
+    return issued[0] == plan.plane[0].bursts.size() && issued[1] == plan.plane[1].bursts.size();
+  }
+};
+
+class Bench : public SinkListener {
+ public:
+  explicit Bench(const BenchOptions& options);
+  ~Bench() override;
+
+  BenchOptions opt;
+  Rng rng;
+  ApbDriver apb;
+  AxiMemory axi;
+  std::array<std::unique_ptr<FrameSink>, kPorts> sink;
+
+  // The reference model (the first alternative while several are open)
+  mdp::Model& model() { return alts_.front().model; }
+  size_t alternatives() const { return alts_.size(); }
+  const std::string& alternative_label() const { return alts_.front().label; }
+
+  // Time
+  uint64_t cycle() const { return cycle_; }
+  uint64_t now_ps() const { return now_ps_; }
+  void set_port_period(int port, uint64_t period_ps) { clock_[port_domain(port)].period = period_ps; }
+  void run_cycles(uint64_t cycles);
+  void run_us(double us) { run_cycles(uint64_t(us * 1e6 / double(opt.core_period_ps)) + 1); }
+  bool run_until(const std::function<bool()>& done, uint64_t max_cycles, const char* what);
+  // Run until the port has captured count more frames or fields
+  bool run_frames(int port, int count, uint64_t max_cycles = 0);
+  // Run until the port reaches the start of this frame line
+  bool run_to_line(int port, int frame_line, uint64_t max_cycles = 0);
+
+  // Register accesses, checked against the model as they complete
+  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
+  void write_at(uint32_t addr, uint32_t data, uint64_t not_before, bool guarded);
+  // A shadow write whose order against the next commit point of owner is
+  // unknown: both orders are kept as alternatives until results tell them apart
+  void write_racing_commit(int owner, uint32_t addr, uint32_t data, uint64_t not_before = 0);
+  // Any access, checked like the others; its own done callback runs after the check
+  void push(ApbOp op);
+  uint32_t read(uint32_t addr);
+  ApbResult read_raw(uint32_t addr);
+  ApbResult access(const ApbOp& op);
+  void flush();
+
+  // Memory for a new surface, never handed out before, so that surfaces on
+  // display are never overwritten
+  uint32_t alloc(uint32_t bytes);
+
+  // Programs
+  void program_output(int out, const OutputSetup& setup);
+  void program_layer(int layer, const LayerSetup& setup);
+  void write_clut(int layer, const std::vector<uint32_t>& entries);
+  void go(uint32_t mask);
+  // Wait until the model has no GO pending for the owner (committed or
+  // rejected) and the table copies of a commit have ended
+  bool wait_go_done(int owner, uint64_t max_cycles = 400000);
+  // GO of each owner in the mask in turn, each waited for, so that no commit
+  // point of one owner falls near the checker latency after another's commit
+  void commit_each(uint32_t mask);
+  // Program, GO and wait for the port to run its first frame
+  bool bring_up(uint32_t go_mask, uint64_t max_cycles = 2000000);
+
+  // Resets
+  void core_reset(uint64_t cycles);
+  void port_reset(int port, uint64_t port_cycles);
+  bool core_in_reset() const { return core_reset_active_; }
+  uint64_t core_release_cycle() const { return core_release_cycle_; }
+
+  // Outcome of the owner's latest commit point with GO pending
+  mdp::Model::Outcome last_outcome(int owner) const { return outcome_[size_t(owner)]; }
+
+  // Checks of status registers at a quiet time
+  void check_status();
+
+  // Totals
+  uint64_t frames_checked(int port) const { return frames_checked_[port]; }
+  uint64_t frames_bad(int port) const { return frames_bad_[port]; }
+  uint64_t underflow_pixels(int port) const { return underflow_total_[port]; }
+  uint64_t frame_starts(int port) const { return frame_serial_[port]; }
+  int errors() const { return log().errors; }
+  // Faults the memory injected and the layer hits they caused
+  uint64_t faults_injected() const { return faults_injected_; }
+
+  // Random fault injection on accepted bursts
+  struct FaultMix {
+    double burst_probability = 0.0;
+    bool slverr = true;
+    bool decerr = true;
+    bool early_last = true;
+    bool late_last = true;
+    bool last_beat_only = false;
+    std::array<bool, 4> layers{{true, true, true, true}};
+  } faults;
+  // A fault on the next burst of a layer accepted after a cycle
+  void inject_fault(int layer, FaultPlan plan, uint64_t after_cycle = 0);
+
+  int finish(const std::string& test_name);
+
+  // Sink events
+  void sink_event(int port, bool commit_line, int parity, uint64_t time_ps) override;
+  void sink_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg) override;
+  void sink_line(int port, int frame_line, uint64_t time_ps) override;
+  void sink_state(int port, bool running, uint64_t time_ps) override;
+
+  // Hooks for tests, called on every sink event and every checked frame
+  std::function<void(int port, bool commit_line, int parity)> on_event;
+  std::function<void(int port, const FrameExpect&, const mdp::Frame&)> on_frame;
+  // Called after the edge that ends a reset: domain 0 core, 1 and 2 the ports
+  std::function<void(int domain)> on_release;
+
+  // Core cycle of the next commit point of a running port, or -1
+  int64_t predicted_commit_cycle(int port) const;
+
+ private:
+  struct Clock {
+    uint64_t period = 0;
+    uint64_t next = 0;
+    bool level = false;
+  };
+  struct Alt {
+    int id = 0;
+    std::vector<int> lineage{0};  // own id, then the ids it was forked from
+    std::string label;            // the order of a racing write this alternative stands for
+    mdp::Model model;
+    struct Deferred {
+      int owner;
+      uint32_t addr;
+      uint32_t data;
+    };
+    std::vector<Deferred> deferred;
+  };
+  struct IrqBit {
+    uint64_t certain_at = UINT64_MAX;
+    uint64_t last_event = 0;
+    bool any = false;
+    bool possible = false;
+  };
+  struct CountEvent {
+    uint64_t cycle;
+    bool certain;
+  };
+
+  void step();
+  void core_pre_edge();
+  void core_post_edge();
+  void port_post_edge(int port);
+  void apb_done(const ApbOp& op, const ApbResult& result);
+  bool apb_may_start(const ApbOp& op, uint64_t completion);
+  void idle_commits();
+  void commit_point(int owner, uint64_t cycle, bool at_event);
+  void after_commit(int owner, const mdp::Model& before, const mdp::Model& after, bool at_event);
+  void frame_start(int port, int parity, uint64_t cycle);
+  void check_frame(int port, FrameExpect& expect, const mdp::Frame& frame, const mdp::PortCfg& cfg);
+  std::string describe_difference(const mdp::Model& model, int port, const mdp::Frame& want,
+                                  const mdp::Frame& frame) const;
+  bool check_against(const mdp::Model& model, int port, FrameExpect& expect, const mdp::Frame& frame,
+                     uint32_t underflow_color, int64_t* underflow, std::string* why);
+  bool commits_at_events(int owner) const;
+  void irq_event(int bit, uint64_t cycle, uint64_t latency, bool certain);
+  void check_read(uint32_t addr, const ApbResult& result);
+  void prune(const std::vector<int>& keep_ids, const char* reason);
+
+  // Fetch tracking
+  uint64_t on_ar(const ReadBurst& burst);
+  void on_burst_done(const ReadBurst& burst, bool ok);
+  void on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t cycle);
+  FaultPlan choose_fault(const ReadBurst& burst);
+  FetchSeq* find_seq(int layer, uint64_t serial);
+  int64_t first_missing_pixel(const FetchSeq& seq) const;
+  void record_hit(int port, uint64_t serial, const HitRecord& hit);
+
+  std::unique_ptr<Dut> dut_;
+  std::array<Clock, kDomains> clock_;
+  uint64_t now_ps_ = 0;
+  uint64_t cycle_ = 0;
+  CoreIn in_;
+  CoreOut out_;
+
+  std::vector<Alt> alts_;
+  int next_alt_id_ = 1;
+  struct Racing {
+    bool active = false;
+    bool point_seen = false;
+    int owner = 0;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    std::vector<int> applied;
+  } racing_;
+
+  // Resets
+  uint64_t core_reset_left_ = 0;
+  bool core_reset_driven_ = false;
+  bool core_reset_active_ = false;
+  uint64_t core_release_cycle_ = 0;
+  std::array<uint64_t, kPorts> port_reset_left_{};
+  std::array<bool, kPorts> port_reset_driven_{};
+  std::array<bool, kPorts> port_reset_active_{};
+  std::array<bool, kPorts> port_ever_reset_{};
+
+  // Outputs
+  std::array<uint64_t, kPorts> frame_serial_{};
+  std::array<std::deque<std::shared_ptr<FrameExpect>>, kPorts> expects_;
+  std::array<uint64_t, kPorts> frames_checked_{};
+  std::array<uint64_t, kPorts> frames_bad_{};
+  std::array<uint64_t, kPorts> underflow_total_{};
+  std::array<uint64_t, kPorts> underflow_since_clear_{};
+  std::array<uint64_t, kPorts> underflow_unknown_{};  // pixels of frames that did not match
+  std::array<uint64_t, kPorts> lines_seen_{};
+  std::array<bool, kPorts> port_running_{};
+  std::array<uint64_t, kPorts> port_state_cycle_{};
+  std::array<std::vector<CountEvent>, kPorts> frame_events_;
+  std::array<bool, kPorts> crc_enabled_ever_{};
+  uint64_t last_commit_cycle_ = 0;
+  uint64_t idle_commit_cycle_ = 0;
+  uint64_t event_commit_until_ = 0;
+  std::array<uint64_t, 3> copy_end_{};
+  uint64_t commits_seen_ = 0;
+  std::array<bool, kPorts> committed_at_event_{};
+  std::array<mdp::Model::Outcome, 3> outcome_{};
+
+  // Fetch
+  std::array<FetchSeq, 4> current_;
+  std::array<FetchSeq, 4> pending_;
+  std::array<std::deque<FetchSeq>, 4> history_;
+  std::array<uint64_t, 4> released_cycle_{};
+  std::array<bool, 4> released_{};
+  struct Directed {
+    int layer;
+    FaultPlan plan;
+    uint64_t after;
+  };
+  std::deque<Directed> directed_;
+  std::array<uint64_t, 4> last_fault_serial_{};
+  uint64_t faults_injected_ = 0;
+
+  // Status
+  std::array<IrqBit, 32> irq_;
+  std::array<std::vector<CountEvent>, 4> bus_errors_;
+
+  bool urgent_reported_ = false;
+  bool window_noted_ = false;
+  uint32_t next_surface_ = 0x40000000;
+  bool apb_waiting_ = false;
+  ApbResult apb_result_;
+};
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,170 @@
+// Output and layer programs
+
+#include "tb_setup.h"
+
+#include <algorithm>
+
+#include "mdp_model.h"
+#include "mdp_regs.h"
+
+namespace tb {
+
+namespace {
+
+void csc_writes(std::vector<std::pair<uint32_t, uint32_t>>& writes, uint32_t coef_base, uint32_t offset_base,
+                const CscSetup& csc) {
+  for (int n = 0; n < 5; ++n) {
+    uint32_t low = uint16_t(csc.coef[2 * n]);
+    uint32_t high = n < 4 ? uint16_t(csc.coef[2 * n + 1]) : 0;
+    writes.push_back({coef_base + 4u * uint32_t(n), MDP_PAIR(low, high)});
+  }
+  for (int n = 0; n < 3; ++n) {
+    writes.push_back({offset_base + 4u * uint32_t(n), MDP_OFFSETS(csc.offset[2 * n], csc.offset[2 * n + 1])});
+  }
+}
+
+}  // namespace
+
+std::vector<std::pair<uint32_t, uint32_t>> output_writes(int out, const OutputSetup& s) {
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  uint32_t k = uint32_t(out);
+  uint32_t ctrl = (s.enable ? MDP_OUT_CTRL_ENABLE : 0) | (s.interlaced ? MDP_OUT_CTRL_INTERLACED : 0) |
+                  (s.hsync_pol ? MDP_OUT_CTRL_HSYNC_POL : 0) | (s.vsync_pol ? MDP_OUT_CTRL_VSYNC_POL : 0) |
+                  (s.de_pol ? MDP_OUT_CTRL_DE_POL : 0) | (s.csc_en ? MDP_OUT_CTRL_CSC_EN : 0) |
+                  (s.gamma_en ? MDP_OUT_CTRL_GAMMA_EN : 0) | (uint32_t(s.dither & 3) << MDP_OUT_CTRL_DITHER_SHIFT);
+  writes.push_back({MDP_OUT_HTIMING0(k), MDP_PAIR(s.hact, s.htotal)});
+  writes.push_back({MDP_OUT_HTIMING1(k), MDP_PAIR(s.hsync_start, s.hsync_end)});
+  writes.push_back({MDP_OUT_VTIMING0(k), MDP_PAIR(s.vact, s.vtotal0)});
+  writes.push_back({MDP_OUT_VTIMING1(k), MDP_PAIR(s.vsync_start, s.vsync_end)});
+  writes.push_back({MDP_OUT_VTIMING2(k), MDP_PAIR(s.vtotal1, 0)});
+  writes.push_back({MDP_OUT_COMMIT_LINE(k), MDP_PAIR(s.commit_line, 0)});
+  writes.push_back({MDP_OUT_LINE_BUDGET(k), MDP_PAIR(s.line_budget, 0)});
+  writes.push_back({MDP_OUT_BG_COLOR(k), s.bg_color});
+  writes.push_back({MDP_OUT_BG_ALPHA(k), s.bg_alpha & 0xFF});
+  writes.push_back({MDP_OUT_UNDERFLOW_COLOR(k), s.underflow_color});
+  csc_writes(writes, MDP_OUT_CSC_C(k, 0), MDP_OUT_CSC_OFF(k, 0), s.csc);
+  writes.push_back({MDP_OUT_MON_CTRL(k), s.mon_ctrl});
+  writes.push_back({MDP_OUT_CTRL(k), ctrl});
+  return writes;
+}
+
+std::vector<std::pair<uint32_t, uint32_t>> layer_writes(int layer, const LayerSetup& s) {
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  uint32_t l = uint32_t(layer);
+  bool video = layer >= 2;
+  uint32_t ctrl = (uint32_t(s.owner & 3) << MDP_LAYER_CTRL_OWNER_SHIFT) |
+                  (uint32_t(s.zorder & 3) << MDP_LAYER_CTRL_ZORDER_SHIFT) |
+                  (s.field_fetch ? MDP_LAYER_CTRL_FIELD_FETCH : 0) |
+                  (uint32_t(s.alpha_mode & 3) << MDP_LAYER_CTRL_ALPHA_SHIFT) |
+                  (s.premult ? MDP_LAYER_CTRL_PREMULT : 0) | (s.src_key_en ? MDP_LAYER_CTRL_SRC_KEY_EN : 0) |
+                  (s.dst_key_en ? MDP_LAYER_CTRL_DST_KEY_EN : 0) |
+                  (uint32_t(s.global_alpha & 0xFF) << MDP_LAYER_CTRL_GALPHA_SHIFT);
+  uint32_t format = uint32_t(s.fmt & 0x1F);
+  if (video) {
+    format |= (s.csc_en ? MDP_LAYER_FORMAT_CSC_EN : 0) | (s.chroma_interp ? MDP_LAYER_FORMAT_CHROMA_INTERP : 0) |
+              (s.scale_en ? MDP_LAYER_FORMAT_SCALE_EN : 0);
+  }
+  writes.push_back({MDP_LAYER_FORMAT(l), format});
+  writes.push_back({MDP_LAYER_BASE0(l), s.base0});
+  writes.push_back({MDP_LAYER_BASE1(l), s.base1});
+  writes.push_back({MDP_LAYER_PITCH(l), MDP_PAIR(s.pitch0, s.pitch1)});
+  writes.push_back({MDP_LAYER_CROP_POS(l), MDP_PAIR(s.crop_x, s.crop_y)});
+  writes.push_back({MDP_LAYER_CROP_SIZE(l), MDP_PAIR(s.crop_w, s.crop_h)});
+  writes.push_back({MDP_LAYER_WIN_POS(l), MDP_PAIR(uint16_t(s.win_x), uint16_t(s.win_y))});
+  writes.push_back({MDP_LAYER_WIN_SIZE(l), MDP_PAIR(s.win_w, s.win_h)});
+  writes.push_back({MDP_LAYER_SRC_KEY(l), s.src_key & 0xFFFFFF});
+  writes.push_back({MDP_LAYER_DST_KEY(l), s.dst_key & 0xFFFFFF});
+  writes.push_back({MDP_LAYER_FILL_COLOR(l), s.fill_color & 0x3FFFFFFF});
+  for (uint32_t n = 0; n < 2; ++n) {
+    const RingSetup& r = s.ring[n];
+    writes.push_back({MDP_LAYER_RING(l, n), MDP_RING(r.base, r.size)});
+    writes.push_back({MDP_LAYER_THRESH(l, n), MDP_THRESH(r.low, r.high, r.urgent)});
+  }
+  writes.push_back({MDP_LAYER_FETCH_BUDGET(l), s.fetch_budget & 0xFFFFF});
+  if (video) {
+    writes.push_back({MDP_LAYER_HSTEP(l), s.hstep});
+    writes.push_back({MDP_LAYER_VSTEP(l), s.vstep});
+    writes.push_back({MDP_LAYER_HPHASE(l), uint32_t(s.hphase)});
+    writes.push_back({MDP_LAYER_VPHASE(l), uint32_t(s.vphase)});
+    csc_writes(writes, MDP_LAYER_CSC_C(l, 0), MDP_LAYER_CSC_OFF(l, 0), s.csc);
+    writes.push_back({MDP_LAYER_RANGE_MAP(l), s.range_map});
+  }
+  writes.push_back({MDP_LAYER_CTRL(l), ctrl});
+  return writes;
+}
+
+int line_budget_for(int htotal, uint64_t core_ps, uint64_t port_ps) {
+  return int(uint64_t(htotal / 2) * port_ps / core_ps);
+}
+
+int min_lead_lines(int htotal, uint64_t core_ps, uint64_t port_ps) {
+  int line_cycles = std::max(1, line_budget_for(htotal, core_ps, port_ps));
+  return std::max(4, (kLeadCycles + line_cycles - 1) / line_cycles);
+}
+
+static OutputSetup timing_cea(int hact, int htotal, int front, int sync, int vact, int vblank, int lead,
+                              uint64_t core_ps, uint64_t port_ps) {
+  lead = std::max(lead, min_lead_lines(htotal, core_ps, port_ps));
+  vblank = std::max(vblank, lead);
+  OutputSetup s;
+  s.hact = hact;
+  s.htotal = htotal;
+  s.hsync_start = hact + front;
+  s.hsync_end = hact + front + sync;
+  s.vact = vact;
+  s.vtotal0 = vact + vblank;
+  s.vsync_start = vact + 1;
+  s.vsync_end = vact + 2;
+  s.commit_line = s.vtotal0 - lead;
+  s.line_budget = std::max(line_budget_for(htotal, core_ps, port_ps), hact / 2);
+  return s;
+}
+
+OutputSetup timing_4k(int vact, int vblank, int lead, uint64_t core_ps, uint64_t port_ps) {
+  return timing_cea(3840, 4400, 176, 88, vact, vblank, lead, core_ps, port_ps);
+}
+
+OutputSetup timing_1080(int vact, int vblank, int lead, uint64_t core_ps, uint64_t port_ps) {
+  return timing_cea(1920, 2200, 88, 44, vact, vblank, lead, core_ps, port_ps);
+}
+
+OutputSetup timing_small(int hact, int htotal, int vact, int vtotal, int lead, uint64_t core_ps, uint64_t port_ps) {
+  int blank = htotal - hact;
+  int front = std::max(2, (blank / 8) & ~1);
+  int sync = std::max(2, (blank / 4) & ~1);
+  return timing_cea(hact, htotal, front, sync, vact, vtotal - vact, lead, core_ps, port_ps);
+}
+
+RingSetup ring_of(int base, int size) {
+  RingSetup r;
+  r.base = base;
+  r.size = size;
+  r.high = std::min(255, 4 * size);
+  r.low = r.high * 3 / 4;
+  r.urgent = r.high / 4;
+  return r;
+}
+
+uint32_t pitch_for(int fmt, int width) {
+  uint32_t bytes = uint32_t(width) * uint32_t(mdp::format_bytes(fmt));
+  return (bytes + 31u) & ~31u;
+}
+
+LayerSetup packed_layer(int owner, int fmt, uint32_t base, int width, int height, int win_x, int win_y,
+                        RingSetup ring) {
+  LayerSetup s;
+  s.owner = owner;
+  s.fmt = fmt;
+  s.base0 = base;
+  s.pitch0 = pitch_for(fmt, width);
+  s.crop_w = width;
+  s.crop_h = height;
+  s.win_x = win_x;
+  s.win_y = win_y;
+  s.win_w = width;
+  s.win_h = height;
+  s.ring[0] = ring;
+  return s;
+}
+
+}  // namespace tb

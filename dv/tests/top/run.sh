@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Build the top-level testbench once and run one of its tests
+set -euo pipefail
+
+if [ $# -lt 1 ]; then
+  echo "usage: dv/tests/top/run.sh TEST [+seed=N] [+name=value...]"
+  exit 2
+fi
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build="$root/build/harness"
+binary="$build/obj/Vmdp_top"
+mkdir -p "$build"
+cd "$root"
+
+# Sources of the build
+filelist=${HARNESS_FILELIST:-rtl/mdp_top.f}
+rtl_files=$(grep -v '^\s*#' "$filelist" | sed '/^\s*$/d')
+cpp_files="dv/tb/model/mdp_model.cpp dv/tb/model/mdp_pixel.cpp dv/tb/model/mdp_port.cpp
+  $(ls dv/tb/harness/*.cpp) $(ls dv/tests/top/*.cpp)"
+
+# Rebuild under a lock when any source is newer than the binary
+(
+  flock 9
+  stale=1
+  if [ -x "$binary" ]; then
+    newer=$(find rtl sw/include dv/tb/model dv/tb/harness dv/tests/top -newer "$binary" \
+      \( -name '*.sv' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' \) -not -path '*/test/*' | head -n1)
+    [ -z "$newer" ] && stale=0
+  fi
+  if [ "$stale" -eq 1 ]; then
+    echo "harness: building mdp_top"
+    # shellcheck disable=SC2086
+    verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+      -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 \
+      -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model -I$root/dv/tb/harness -I$root/sw/include" \
+      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+      --top-module mdp_top --Mdir "$build/obj" -o Vmdp_top -y rtl \
+      $rtl_files $cpp_files >"$build/build.log" 2>&1 || {
+      tail -n 60 "$build/build.log"
+      echo "FAIL: the top-level testbench did not build"
+      exit 2
+    }
+  fi
+) 9>"$build/.lock"
+
+# Run from random initial state and require a verdict
+log="$build/$1.$$.log"
+set +e
+"$binary" "$@" +verilator+rand+reset+2 | tee "$log"
+status=${PIPESTATUS[0]}
+set -e
+verdict=$(grep -E '^(PASS|FAIL)' "$log" | tail -n1 || true)
+rm -f "$log"
+if [ "$status" -ne 0 ]; then
+  [ -n "$verdict" ] || echo "FAIL: $1 stopped with exit code $status"
+  exit 1
+fi
+if [ "${verdict%% *}" != "PASS" ]; then
+  echo "FAIL: $1 ended without a verdict"
+  exit 1
+fi

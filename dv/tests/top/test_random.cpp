@@ -1,0 +1,110 @@
+// Seeded random programs of the graphics path
+
+#include <cinttypes>
+
+#include "mdp_regs.h"
+#include "tb_scene.h"
+#include "tb_test.h"
+
+using namespace tb;
+
+namespace {
+
+struct Program {
+  OutputSetup out[2];
+  RandomLayer layer[2];
+  bool clut[2] = {false, false};
+  bool gamma[2] = {false, false};
+  bool gamma_loaded[2] = {false, false};
+};
+
+// Owners and layers of one random program
+Program make_program(Bench& bench, const Program* previous) {
+  Rng& rng = bench.rng;
+  Program program;
+  for (int port = 0; port < 2; ++port) {
+    bool new_timing = previous == nullptr || rng.chance(0.3);
+    if (new_timing) {
+      program.out[port] = random_timing(rng, port == 0 ? 640 : 320, port == 0 ? 8 : 6, bench.opt.core_period_ps,
+                                        bench.opt.port_period_ps[port]);
+    } else {
+      program.out[port] = previous->out[port];
+    }
+    random_post(rng, program.out[port]);
+    // Gamma tables hold random values until written
+    bool written = previous && (previous->gamma[port] || previous->gamma_loaded[port]);
+    program.gamma[port] = program.out[port].gamma_en && (!written || rng.chance(0.5));
+    program.gamma_loaded[port] = written || program.gamma[port];
+  }
+
+  // G0 and G1 with owners among the two outputs and none
+  int owner[2];
+  owner[0] = int(rng.range(0, 4)) < 4 ? int(rng.range(0, 1)) : MDP_OWNER_NONE;
+  owner[1] = int(rng.range(0, 4)) < 4 ? int(rng.range(0, 1)) : MDP_OWNER_NONE;
+  int z0 = int(rng.range(0, 3));
+  int z1 = (z0 + int(rng.range(1, 3))) % 4;
+  for (int layer = 0; layer < 2; ++layer) {
+    int out = owner[layer] == MDP_OWNER_NONE ? 0 : owner[layer];
+    RingSetup ring = random_ring(rng, layer * 24, 24, 2);
+    program.layer[layer] = random_graphics_layer(bench, owner[layer], layer == 0 ? z0 : z1, program.out[out], ring, Placement::kAny);
+    program.clut[layer] = program.layer[layer].setup.fmt == MDP_FMT_INDEX8;
+  }
+  return program;
+}
+
+void write_program(Bench& bench, const Program& program) {
+  for (int port = 0; port < 2; ++port) {
+    if (program.gamma[port]) {
+      for (int channel = 0; channel < 3; ++channel) write_gamma(bench, port, channel, random_gamma(bench.rng));
+    }
+    bench.program_output(port, program.out[port]);
+  }
+  for (int layer = 0; layer < 2; ++layer) {
+    if (program.clut[layer]) bench.write_clut(layer, random_clut(bench.rng));
+    bench.program_layer(layer, program.layer[layer].setup);
+  }
+}
+
+}  // namespace
+
+// Formats, crops, positions (partly and wholly off screen), keys, alpha modes,
+// output matrix, gamma and dither, with new timings at some commits
+TOP_TEST(random) {
+  BenchOptions opt = args.options();
+  Rng setup_rng(opt.seed * 31 + 7);
+  opt.port_period_ps = {{uint64_t(setup_rng.range(2500, 6000)), uint64_t(setup_rng.range(2500, 9000))}};
+  Bench bench(opt);
+  bench.axi.cfg.latency_min_ns = 80.0;
+  bench.axi.cfg.latency_max_ns = 400.0;
+  bench.axi.cfg.arready_probability = 0.9;
+  bench.axi.cfg.rgap_probability = 0.05;
+  bench.write(MDP_QOS, uint32_t(bench.rng.range(0, 0xFF)) | 0xF00);
+
+  int programs = int(args.get("programs", 6));
+  int frames = int(args.get("frames", 2));
+  Program program = make_program(bench, nullptr);
+  for (int index = 0; index < programs; ++index) {
+    if (index > 0) program = make_program(bench, &program);
+    log().info("program %d of %d", index + 1, programs);
+    for (int port = 0; port < 2; ++port) log().info("  output %d: %s", port, describe(program.out[port]).c_str());
+    for (int layer = 0; layer < 2; ++layer) log().info("  G%d: %s", layer, program.layer[layer].text.c_str());
+    write_program(bench, program);
+
+    // Commit both outputs; a layer that changes owner commits on the second try
+    if (index == 0) {
+      bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+    } else {
+      bench.commit_each(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+    }
+    uint32_t rejected = 0;
+    for (int owner = 0; owner < 2; ++owner) {
+      if (bench.last_outcome(owner) == mdp::Model::Outcome::kRejected) rejected |= 1u << owner;
+    }
+    if (rejected) bench.commit_each(rejected);
+    for (int port = 0; port < 2; ++port) {
+      if (bench.sink[port]->running()) bench.run_frames(port, frames);
+    }
+  }
+  bench.check_status();
+  return bench.finish(args.name);
+}
