@@ -81,8 +81,13 @@ def run_mutant(row, files, command, timeout):
         lines = path.read_text().splitlines(keepends=True) if path.is_file() else []
         index = int(row["line"]) - 1
         if not 0 <= index < len(lines) or lines[index].strip() != row["old"]:
-            log.write(f"{row['file']}:{row['line']} no longer holds: {row['old']}\n")
-            return "LINE-GONE", time.monotonic() - start
+            # Follow a line that edits above it have moved, when it is unique
+            moved = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(moved) != 1:
+                log.write(f"{row['file']}:{row['line']} no longer holds: {row['old']}\n")
+                return "LINE-GONE", time.monotonic() - start
+            log.write(f"{row['file']}:{row['line']} moved to line {moved[0] + 1}\n")
+            index = moved[0]
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         path.write_text("".join(lines))

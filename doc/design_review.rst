@@ -1,0 +1,140 @@
+=============
+Design review
+=============
+
+The architecture plan was reviewed before any design work by reviewers who had no part in it and who
+had only the requirements and the plan. They worked concrete cases through it by reading. A second
+reading of the plan found five more cases (DR-14 to DR-18). The table gives each failing case, its
+severity, the fix that the specification now carries, and the test or run that covers it. A test named
+here is an entry of the project's test list, and "not built yet" marks a fix whose unit does not exist
+yet, with the case kept in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - The commit-done handler writes gamma staging entries while the copy started by the commit runs,
+       so the next frame uses a table that mixes two programs.
+     - Serious
+     - An APB access to a staging table under copy is held with ``PREADY`` low until the copy ends, and
+       ``COMMIT`` is raised only when every copy of the commit has ended.
+     - ``regs_tables`` (staging writes held during a copy), ``top_dr1_table_copy``
+   * - DR-2
+     - A stray ``RID`` beat is counted as a beat of the layer's oldest burst, so the layer stays a beat out
+       of step for later frames and another layer stores the beat.
+     - Serious
+     - Bursts retire on ``RLAST``. A stray ID, an early or late ``RLAST`` and an error response hit the
+       layer, and a burst becomes readable only when it completed without error.
+     - ``memory_dr2_stray_id``, ``memory_dr2_early_rlast``, ``memory_dr2_late_rlast``, ``memory_dr2_error_last_beat``, ``top_corner_stray``, ``top_corner_rlast``, ``top_corner_last_beat``
+   * - DR-3
+     - G1 is disabled on output 1 while bursts are in flight, and output 0 then gives its ring to V0.
+       G1's late beats, still of the current epoch, land in V0's ring.
+     - Serious
+     - A commit that disables a layer or changes its owner or rings advances its epoch and empties its
+       rings at once. Rings are checked against this commit's planes and the other owners' active and
+       pending sets.
+     - ``make model`` (read ownership model), ``memory_dr3_two_outputs``, ``regs_rings``, ``top_dr3_ring_reuse`` (graphics layers only)
+   * - DR-4
+     - A core reset two cycles after a commit makes the port load reset values as timing, and after a port
+       reset alone nothing sends the settings again.
+     - Serious
+     - The port ignores settings while its copy of the core reset is active, crossings realign after either
+       reset without a false request, and the core resends the settings when a port leaves reset.
+     - ``vp_core_reset``, ``vp_core_reset_slow_port_1``, ``vp_port_reset_1``, ``vp_first_cycle_1``, ``top_reset_core``, ``top_reset_core_commit``, ``top_reset_port0`` (known issue in the testbench)
+   * - DR-5
+     - In interlaced output only one start per commit pulse was planned, so field 2 was never started.
+     - Serious
+     - Every field has a start with its parity. Commits happen only at the commit line counted across the
+       frame, in the blanking before field 0.
+     - ``vp_interlaced_1125``, ``vp_interlaced_563``, ``regs_interlaced``, ``top_corner_interlaced``
+   * - DR-6
+     - The port line number crossed in gray code and reset per frame, so line 0 of the next frame was
+       taken as already passed and dropped.
+     - Serious
+     - A free-running count of active lines that steps by one and is never reset. The frame start carries
+       its value, and the writer drops line L only when the count has moved past L.
+     - ``vp_prog_basic_1``, ``vp_drop_frames_1``, ``vp_drop_tall_1``, ``vp_underflow_short_blank``, ``top_uc1`` (known issue in the testbench)
+   * - DR-7
+     - A displayed downscaled layer yields fewer pixels per clock than the port takes and empties the FIFO
+       within a line.
+     - Serious
+     - The scaler is input-bound, the port writer keeps two lines, and the checker rejects a layer whose
+       work per output line exceeds ``LINE_BUDGET``.
+     - Checker part: ``regs_rules`` (line-work rule at and past its limit). Scaler part: not built yet.
+   * - DR-8
+     - Chroma row c was kept for luma rows 2c and 2c+1, but linear interpolation of row 2c+1 needs row
+       c+1.
+     - Minor
+     - Each chroma row is fetched once, one row ahead, and the upsampler keeps two chroma lines.
+     - ``unpack_v_nv12``, ``unpack_v_nv21`` (odd crop origins and widths, both chroma modes)
+   * - DR-9
+     - A half-size capture still writes after the last active line, so a commit on the first blank line
+       would overwrite write-back's bank mid-frame.
+     - Minor
+     - Write-back latches its bank at its own frame start and drains the frame after the commit. A frame
+       whose start comes before the drain ends is not captured and is reported.
+     - Not built yet.
+   * - DR-10
+     - Table copies, first data, a scaler's first lines and a memory stall can take longer than one line
+       between the commit and the first active line.
+     - Minor
+     - The checker requires the commit line at least four lines before the first active line.
+     - ``regs_rules`` (commit-line rule at and past its limit), ``vp_late_start``
+   * - DR-11
+     - Interleaved read data of two IDs can put both beats of a write slot in one buffer column, which
+       halves the write rate.
+     - Minor
+     - A staging queue of at least four beats pairs beats across the columns, and idle write slots go to
+       reads.
+     - ``memory_dr11_rate``, ``memory_two_beat_rate``, ``top_dr11_interleave``
+   * - DR-12
+     - Whole 32-byte beats past an unaligned base or pitch read bytes outside the surface.
+     - Minor
+     - The checker requires 32-byte aligned bases and pitches, and the testbench's memory model checks
+       every request against its plane's window.
+     - ``regs_rules`` (alignment rule), ``memory_dr12_window``, ``top_dr12_surface_window`` and the window check of every top-level test
+   * - DR-13
+     - A layer running memory-to-memory for write-back could be committed onto an output mid-capture.
+     - Minor
+     - Ownership is checked against the other two owners' active and pending sets.
+     - ``regs_ownership``, ``regs_wb_rules``, ``top_dr13_wb_owner``
+   * - DR-14
+     - New port settings were loaded at the frame start after the commit's frame, so the first frame of a
+       new program was displayed with the old timing and checked against the old expected CRC.
+     - Serious
+     - The port loads the settings at the end of the commit line and continues at line ``COMMIT_LINE`` + 1
+       of the new settings, so the frame that the commit starts uses them.
+     - ``vp_settings_change``, ``top_review_width_change``
+   * - DR-15
+     - A commit during a write-back frame overwrote the write-back scaler's only active coefficient copy,
+       and a memory-to-memory strip could be recommitted while it ran.
+     - Serious
+     - Write-back has two active coefficient copies, switched when it latches its bank, and its commit
+       waits until the running frame has finished or been abandoned.
+     - Commit wait: built in ``mdp_regs``, no directed test yet (listed as a known issue). Coefficient copies: not built yet.
+   * - DR-16
+     - A core reset of a few cycles between two edges of a slow port clock was missed by the port, which then
+       took a toggle returning to zero as a settings request.
+     - Serious
+     - Each reset is latched in its own domain and held until the other domain has acknowledged it, and the
+       crossing logic on both sides stays in reset until then.
+     - ``lib_pulse_16to1``, ``lib_afifo_16to1``, ``vp_core_reset_slow_port_1``, ``vp_core_reset_slow_port_2``, ``top_reset_core_short`` (known issue in the testbench)
+   * - DR-17
+     - Write-back had no buffer to carry a capture through a 4 us memory stall, so it would abandon frames
+       every eighth line in use case 1.
+     - Serious
+     - A write FIFO of at least 8 KB after the packer.
+     - Not built yet.
+   * - DR-18
+     - A 3840-wide video downscaled by 1/2 or 1/4 on a 4K60 output needed 3,840 or 7,680 cycles per output
+       line at two input pixels per clock, against 3,333, so ordinary programs were rejected.
+     - Serious
+     - The video layers' input side runs at eight pixels per clock (1,920 cycles for 1/4), and the checker's
+       line-work rule counts it so.
+     - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: not built yet.
