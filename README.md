@@ -1,0 +1,98 @@
+# Murree-DPU
+
+Murree-DPU is a two-output, four-layer display processing unit in synthesizable SystemVerilog. It reads
+pixel surfaces over a 256-bit AXI4 master, composes two graphics layers and two video layers into two
+outputs, and drives two parallel pixel ports of up to 3840x2160 at 60 Hz at two pixels per clock.
+Software programs it over an APB4 slave through shadow banks that commit atomically at a programmed
+vertical-blank line. The core runs at 450 MHz and each port on its own pixel clock (297 MHz target).
+
+```
+ APB ──► mdp_regs ──► active banks, frame starts, table copies ──► every unit
+                                                                
+ AXI R ──► mdp_fetch ──► mdp_pbuf ──► layers ──► mdp_blend x2 ──► mdp_post x2 ──► mdp_vp x2 ──► ports
+           (AR, R)       (96 KB)      G0, G1: unpack, output stage              │
+                                      V0, V1: unpack, upsample, scale, csc     mdp_mon
+                                           │                        │
+                                           └────── mdp_wb ◄─────────┘ ──► AXI AW, W, B
+```
+
+The interface specification (doc/interface.rst) defines the ports, the clock domains and resets, the
+register map, the commit rules and the arithmetic of every pixel stage. The C register header
+`sw/include/mdp_regs.h` is the software view of the register map, and the testbench uses it for every
+register access.
+
+## Status
+
+The register file, fetch, pixel buffer, both graphics layers, both blenders, both post units and both
+video ports are built and run together in `mdp_top`, from APB and AXI to the two ports. The video layers'
+scaler and matrix, write-back and the monitor are not built yet. In `mdp_top` the video layers' planes take
+no data and emit nothing, the AXI write channel is held idle, and the CRC registers read 0.
+
+| Feature | State |
+|---|---|
+| APB register file, shadow and active banks, GO, commit at the commit line, checker with derived values, table copies, interrupts, counters | built, unit and top-level tests |
+| Fetch: six planes, 128-byte bursts, one ID per layer, 128 in flight, QoS, error containment per layer | built, unit and top-level tests |
+| Pixel buffer: 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants | built, unit and top-level tests |
+| Unpacker: every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling | built, unit tests; graphics formats also at the top level |
+| Graphics layers with fill on error | built, unit and top-level tests |
+| Blenders: z-order, keys, global, per-pixel and combined alpha, straight and premultiplied | built, unit and top-level tests |
+| Post: matrix, gamma, dither to 6, 8 or 10 bits | built, unit and top-level tests |
+| Video ports: progressive and interlaced timing, underflow fill and per-line recovery, settings handshake, resets of each domain | built, unit and top-level tests |
+| Video layers: scaler, matrix after the scaler, range mapping | not built |
+| Write-back | not built |
+| Monitor: CRC-32, frozen-frame detection | not built |
+| Synthesis, layout, coverage and formal targets | not set up |
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one module per file, with the file list `rtl/mdp_top.f` and Verilator waivers `rtl/mdp_lint.vlt` |
+| `dv/` | testbenches: `dv/unit/` per unit, `dv/tb/model/` the transaction-level reference model, `dv/tb/harness/` and `dv/tests/top/` the top-level harness and tests, `dv/murphi/` the read ownership models, `dv/mutants/` the mutant table and scripts |
+| `doc/` | the interface specification, the design review table, the read ownership model |
+| `sw/include/` | the register header |
+| `syn/` | synthesis and layout set-up |
+
+## Running
+
+| Command | What it does |
+|---|---|
+| `make test` | the whole suite of `dv/tests.txt` (lint, elaboration, unit tests, top-level tests, mutants), in parallel, ending with `N passed, N failed` |
+| `make lint` | Verilator `-Wall` and slang on the shipped build |
+| `make elab` | Yosys reads the design and checks for latches, loops and undriven or multiply driven nets |
+| `make model` | the Murphi models of the read ownership protocol (outside CI; needs the Debian package rumur) |
+| `make mutants` | every row of the mutant table against its test |
+| `make test TESTS=vp_` | only the tests whose name contains `vp_` |
+
+`bash .ci/run` installs what is missing (Debian packages ffmpeg and rumur), checks the tools and runs
+`make ci`. The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and g++.
+
+## Measured results
+
+| Result | Figure | Measured by |
+|---|---|---|
+| Use case 1 on the built path (port 0 at 3840 wide with a full-width ARGB8888 layer, port 1 at 1920 wide, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines) | 0 underflow pixels and every frame bit-exact on both ports; the test is still listed as failing because of a testbench timing check (see Known issues) | `make test TESTS=top_uc1` |
+| Pixel buffer rate at full AXI rate with interleaved IDs | 31.7 bytes per clock in and out (target 32) | `make test TESTS=memory_dr11_rate` |
+| Configuration checker verdict latency | ready 256 cycles after the last write | `make test TESTS=top_regs_check_latency` |
+| Read ownership models | 122,441 and 1,439,850 states, no violation | `make model` |
+| Mutants drawn so far (20 of 30: unpacker, blender, post, video port, register file, fetch, buffer) | 18 killed, 2 proved equivalent, none waived | `make mutants` |
+| Test suite | 221 entries, of which 9 are listed known failures | `make test` |
+
+The 450 MHz and 297 MHz clock targets have not been measured: no synthesis has been run on the design
+yet.
+
+## Known issues
+
+Each line is a test or target that fails or is missing, with its reason. The failing tests stay in the
+suite and are listed in `dv/known_issues.txt`, so they run in CI without failing it.
+
+| Item | Reason |
+|---|---|
+| `top_uc1`, `top_reset_port0`, `top_reset_port1`, `top_reset_core_short` | The testbench takes a port's first commit-line event at its first observed sync instead of at pair 0 of the commit line, where the specification starts the port, and so flags the first frame's reads as early. |
+| `top_errors_a` to `top_errors_d`, `top_shadow_writes` | The reference model omits the pitch rule for the second plane of a two-plane format on a graphics layer, so its REJECT_CAUSE differs from the hardware's in bit 4. |
+| Video layers, write-back, monitor | Not built. Enabling a video layer on an output stalls that output's blender, which then shows the underflow color. |
+| Write-back commit wait (design-review finding DR-15) | Built in `mdp_regs` without a directed test. |
+| Mutants | 10 of the 30 are not drawn yet: their units (`mdp_csc`, `mdp_scale`, `mdp_wb`, `mdp_mon`) are not built. |
+| `make synth`, `make pnr`, `make coverage`, `make formal` | Not set up. No timing figure exists for the 450 MHz core and 297 MHz port clocks. |
+| RAM macros | The RAM wrappers are behavioural; the mapping to the ASAP7 fakeram macros is not written. Several RAM shapes (1920x60, 1024x12, 256x24, 256x96) need a composition of the available macro sizes. |
+| Reference model | Write-back of interlaced sources is not modelled, and write-back's two coefficient copies are modelled as one. |
