@@ -24,6 +24,18 @@ constexpr uint64_t kTagValid = 1ull << 63;
 constexpr uint64_t kIdleCommitMargin = 16;
 // The design defers a commit point of an owner whose table copies still run
 constexpr uint64_t kTableCopyCycles = mdp::kGammaDepth + 32;
+// Transfer latencies, in port clocks plus core clocks: settings from a commit
+// to an idle port, settings resent after a port reset, events to the core
+constexpr uint64_t kSettingsPortClocks = 16;
+constexpr uint64_t kSettingsCoreClocks = 16;
+constexpr uint64_t kResendPortClocks = 48;
+constexpr uint64_t kResendCoreClocks = 48;
+constexpr uint64_t kEventPortClocks = 16;
+constexpr uint64_t kEventCoreClocks = 16;
+// A port starts on the clock after its settings arrive; the harness sees the
+// commit and the reset edge a few cycles off the design
+constexpr uint64_t kStartMarginPort = 4;
+constexpr uint64_t kStartMarginCore = 8;
 
 uint64_t encode_tag(int layer, uint64_t serial, int plane, size_t index) {
   return kTagValid | (uint64_t(layer & 7) << 56) | (uint64_t(plane & 1) << 55) | ((uint64_t(index) & 0xFFFFFF) << 31) |
@@ -283,6 +295,7 @@ void Bench::port_post_edge(int port) {
     port_ever_reset_[port] = true;
     log().info("port %d reset", port);
     sink[port]->reset_asserted(4);
+    start_[port].armed = false;
     expects_[port].clear();
     for (int layer = 0; layer < 4; ++layer) {
       if (current_[layer].valid && current_[layer].owner == port) current_[layer].excused = true;
@@ -292,7 +305,7 @@ void Bench::port_post_edge(int port) {
     port_reset_active_[port] = false;
     log().info("port %d reset released", port);
     const mdp::PortCfg& cfg = model().active_output(port).port;
-    if (cfg.enable && !core_reset_active_) sink[port]->expect_start(cfg);
+    if (cfg.enable && !core_reset_active_) arm_start(port, cfg, kResendPortClocks, kResendCoreClocks);
     if (on_release) on_release(port_domain(port));
   }
 
@@ -660,7 +673,7 @@ void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& 
     if (at_event && sink[owner]->running()) {
       sink[owner]->load_at_line_end(cfg);
     } else if (!sink[owner]->running() && cfg.enable) {
-      sink[owner]->expect_start(cfg);
+      arm_start(owner, cfg, kSettingsPortClocks, kSettingsCoreClocks);
     } else if (sink[owner]->running()) {
       log().error("output %d committed outside its commit line while its port runs", owner);
     }
@@ -681,16 +694,114 @@ void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& 
 
 // Frame starts and frames
 
-void Bench::sink_event(int port, bool commit_line, int parity, uint64_t /*time_ps*/) {
+void Bench::sink_event(int port, bool commit_line, int parity, uint64_t time_ps) {
+  if (commit_line && start_[port].armed) {
+    place_start(port, time_ps);
+    if (on_event) on_event(port, commit_line, parity);
+    return;
+  }
   uint64_t commits = commits_seen_;
   log().debug("port %d %s", port, commit_line ? "commit-line event" : "field-1 start");
   if (commit_line) commit_point(port, cycle_ + kCommitLatency, true);
   committed_at_event_[port] = commits_seen_ != commits;
-  frame_start(port, parity, cycle_);
+  frame_start(port, parity, cycle_, committed_at_event_[port] ? kFrameStartSlack : kEventSlack);
   if (on_event) on_event(port, commit_line, parity);
 }
 
-void Bench::frame_start(int port, int parity, uint64_t cycle) {
+uint64_t Bench::port_to_core(int port, uint64_t port_clocks) const {
+  uint64_t period = clock_[port_domain(port)].period;
+  return (port_clocks * period + opt.core_period_ps - 1) / opt.core_period_ps;
+}
+
+// Start the first frame of an idle port that may now receive enabled
+// settings. Its commit-line event comes once the settings have arrived, and
+// its frame start once that event has reached the core and the table copies
+// have ended; the frame is placed exactly when the port's first levels show.
+void Bench::arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, uint64_t core_clocks) {
+  sink[port]->expect_start(cfg);
+  PortStart& start = start_[port];
+  start.armed = true;
+  start.armed_cycle = cycle_;
+  start.latest_cycle =
+      cycle_ + port_to_core(port, port_clocks + kStartMarginPort) + core_clocks + kStartMarginCore;
+  start.serial = 0;
+  if (core_reset_active_) return;
+
+  // Frame start at the latest
+  uint64_t event_latest = start.latest_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
+  uint64_t latest = std::max(event_latest, copy_end_[size_t(port)]);
+  frame_start(port, 0, cycle_, latest - cycle_, false);
+  start.serial = frame_serial_[port];
+}
+
+// First commit-line event of a starting port, at pair 0 of its commit line
+void Bench::place_start(int port, uint64_t time_ps) {
+  PortStart& start = start_[port];
+  start.armed = false;
+  uint64_t behind = now_ps_ > time_ps ? (now_ps_ - time_ps) / opt.core_period_ps : 0;
+  uint64_t event_cycle = cycle_ > behind ? cycle_ - behind : 0;
+  log().info("port %d: first commit-line event placed at cycle %" PRIu64 ", %" PRIu64 " cycles after its settings",
+             port, event_cycle, event_cycle - std::min(event_cycle, start.armed_cycle));
+  if (event_cycle > start.latest_cycle)
+    log().error("port %d started its commit line at cycle %" PRIu64 ", its settings were sent at cycle %" PRIu64
+                " and arrive by cycle %" PRIu64,
+                port, event_cycle, start.armed_cycle, start.latest_cycle);
+
+  // A GO pending at the first event commits there
+  uint64_t commits = commits_seen_;
+  commit_point(port, event_cycle + kCommitLatency, true);
+  committed_at_event_[port] = commits_seen_ != commits;
+  uint64_t event_latest = event_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
+  uint64_t slack = std::max(event_latest, copy_end_[size_t(port)]) - event_cycle;
+  if (committed_at_event_[port] || start.serial == 0) {
+    // The frame starts from the banks of this commit, not from the ones taken at the start
+    for (int layer = 0; layer < 4; ++layer) {
+      for (FetchSeq* seq : {&current_[layer], &pending_[layer]}) {
+        if (seq->valid && seq->owner == port && seq->serial == start.serial) seq->excused = true;
+      }
+    }
+    auto& expects = expects_[port];
+    for (auto it = expects.begin(); it != expects.end(); ++it) {
+      if ((*it)->serial == start.serial) {
+        expects.erase(it);
+        break;
+      }
+    }
+    frame_start(port, 0, event_cycle, slack);
+    return;
+  }
+
+  // Reads of the frame follow its start
+  for (auto& expect : expects_[port]) {
+    if (expect->serial == start.serial) expect->start_cycle = event_cycle;
+  }
+  for (int layer = 0; layer < 4; ++layer) {
+    std::vector<FetchSeq*> seqs = {&current_[layer], &pending_[layer]};
+    for (auto& old : history_[layer]) seqs.push_back(&old);
+    for (FetchSeq* seq : seqs) {
+      if (!seq->valid || seq->owner != port || seq->serial != start.serial) continue;
+      seq->start_cycle = event_cycle;
+      seq->start_slack = slack;
+      if (seq->read_any && seq->first_read_cycle + 2 < event_cycle)
+        log().error("layer %d read frame %" PRIu64 " at cycle %" PRIu64 ", before its commit-line event at cycle %" PRIu64,
+                    layer, seq->serial, seq->first_read_cycle, event_cycle);
+    }
+  }
+
+  // The frame counter now surely counts this start
+  bool lost = core_reset_active_ || event_cycle < core_release_cycle_ + kResetAck;
+  if (lost) return;
+  for (auto& event : frame_events_[port]) {
+    if (event.cycle == start.armed_cycle && !event.certain) {
+      event.cycle = event_cycle;
+      event.certain = true;
+      break;
+    }
+  }
+  irq_event(6 + port, event_cycle, kCommitIrqLatency, true);
+}
+
+void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain) {
   auto expect = std::make_shared<FrameExpect>();
   expect->serial = ++frame_serial_[port];
   expect->parity = parity;
@@ -704,8 +815,8 @@ void Bench::frame_start(int port, int parity, uint64_t cycle) {
   expects_[port].push_back(expect);
   if (expects_[port].size() > 4) expects_[port].pop_front();
   if (!core_reset_active_) {
-    frame_events_[port].push_back({cycle, !lost});
-    irq_event(6 + port, cycle, kCommitIrqLatency, !lost);
+    frame_events_[port].push_back({cycle, certain && !lost});
+    irq_event(6 + port, cycle, kCommitIrqLatency, certain && !lost);
   }
   if (lost) return;
 
@@ -722,7 +833,7 @@ void Bench::frame_start(int port, int parity, uint64_t cycle) {
     seq.serial = expect->serial;
     seq.parity = parity;
     seq.start_cycle = cycle;
-    seq.start_slack = committed_at_event_[port] ? kFrameStartSlack : kEventSlack;
+    seq.start_slack = slack;
     seq.plan = model().fetch(layer, parity);
     seq.cfg = cfg;
     seq.excused = !shown;
@@ -1085,6 +1196,10 @@ uint64_t Bench::on_ar(const ReadBurst& burst) {
   if (burst.addr < window.window_lo || burst.addr + 32u * uint32_t(burst.beats) > window.window_hi)
     log().error("AR 0x%08x of layer %d outside its surface window 0x%08x-0x%08x", burst.addr, layer,
                 window.window_lo, window.window_hi);
+  if (!seq->read_any) {
+    seq->read_any = true;
+    seq->first_read_cycle = burst.accept_cycle;
+  }
   size_t index = seq->issued[size_t(plane)]++;
   log().debug("AR 0x%08x (%d beats) layer %d frame %" PRIu64 " plane %d burst %zu", burst.addr, burst.beats, layer,
               seq->serial, plane, index);
@@ -1374,6 +1489,7 @@ bool Bench::bring_up(uint32_t go_mask, uint64_t max_cycles) {
           if (!(go_mask & (1u << port))) continue;
           if (model().go_pending(port)) return false;
           if (model().active_output(port).port.enable && frame_serial_[port] == starts[port]) return false;
+          if (start_[port].armed) return false;
         }
         return true;
       },

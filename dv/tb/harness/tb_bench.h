@@ -72,6 +72,8 @@ struct FetchSeq {
   bool hit = false;
   uint64_t hit_cycle = 0;
   bool excused = false;  // may end in part, its output was reset
+  bool read_any = false;
+  uint64_t first_read_cycle = 0;
   bool complete() const {
     return issued[0] == plan.plane[0].bursts.size() && issued[1] == plan.plane[1].bursts.size();
   }
@@ -225,7 +227,10 @@ class Bench : public SinkListener {
   void idle_commits();
   void commit_point(int owner, uint64_t cycle, bool at_event);
   void after_commit(int owner, const mdp::Model& before, const mdp::Model& after, bool at_event);
-  void frame_start(int port, int parity, uint64_t cycle);
+  void frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain = true);
+  void arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, uint64_t core_clocks);
+  void place_start(int port, uint64_t time_ps);
+  uint64_t port_to_core(int port, uint64_t port_clocks) const;
   void check_frame(int port, FrameExpect& expect, const mdp::Frame& frame, const mdp::PortCfg& cfg);
   std::string describe_difference(const mdp::Model& model, int port, const mdp::Frame& want,
                                   const mdp::Frame& frame) const;
@@ -293,6 +298,16 @@ class Bench : public SinkListener {
   uint64_t commits_seen_ = 0;
   std::array<bool, kPorts> committed_at_event_{};
   std::array<mdp::Model::Outcome, 3> outcome_{};
+
+  // Start of an idle port, whose first commit-line event is placed once its
+  // first levels are seen; its frame starts earlier with bounds until then
+  struct PortStart {
+    bool armed = false;
+    uint64_t armed_cycle = 0;
+    uint64_t latest_cycle = 0;  // latest core cycle of the event at the port
+    uint64_t serial = 0;        // frame started for the event, 0 if none
+  };
+  std::array<PortStart, kPorts> start_{};
 
   // Fetch
   std::array<FetchSeq, 4> current_;

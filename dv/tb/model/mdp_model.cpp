@@ -377,7 +377,7 @@ void derive_layer(LayerCfg& c, int64_t area_w, int64_t area_h, bool whole_window
   if (!c.scale_en) {
     c.src_x = c.crop_x + j0;
     c.src_w = j1 - j0 + 1;
-    c.src_y = c.crop_y + i0;
+    c.src_y = c.crop_y + (c.field_fetch ? 2 * i0 : i0);
     c.src_h = i1 - i0 + 1;
     return;
   }
@@ -480,6 +480,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
         return r;
       }
       staging_clut_[(addr - 0x1000) >> 10][(addr & 0x3FF) >> 2] = data & 0xFFFFFF;
+      clut_written_[(addr - 0x1000) >> 10][(addr & 0x3FF) >> 2] = true;
     } else if (addr >= 0x2000 && addr < 0x5000) {
       const int s = int((addr - 0x2000) >> 12);
       const int phase = int((addr >> 6) & 63);
@@ -492,6 +493,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
           return r;
         }
         staging_scaler_[s].h[phase][off >> 2] = coef;
+        scaler_written_[s][phase][off >> 2] = true;
       } else if (off >= 0x20 && off < 0x30) {
         mapped = true;
         if (strb != 0xF) {
@@ -499,6 +501,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
           return r;
         }
         staging_scaler_[s].v[phase][(off - 0x20) >> 2] = coef;
+        scaler_written_[s][phase][kScaleHTaps + ((off - 0x20) >> 2)] = true;
       }
     } else if ((addr >= 0x8000 && addr < 0xB000) || (addr >= 0xC000 && addr < 0xF000)) {
       mapped = true;
@@ -509,6 +512,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
       const int k = addr >= 0xC000 ? 1 : 0;
       const int channel = int(((addr - (k ? 0xC000 : 0x8000)) >> 12) & 3);
       staging_gamma_[k][channel][(addr & 0xFFF) >> 2] = uint16_t(data & 0xFFF);
+      gamma_written_[k][channel][(addr & 0xFFF) >> 2] = true;
     }
     if (!mapped) r.slverr = true;
     return r;
@@ -600,6 +604,7 @@ ApbResult Model::apb_read(uint32_t addr) const {
   if (addr >= 0x1000) {
     if (addr < 0x1800) {
       r.data = staging_clut_[(addr - 0x1000) >> 10][(addr & 0x3FF) >> 2];
+      if (!clut_written_[(addr - 0x1000) >> 10][(addr & 0x3FF) >> 2]) r.known = 0;
       return r;
     }
     if (addr >= 0x2000 && addr < 0x5000) {
@@ -608,16 +613,19 @@ ApbResult Model::apb_read(uint32_t addr) const {
       const uint32_t off = addr & 0x3F;
       if (off < 0x18) {
         r.data = uint32_t(staging_scaler_[s].h[phase][off >> 2]) & 0x3FF;
+        if (!scaler_written_[s][phase][off >> 2]) r.known = 0;
         return r;
       }
       if (off >= 0x20 && off < 0x30) {
         r.data = uint32_t(staging_scaler_[s].v[phase][(off - 0x20) >> 2]) & 0x3FF;
+        if (!scaler_written_[s][phase][kScaleHTaps + ((off - 0x20) >> 2)]) r.known = 0;
         return r;
       }
     } else if ((addr >= 0x8000 && addr < 0xB000) || (addr >= 0xC000 && addr < 0xF000)) {
       const int k = addr >= 0xC000 ? 1 : 0;
       const int channel = int(((addr - (k ? 0xC000 : 0x8000)) >> 12) & 3);
       r.data = staging_gamma_[k][channel][(addr & 0xFFF) >> 2];
+      if (!gamma_written_[k][channel][(addr & 0xFFF) >> 2]) r.known = 0;
       return r;
     }
     r.slverr = true;
@@ -647,10 +655,7 @@ ApbResult Model::apb_read(uint32_t addr) const {
   }
   if (addr >= kWbBase && addr < kWbBase + kBankStride) {
     const uint32_t off = addr - kWbBase;
-    if (off == kWbStartOffset) {
-      r.known = 0;
-      return r;
-    }
+    if (off == kWbStartOffset) return r;
     if (off / 4 >= uint32_t(kWbWords)) {
       r.slverr = true;
       return r;
@@ -737,10 +742,11 @@ void Model::check_layers(int owner, Verdict& v) const {
   for (int l = 0; l < kLayers; ++l) {
     if (!v.in_set[l]) continue;
     const LayerCfg& c = v.layer[l];
-    const bool defined = c.graphics ? (c.fmt <= kIndex8) : (format_defined(c.fmt) && c.fmt != kIndex8);
+    const bool allowed = c.graphics ? (c.fmt <= kIndex8) : (format_defined(c.fmt) && c.fmt != kIndex8);
+    const bool two_plane_420 = format_two_plane(c.fmt);
 
     // Format
-    if (!defined) fail(l, 2);
+    if (!allowed || (c.field_fetch && two_plane_420)) fail(l, 2);
 
     // Scale
     if (c.scale_en) {
@@ -750,16 +756,15 @@ void Model::check_layers(int owner, Verdict& v) const {
       fail(l, 3);
     }
 
-    // Pitch and alignment of the used planes
-    if (defined) {
-      for (int n = 0; n < c.planes(); ++n) {
-        if (crop_row_end(c, n) > int64_t(c.pitch[n])) fail(l, 4);
-        if ((c.base[n] & 31u) != 0 || (c.pitch[n] & 31u) != 0) fail(l, 5);
-      }
+    // Check the used planes of any format, even one the layer may not take.
+    // A code outside the format table has no byte ranges, so it gets no pitch rule.
+    for (int n = 0; n < c.planes(); ++n) {
+      if (format_defined(c.fmt) && crop_row_end(c, n) > int64_t(c.pitch[n])) fail(l, 4);
+      if ((c.base[n] & 31u) != 0 || (c.pitch[n] & 31u) != 0) fail(l, 5);
     }
 
     // Fetch budget and line work of a visible layer
-    if (defined && c.vis) {
+    if (c.vis) {
       const FetchPlan plan = fetch_plan(c, 0, false);
       v.fetch_bytes[l] = plan.bytes_per_line;
       if (plan.bytes_per_line > int64_t(c.fetch_budget)) fail(l, 6);
@@ -877,22 +882,17 @@ Verdict Model::check_wb_owner() const {
   // Steps or size
   if (wb.scale_en) {
     if (wb.hstep < 0x1000 || wb.hstep > 0x40000 || wb.vstep < 0x1000 || wb.vstep > 0x40000) v.rules |= 1u << 3;
-  } else if (!source_ok || wb.out_w != source_w || wb.out_h != source_h) {
+  } else if (source_w < 0 || wb.out_w != source_w || wb.out_h != source_h) {
     v.rules |= 1u << 3;
   }
 
-  // Check the row against the pitch and the alignment
+  // Check the row against the pitch. A format that write-back does not take
+  // has no write-back row, so only the alignment is checked for it.
   if (wb_format_valid(wb.fmt)) {
     const int64_t w = wb.out_w;
     const int64_t pairs = ceil_div(w, 2);
     int64_t row[2] = {0, 0};
     switch (wb.fmt) {
-      case kArgb8888:
-        row[0] = 4 * w;
-        break;
-      case kRgb565:
-        row[0] = 2 * w;
-        break;
       case kUyvy:
       case kYuy2:
         row[0] = 4 * pairs;
@@ -902,16 +902,21 @@ Verdict Model::check_wb_owner() const {
         row[0] = w;
         row[1] = 2 * pairs;
         break;
-      default:
+      case kP010:
         row[0] = 2 * w;
         row[1] = 4 * pairs;
         break;
+      default:
+        row[0] = format_bytes(wb.fmt) * w;
+        break;
     }
-    const int planes = format_two_plane(wb.fmt) ? 2 : 1;
-    for (int n = 0; n < planes; ++n) {
+    for (int n = 0; n < 2; ++n) {
       if (row[n] > int64_t(wb.pitch[n])) v.rules |= 1u << 4;
-      if ((wb.base[n] & 31u) != 0 || (wb.pitch[n] & 31u) != 0) v.rules |= 1u << 5;
     }
+  }
+  const int planes = format_two_plane(wb.fmt) ? 2 : 1;
+  for (int n = 0; n < planes; ++n) {
+    if ((wb.base[n] & 31u) != 0 || (wb.pitch[n] & 31u) != 0) v.rules |= 1u << 5;
   }
 
   // Write-back's own rules apply only while it is enabled

@@ -327,7 +327,8 @@ struct Verdict {
 
 // APB access result. known marks the bits of data that the model predicts. It
 // is 0 for the registers that follow hardware events (COMMIT_STATUS,
-// IRQ_STATUS, WB_STATUS, the counters, CRC_RESULT, FRAME_COUNT and START).
+// IRQ_STATUS, WB_STATUS, the counters, CRC_RESULT and FRAME_COUNT) and for a
+// table entry not written since power-up.
 struct ApbResult {
   uint32_t data = 0;
   bool slverr = false;
@@ -401,7 +402,8 @@ class Model {
   Model();
 
   // Core reset: registers, banks and GO to their reset values. Table
-  // contents are kept.
+  // contents are kept. A table entry is undefined from power-up until it is
+  // written, so apb_read() gives it known = 0 until then.
   void reset(uint64_t cycle = 0);
 
   // APB accesses as they complete, so a staging-table write held during a copy
@@ -419,7 +421,9 @@ class Model {
 
   // A commit point of an owner with GO pending as the hardware carried it out:
   // the model applies its own verdict and returns it. Call it in the order the
-  // commit point falls among the APB accesses.
+  // commit point falls among the APB accesses. Neither call checks whether the
+  // verdict is ready: the caller compares the cycle with verdict_ready_cycle()
+  // and leaves GO pending by not calling them while it is not.
   enum class Outcome { kNoGo, kCommitted, kRejected };
   Outcome commit_point(int owner, uint64_t cycle = 0, Verdict* verdict = nullptr);
   // Commit points of several owners (bit mask) in one cycle: every verdict is
@@ -480,6 +484,11 @@ class Model {
   std::array<ScalerTable, kScalers> active_scaler_{};
   std::array<std::array<std::array<uint16_t, kGammaDepth>, 3>, kOutputs> staging_gamma_{};
   std::array<std::array<std::array<uint16_t, kGammaDepth>, 3>, kOutputs> active_gamma_{};
+
+  // Staging entries written since power-up; the others read back unknown
+  std::array<std::array<bool, kClutDepth>, 2> clut_written_{};
+  std::array<std::array<std::array<bool, kScaleHTaps + kScaleVTaps>, kScalePhases>, kScalers> scaler_written_{};
+  std::array<std::array<std::array<bool, kGammaDepth>, 3>, kOutputs> gamma_written_{};
 };
 
 // Bank decoding from register words (offset / 4)

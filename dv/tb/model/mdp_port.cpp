@@ -111,8 +111,9 @@ FetchPlan fetch_plan(const LayerCfg& c, int parity, bool list) {
   PlaneFetch& p0 = plan.plane[0];
   p0.used = true;
   p0.window_lo = uint32_t(int64_t(c.base[0]) + c.crop_y * c.pitch[0]);
+  const int64_t crop_rows = c.field_fetch ? 2 * c.crop_h : c.crop_h;
   p0.window_hi =
-      uint32_t(int64_t(c.base[0]) + (c.crop_y + c.crop_h - 1) * c.pitch[0] + ((crop_end0 + 31) & ~int64_t(31)));
+      uint32_t(int64_t(c.base[0]) + (c.crop_y + crop_rows - 1) * c.pitch[0] + ((crop_end0 + 31) & ~int64_t(31)));
   int64_t first_row = -1;
   int64_t last_row = -1;
   for (int64_t r = 0; r < c.src_h; ++r) {

@@ -223,7 +223,11 @@ int main() {
   setup::rule("VSTEP 0x40001", m.check(0), 3, true);
   setup::write(m, MDP_LAYER_VSTEP(2), 0x40000);
   setup::write(m, MDP_LAYER_CTRL(2), MDP_OWNER_OUT0 | MDP_LAYER_CTRL_FIELD_FETCH);
-  setup::verdict("FIELD_FETCH with SCALE_EN", m.check(0), MDP_RULE_SCALE, 0x4);
+  setup::verdict("FIELD_FETCH with SCALE_EN on NV12", m.check(0), MDP_RULE_FORMAT | MDP_RULE_SCALE, 0x4);
+  setup::write(m, MDP_LAYER_FORMAT(2), MDP_FMT_YUY2 | MDP_LAYER_FORMAT_SCALE_EN);
+  setup::write(m, MDP_LAYER_PITCH(2), MDP_PAIR(128, 64));
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(2), 512);
+  setup::verdict("FIELD_FETCH with SCALE_EN on YUY2", m.check(0), MDP_RULE_SCALE, 0x4);
   m = base_model();
   setup::write(m, MDP_LAYER_WIN_SIZE(0), MDP_PAIR(16, 5));
   setup::verdict("unscaled window taller than the crop", m.check(0), MDP_RULE_SCALE, 0x1);
