@@ -726,7 +726,8 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
      - Thresholds
      - For each used ring, ``LOW`` <= ``HIGH`` and ``HIGH`` <= 4 * ``SIZE``; ``URGENT`` <= ``LOW``.
 
-A layer whose shadow ``OWNER`` is none is not checked. Write-back's own rules (source, format, size,
+A layer whose shadow ``OWNER`` is none is not checked. A layer with an undefined ``FMT`` uses no plane, so it
+fails rule 2 only. Write-back's own rules (source, format, size,
 alignment) use bits 0 to 5 with the meanings given under Write-back.
 
 Derived values
@@ -1131,7 +1132,8 @@ stalls the display: when the FIFO would overflow, write-back abandons the frame,
 and waits for the next frame. A ``BRESP`` error abandons the frame and raises ``WB_ERROR``. A layer owned
 by write-back runs at write-back's pace. A frame written completely raises ``WB_DONE``.
 
-Write-back's checker rules apply when its shadow ``ENABLE`` is 1: bit 0, ``SOURCE`` names a blender of an enabled output or a layer owned by
+Write-back's checker rules apply when its shadow ``ENABLE`` is 1: bit 0, ``SOURCE`` names a blender of an
+enabled output (judged on that output's shadow bank while its GO is pending, otherwise on its active bank) or a layer owned by
 write-back; bit 2, ``FORMAT`` is one of the write-back formats; bit 3, steps in [0x1000, 0x40000] with
 ``SCALE_EN``, and without it ``OUT_SIZE`` equals the source size; bit 4, the pitch holds a row of
 ``OUT_SIZE`` width; bit 5, bases and pitches are multiples of 32.

@@ -95,4 +95,4 @@ suite and are listed in `dv/known_issues.txt`, so they run in CI without failing
 | Mutants | 10 of the 30 are not drawn yet: their units (`mdp_csc`, `mdp_scale`, `mdp_wb`, `mdp_mon`) are not built. |
 | `make synth`, `make pnr`, `make coverage`, `make formal` | Not set up. No timing figure exists for the 450 MHz core and 297 MHz port clocks. |
 | RAM macros | The RAM wrappers are behavioural; the mapping to the ASAP7 fakeram macros is not written. Several RAM shapes (1920x60, 1024x12, 256x24, 256x96) need a composition of the available macro sizes. |
-| Reference model | Write-back of interlaced sources is not modelled, and write-back's two coefficient copies are modelled as one. |
+| Reference model | Write-back of interlaced sources is not modelled, and write-back's two coefficient copies are modelled as one. For write-back's source rule the model judges the output on its active bank, where the specification uses the shadow bank while that output's GO is pending. For an undefined format code the model also applies rules 5, 10 and 11 to plane 0, where the specification applies rule 2 only. Frames built from table entries never written are predicted as if the entries were zero. |
