@@ -71,28 +71,31 @@ no data and emit nothing, the AXI write channel is held idle, and the CRC regist
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Use case 1 on the built path (port 0 at 3840 wide with a full-width ARGB8888 layer, port 1 at 1920 wide, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines) | 0 underflow pixels and every frame bit-exact on both ports; the test is still listed as failing because of a testbench timing check (see Known issues) | `make test TESTS=top_uc1` |
+| Use case 1 on the built path (port 0 at 3840 wide with a full-width ARGB8888 layer, port 1 at 1920 wide, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines) | 0 underflow pixels, 10 frames of port 0 and 5 of port 1 bit-exact to the model | `make test TESTS=top_uc1` |
 | Pixel buffer rate at full AXI rate with interleaved IDs | 31.7 bytes per clock in and out (target 32) | `make test TESTS=memory_dr11_rate` |
 | Configuration checker verdict latency | ready 256 cycles after the last write | `make test TESTS=top_regs_check_latency` |
 | Read ownership models | 122,441 and 1,439,850 states, no violation | `make model` |
 | Mutants drawn so far (20 of 30: unpacker, blender, post, video port, register file, fetch, buffer) | 18 killed, 2 proved equivalent, none waived | `make mutants` |
-| Test suite | 221 entries, of which 9 are listed known failures | `make test` |
+| Test suite | 222 entries, none listed as a known failure | `make test` |
 
 The 450 MHz and 297 MHz clock targets have not been measured: no synthesis has been run on the design
 yet.
 
 ## Known issues
 
-Each line is a test or target that fails or is missing, with its reason. The failing tests stay in the
-suite and are listed in `dv/known_issues.txt`, so they run in CI without failing it.
+Each line is a feature, target or check that is missing or weak, with its reason. A test that fails is
+kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it; none is listed
+now.
 
 | Item | Reason |
 |---|---|
-| `top_uc1`, `top_reset_port0`, `top_reset_port1`, `top_reset_core_short` | The testbench takes a port's first commit-line event at its first observed sync instead of at pair 0 of the commit line, where the specification starts the port, and so flags the first frame's reads as early. |
-| `top_errors_a` to `top_errors_d`, `top_shadow_writes` | The reference model omits the pitch rule for the second plane of a two-plane format on a graphics layer, so its REJECT_CAUSE differs from the hardware's in bit 4. |
 | Video layers, write-back, monitor | Not built. Enabling a video layer on an output stalls that output's blender, which then shows the underflow color. |
 | Write-back commit wait (design-review finding DR-15) | Built in `mdp_regs` without a directed test. |
 | Mutants | 10 of the 30 are not drawn yet: their units (`mdp_csc`, `mdp_scale`, `mdp_wb`, `mdp_mon`) are not built. |
 | `make synth`, `make pnr`, `make coverage`, `make formal` | Not set up. No timing figure exists for the 450 MHz core and 297 MHz port clocks. |
 | RAM macros | The RAM wrappers are behavioural; the mapping to the ASAP7 fakeram macros is not written. Several RAM shapes (1920x60, 1024x12, 256x24, 256x96) need a composition of the available macro sizes. |
+| Pixel buffer staging margin | A version with `RREADY`'s margin cut from three beats to one passes the unit tests, because random traffic never fills the staging queue. The margin rests on a timing argument and an overflow assertion. |
+| Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
+| Top-level harness | A GO pending at a port's very first commit line is decided after the fact, and APB writes between that event and the first visible sync would be applied in the wrong order; no test does this. The checks that a port's first frame is neither early nor late were read but not shown to fire on an injected fault. |
+| RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from random initial state, so the top-level harness turns assertions on after two reset edges. |
 | Reference model | Write-back of interlaced sources is not modelled, and write-back's two coefficient copies are modelled as one. For write-back's source rule the model judges the output on its active bank, where the specification uses the shadow bank while that output's GO is pending. For an undefined format code the model also applies rules 5, 10 and 11 to plane 0, where the specification applies rule 2 only. Frames built from table entries never written are predicted as if the entries were zero. |
