@@ -66,7 +66,7 @@ yet, with the case kept in the test plan.
      - Serious
      - The scaler is input-bound, the port writer keeps two lines, and the checker rejects a layer whose
        work per output line exceeds ``LINE_BUDGET``.
-     - Checker part: ``regs_rules`` (line-work rule at and past its limit). Scaler part: not built yet.
+     - Checker part: ``regs_rules`` (line-work rule at and past its limit). Scaler part: not built yet; the case is in the test plan.
    * - DR-8
      - Chroma row c was kept for luma rows 2c and 2c+1, but linear interpolation of row 2c+1 needs row
        c+1.
@@ -79,7 +79,7 @@ yet, with the case kept in the test plan.
      - Minor
      - Write-back latches its bank at its own frame start and drains the frame after the commit. A frame
        whose start comes before the drain ends is not captured and is reported.
-     - Not built yet.
+     - Not built yet; the case is in the test plan.
    * - DR-10
      - Table copies, first data, a scaler's first lines and a memory stall can take longer than one line
        between the commit and the first active line.
@@ -117,7 +117,7 @@ yet, with the case kept in the test plan.
      - Serious
      - Write-back has two active coefficient copies, switched when it latches its bank, and its commit
        waits until the running frame has finished or been abandoned.
-     - Commit wait: built in ``mdp_regs``, no directed test yet (listed as a known issue). Coefficient copies: not built yet.
+     - Commit wait: built in ``mdp_regs``, no directed test yet; the case is in the test plan. Coefficient copies: not built yet; the case is in the test plan.
    * - DR-16
      - A core reset of a few cycles between two edges of a slow port clock was missed by the port, which then
        took a toggle returning to zero as a settings request.
@@ -130,11 +130,11 @@ yet, with the case kept in the test plan.
        every eighth line in use case 1.
      - Serious
      - A write FIFO of at least 8 KB after the packer.
-     - Not built yet.
+     - Not built yet; the case is in the test plan.
    * - DR-18
      - A 3840-wide video downscaled by 1/2 or 1/4 on a 4K60 output needed 3,840 or 7,680 cycles per output
        line at two input pixels per clock, against 3,333, so ordinary programs were rejected.
      - Serious
      - The video layers' input side runs at eight pixels per clock (1,920 cycles for 1/4), and the checker's
        line-work rule counts it so.
-     - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: not built yet.
+     - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: not built yet; the case is in the test plan.

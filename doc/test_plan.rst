@@ -1,0 +1,78 @@
+=========
+Test plan
+=========
+
+The block is verified by unit testbenches for the hardest units and by the top-level C++ harness, which
+checks every port against the transaction-level reference model. Both are written from the interface
+specification. The project's test list names every test that runs today, and the design review table names
+the tests that cover each review finding. This plan lists the cases that are still to be written, because
+their units are not built yet or because no test reaches them yet.
+
+Cases for units not built yet
+=============================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Case
+     - Check
+   * - Video layers
+     - A displayed 1/2 downscale of a 3840-wide NV12 surface on a 4K60 output within ``LINE_BUDGET``
+       (DR-7, DR-18)
+     - zero underflow pixels, output bit-exact to the model
+   * - Video layers
+     - A 1/4 downscale of a 3840-wide surface at a line budget of 1,920 cycles, and one cycle less
+     - the first runs with zero underflow, the second is rejected
+   * - Video layers
+     - NV12 upscaled 2x on port 0 together with two full-width ARGB8888 layers, and port 1 at 1920 wide,
+       under the use-case-1 memory conditions
+     - zero underflow pixels, bit-exact on both ports
+   * - Video layers
+     - A scaled layer ending exactly at the right and bottom screen edges, and partly off screen on each side
+     - derived source rectangle and phases, bit-exact output
+   * - Video layers
+     - Scaler and matrix over all 64 phases and ratios from 1/4 to 16
+     - within 1 LSB at 12 bits of a double-precision NumPy model with the same quantized coefficients
+   * - Video layers
+     - Format unpacking and BT.709 conversion of the same surfaces
+     - within 2 LSB at 8 bits of ffmpeg's rawvideo conversions
+   * - Write-back
+     - Port 0 captured as half-size NV12 in use case 1, with the commit line on the first blank line (DR-9)
+       and a 4 us stall every 8 lines (DR-17)
+     - every frame written completely and bit-exact, no overflow
+   * - Write-back
+     - A commit during a running write-back frame that changes its scaler coefficients (DR-15)
+     - the running frame finishes with the coefficients it started with; the next frame uses the new ones
+   * - Write-back
+     - Strip 1 programmed and GO written while strip 0 of a memory-to-memory frame runs (DR-15)
+     - the commit waits for strip 0 to finish; both strips bit-exact
+   * - Write-back
+     - A 7680-wide surface downscaled to 3840 in four strips with overlapping fetch and programmed initial
+       phases
+     - equal bit for bit to the model's whole-frame result
+   * - Write-back
+     - A ``BRESP`` error and a FIFO overflow
+     - the frame is abandoned and reported, and the next frame is captured
+   * - Monitor
+     - CRC over a region with the expected value committed together with new content (DR-14)
+     - no mismatch on the first frame of the new program; a changed pixel raises ``CRC_MISMATCH``
+   * - Monitor
+     - A region that stops changing
+     - ``FROZEN`` after ``FREEZE_FRAMES`` equal results
+
+Cases not reached yet
+=====================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+   * - Write-back's commit with write-back busy (DR-15), in the register file's testbench
+     - GO stays pending while busy and commits in the first cycle after busy falls with a good verdict
+   * - An early read and a late start injected into the top-level harness
+     - the harness's checks on a port's first frame fire
+   * - The pixel buffer's staging queue filled by a memory model that returns beats faster than the buffer
+     writes them
+     - no overflow, ``RREADY`` low only when the queue is nearly full

@@ -49,7 +49,7 @@ no data and emit nothing, the AXI write channel is held idle, and the CRC regist
 |---|---|
 | `rtl/` | RTL, one module per file, with the file list `rtl/mdp_top.f` and Verilator waivers `rtl/mdp_lint.vlt` |
 | `dv/` | testbenches: `dv/unit/` per unit, `dv/tb/model/` the transaction-level reference model, `dv/tb/harness/` and `dv/tests/top/` the top-level harness and tests, `dv/murphi/` the read ownership models, `dv/mutants/` the mutant table and scripts |
-| `doc/` | the interface specification, the design review table, the read ownership model |
+| `doc/` | the interface specification, the design guide, the design review table, the test plan, the read ownership model |
 | `sw/include/` | the register header |
 | `syn/` | synthesis and layout set-up |
 
