@@ -16,7 +16,7 @@ vertical-blank line. The core runs at 450 MHz and each port on its own pixel clo
                                            └────── mdp_wb ◄─────────┘ ──► AXI AW, W, B
 ```
 
-The interface specification (doc/interface.rst) defines the ports, the clock domains and resets, the
+The Murree-DPU interface specification, in `doc/`, defines the ports, the clock domains and resets, the
 register map, the commit rules and the arithmetic of every pixel stage. The C register header
 `sw/include/mdp_regs.h` is the software view of the register map, and the testbench uses it for every
 register access.
