@@ -117,7 +117,7 @@ yet, with the case kept in the test plan.
      - Serious
      - Write-back has two active coefficient copies, switched when it latches its bank, and its commit
        waits until the running frame has finished or been abandoned.
-     - Commit wait: built in ``mdp_regs``, no directed test yet; the case is in the test plan. Coefficient copies: not built yet; the case is in the test plan.
+     - Commit wait: ``regs_wb_commit_wait``. Coefficient copies: not built yet; the case is in the test plan.
    * - DR-16
      - A core reset of a few cycles between two edges of a slow port clock was missed by the port, which then
        took a toggle returning to zero as a settings request.

@@ -69,8 +69,6 @@ Cases not reached yet
 
    * - Case
      - Check
-   * - Write-back's commit with write-back busy (DR-15), in the register file's testbench
-     - GO stays pending while busy and commits in the first cycle after busy falls with a good verdict
    * - An early read and a late start injected into the top-level harness
      - the harness's checks on a port's first frame fire
    * - The pixel buffer's staging queue filled by a memory model that returns beats faster than the buffer

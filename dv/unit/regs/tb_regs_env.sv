@@ -474,6 +474,7 @@ package tb_regs_env_pkg;
         "status": test_status();
         "rules": test_rules();
         "wb_rules": test_wb_rules();
+        "wb_commit_wait": test_wb_commit_wait();
         "derived": test_derived();
         "random": test_random();
         "latency": test_latency();

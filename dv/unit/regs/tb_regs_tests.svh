@@ -1534,3 +1534,31 @@ task test_reset();
   wr(A_GO, 1);
   settle_and_check("reset: commit after reset", all_owners);
 endtask
+
+// Write-back's commit waits while write-back is busy
+task test_wb_commit_wait();
+  bit all_owners[3] = '{1, 1, 1};
+  logic [31:0] data;
+  int busy_end;
+  set_1080p(0);
+  set_gfx_full(0, 0, 0, 0);
+  wr(A_GO, 1);
+  settle_and_check("wb_commit_wait: output 0 committed", all_owners);
+  vif.wb_busy = 1;
+  set_wb(0, 0, 1920, 1080, 7680);
+  commit_cycle[2].delete();
+  wr(A_GO, 4);
+  wait_cycles(CHECK_LATENCY + 200);
+  rd(A_COMMIT_STATUS, data);
+  expect_eq("write-back verdict ready and good while busy", {data[6], data[2]}, 2'b11);
+  rd_check(A_GO, 4, "write-back GO held while busy");
+  expect_eq("no write-back commit while busy", commit_cycle[2].size(), 0);
+  vif.wb_busy = 0;
+  busy_end = vif.cyc + 1;
+  wait_cycles(8);
+  expect_eq("one write-back commit once busy falls", commit_cycle[2].size(), 1);
+  if (commit_cycle[2].size() == 1) begin
+    expect_true("write-back commit after busy falls", commit_cycle[2][0] >= busy_end);
+  end
+  rd_check(A_GO, 0, "write-back GO cleared by its commit");
+endtask

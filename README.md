@@ -76,7 +76,7 @@ no data and emit nothing, the AXI write channel is held idle, and the CRC regist
 | Configuration checker verdict latency | ready 256 cycles after the last write | `make test TESTS=top_regs_check_latency` |
 | Read ownership models | 122,441 and 1,439,850 states, no violation | `make model` |
 | Mutants drawn so far (20 of 30: unpacker, blender, post, video port, register file, fetch, buffer) | 18 killed, 2 proved equivalent, none waived | `make mutants` |
-| Test suite | 222 entries, none listed as a known failure | `make test` |
+| Test suite | 223 entries, none listed as a known failure | `make test` |
 
 The 450 MHz and 297 MHz clock targets have not been measured: no synthesis has been run on the design
 yet.
@@ -90,7 +90,6 @@ now.
 | Item | Reason |
 |---|---|
 | Video layers, write-back, monitor | Not built. Enabling a video layer on an output stalls that output's blender, which then shows the underflow color. |
-| Write-back commit wait (design-review finding DR-15) | Built in `mdp_regs` without a directed test. |
 | Mutants | 10 of the 30 are not drawn yet: their units (`mdp_csc`, `mdp_scale`, `mdp_wb`, `mdp_mon`) are not built. |
 | `make synth`, `make pnr`, `make coverage`, `make formal` | Not set up. No timing figure exists for the 450 MHz core and 297 MHz port clocks. |
 | RAM macros | The RAM wrappers are behavioural; the mapping to the ASAP7 fakeram macros is not written. Several RAM shapes (1920x60, 1024x12, 256x24, 256x96) need a composition of the available macro sizes. |
