@@ -47,6 +47,23 @@ ASSIGNMENT = re.compile(
 CASE_ITEM = re.compile(r"^(?P<label>[\w'.,\s{}:]+?|default)\s*:(?!:)\s*(?P<stmt>\S.*)$")
 
 
+def replace_line(lines, row, text):
+    """Put text, indented like the row's old line, in place of that line.
+
+    Follows the line when edits above it have moved it and its text stands once.
+    Returns the index replaced, or None when the old line is gone.
+    """
+    index = int(row["line"]) - 1
+    if not 0 <= index < len(lines) or lines[index].strip() != row["old"]:
+        moved = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(moved) != 1:
+            return None
+        index = moved[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + text + "\n"
+    return index
+
+
 def read_table():
     """Return the rows of the mutant table as dictionaries."""
     lines = TABLE.read_text().splitlines()

@@ -14,7 +14,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.dont_write_bytecode = True
-from draw import ROOT, read_table, read_tests, write_table  # noqa: E402
+from draw import ROOT, read_table, read_tests, replace_line, write_table  # noqa: E402
 
 MAX_WAIVED = 2
 
@@ -79,17 +79,12 @@ def run_mutant(row, files, command, timeout):
     with open(log_path, "w") as log:
         path = copy / row["file"]
         lines = path.read_text().splitlines(keepends=True) if path.is_file() else []
-        index = int(row["line"]) - 1
-        if not 0 <= index < len(lines) or lines[index].strip() != row["old"]:
-            # Follow a line that edits above it have moved, when it is unique
-            moved = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(moved) != 1:
-                log.write(f"{row['file']}:{row['line']} no longer holds: {row['old']}\n")
-                return "LINE-GONE", time.monotonic() - start
-            log.write(f"{row['file']}:{row['line']} moved to line {moved[0] + 1}\n")
-            index = moved[0]
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
+        index = replace_line(lines, row, row["new"])
+        if index is None:
+            log.write(f"{row['file']}:{row['line']} no longer holds: {row['old']}\n")
+            return "LINE-GONE", time.monotonic() - start
+        if index != int(row["line"]) - 1:
+            log.write(f"{row['file']}:{row['line']} moved to line {index + 1}\n")
         path.write_text("".join(lines))
         log.write(f"{row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
 

@@ -10,7 +10,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.dont_write_bytecode = True
-from draw import ROOT, read_table  # noqa: E402
+from draw import ROOT, read_table, replace_line  # noqa: E402
 
 PROOFS = ROOT / "dv" / "mutants" / "proofs"
 
@@ -43,11 +43,8 @@ def prove(row, timeout):
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if not 0 <= index < len(lines) or lines[index].strip() != row["old"]:
+    if replace_line(lines, row, line) is None:
         return f"{row['file']}:{row['line']} no longer holds: {row['old']}"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + line + "\n"
     (folder / Path(row["file"]).name).write_text("".join(lines))
     print(f"prove: {row['id']} {row['file']}:{row['line']} made: {line}", flush=True)
 
