@@ -278,7 +278,10 @@ module mdp_regs_check_layer
     if (step_r == S_WINDOW) begin
       fail_format_r <= !fmt_defined(
           cfg_r.fmt
-      ) || (!video_r && (5'(cfg_r.fmt) > 5'(FMT_INDEX8))) || (video_r && (cfg_r.fmt == FMT_INDEX8));
+      ) || (!video_r && (5'(cfg_r.fmt) > 5'(FMT_INDEX8))) ||
+          (video_r && (cfg_r.fmt == FMT_INDEX8)) || (cfg_r.field_fetch && fmt_two_plane(
+          cfg_r.fmt
+      ));
       fail_scale_r <= (cfg_r.scale_en && (!video_r || cfg_r.field_fetch ||
           (cfg_r.hstep < STEP_W'(STEP_MIN)) || (cfg_r.hstep > STEP_W'(STEP_MAX)) ||
           (cfg_r.vstep < STEP_W'(STEP_MIN)) || (cfg_r.vstep > STEP_W'(STEP_MAX)))) ||

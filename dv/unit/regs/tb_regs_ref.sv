@@ -308,6 +308,7 @@ package tb_regs_ref;
 
     // Format
     if ((fmt > 14) || (!video && fmt > 9) || (video && fmt == 9)) cause |= 1 << R_FORMAT;
+    if (ffetch && fmt >= 12 && fmt <= 14) cause |= 1 << R_FORMAT;
 
     // Scale
     if (scale) begin

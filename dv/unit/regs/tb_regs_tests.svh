@@ -473,6 +473,14 @@ task test_rules();
   wr(a_layer(2, L_RING1), {18'h0, 6'd4, 2'h0, 6'd24});
   wr(a_layer(2, L_THRESH1), 32'h0004_0804);
   rule_case("V0 P010", -1);
+  wr(a_layer(2, L_CTRL), 32'h00FF_0014);
+  rule_case("V0 P010 with FIELD_FETCH", R_FORMAT);
+  wr(a_layer(2, L_FORMAT), 12);
+  rule_case("V0 NV12 with FIELD_FETCH", R_FORMAT);
+  wr(a_layer(2, L_FORMAT), 13);
+  rule_case("V0 NV21 with FIELD_FETCH", R_FORMAT);
+  wr(a_layer(2, L_FORMAT), 14);
+  wr(a_layer(2, L_CTRL), 32'h00FF_0004);
 
   // Scale
   wr(a_layer(2, L_FORMAT), 32'h400);
