@@ -16,7 +16,7 @@ JOBS ?=
 TESTS ?=
 RUNNER_ARGS := $(if $(JOBS),-j $(JOBS)) $(TESTS)
 
-.PHONY: all lint elab test ci model mutants clean
+.PHONY: all lint elab harness test ci model mutants clean
 
 all: ci
 
@@ -38,7 +38,11 @@ elab:
 	done; \
 	exit $$status
 
-test:
+# Build the top-level testbench once, on every core, before the tests share it
+harness:
+	@HARNESS_JOBS=$(or $(JOBS),$(shell nproc)) dv/tests/top/run.sh --build-only
+
+test: harness
 	@python3 dv/scripts/run_tests.py $(RUNNER_ARGS)
 
 ci: test

@@ -3,7 +3,7 @@
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
-  echo "usage: dv/tests/top/run.sh TEST [+seed=N] [+name=value...]"
+  echo "usage: dv/tests/top/run.sh TEST [+seed=N] [+name=value...] | --build-only"
   exit 2
 fi
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -31,7 +31,7 @@ cpp_files="dv/tb/model/mdp_model.cpp dv/tb/model/mdp_pixel.cpp dv/tb/model/mdp_p
     echo "harness: building mdp_top"
     # shellcheck disable=SC2086
     verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs 2 \
+      -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs "${HARNESS_JOBS:-2}" \
       -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model -I$root/dv/tb/harness -I$root/sw/include" \
       -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
       --top-module mdp_top --Mdir "$build/obj" -o Vmdp_top -y rtl \
@@ -42,6 +42,12 @@ cpp_files="dv/tb/model/mdp_model.cpp dv/tb/model/mdp_pixel.cpp dv/tb/model/mdp_p
     }
   fi
 ) 9>"$build/.lock"
+
+# Stop after the build when asked
+if [ "$1" = "--build-only" ]; then
+  echo "harness: up to date"
+  exit 0
+fi
 
 # Run from random initial state and require a verdict
 log="$build/$1.$$.log"
