@@ -315,7 +315,7 @@ Global registers
      - ``CRC_RESULT0``, ``1``
      - status
      - 0
-     - CRC of the last complete frame or field of output k.
+     - Result of the latest frame or field of output k that gave one (see Monitor).
    * - 0x058, 0x05C
      - ``FRAME_COUNT0``, ``1``
      - status
@@ -326,6 +326,11 @@ Global registers
      - write 1 to clear
      - 0
      - [0] busy (read-only), [1] done, [2] overflow, [3] bus error, [4] skipped.
+   * - 0x070 to 0x07C
+     - ``STARVE_COUNT0`` to ``3``
+     - counter
+     - 0
+     - Starvation events of layer 0 to 3 (see Starvation), saturating.
 
 Output registers
 ----------------
@@ -973,6 +978,24 @@ its reserved space falls below ``LOW`` x 512 bytes and keeps requesting until it
 bytes or its frame has been fetched. A plane is urgent while its data level is below ``URGENT`` x 512
 bytes and its frame has not been fully delivered; ``o_urgent`` is the OR over planes of enabled layers.
 
+Starvation
+----------
+
+A plane is *starved* in a core cycle when its ring holds no data, its layer has room to take data,
+the plane's frame is not fully delivered, and the plane has left its prefill. The frame is fully
+delivered when the fetch has issued every burst of the plane's frame or field and none of them is
+outstanding. A plane is in its prefill from its layer's frame start until its ring first holds data
+while the layer has no room for it, which happens once the layer's own input buffer has filled. A
+layer waiting for the first data of a frame, however long the memory takes, is therefore never
+starved, and neither is a layer that takes data as fast as the first bursts arrive.
+
+A starvation event of layer L is the first cycle of an unbroken run of cycles in which any plane of L
+is starved. Each event raises ``STARVEL`` and counts once in ``STARVE_COUNTL``. A frame start or a hit
+of the layer ends a run and restarts its prefill. A plane that runs dry during a memory stall after its
+prefill counts at least one event. When the memory resumes, the returning bursts can leave the ring
+empty again between them, so one stall may count more than one event. A starvation event does not
+imply an underflow at the port, since the layer's buffer and the output buffer may cover the stall.
+
 Errors and containment
 ----------------------
 
@@ -1141,13 +1164,76 @@ write-back; bit 2, ``FORMAT`` is one of the write-back formats; bit 3, steps in 
 Monitor
 =======
 
-Per output, the monitor computes a CRC over the port data inside the region ``CRC_X`` x ``CRC_Y`` of
-each frame or field, on the port clock. The CRC is CRC-32 of IEEE 802.3 (reflected, initial value
-0xFFFFFFFF, final complement) over 4 bytes per pixel, in raster order, each pixel being the 30-bit value
-{c0, c1, c2} zero-extended to 32 bits, little-endian. Underflow pixels are included as driven. At the end
-of each frame or field the result is stored in ``CRC_RESULTk``. With ``CRC_CHECK_EN`` a result different
-from ``CRC_EXPECT`` raises ``CRC_MISMATCHk``. With ``FREEZE_EN``, ``FREEZE_FRAMES`` consecutive results
-equal to the one before them raise ``FROZENk``.
+Each output has a monitor on its port clock. It computes a CRC over the port data inside the region
+``CRC_X`` x ``CRC_Y`` of every frame or field and checks the result. The CRC is CRC-32 of IEEE 802.3
+(reflected, initial value 0xFFFFFFFF, final complement) over 4 bytes per pixel in raster order. Each
+pixel contributes the 30-bit value {c0, c1, c2} of ``o_vp_data``, zero-extended to 32 bits, least
+significant byte first. Underflow pixels are included as driven.
+
+Region and settings
+-------------------
+
+Pixel x of line y of a frame or field is in the region when ``CRC_X`` [15:0] <= x < ``CRC_X`` [31:16]
+and ``CRC_Y`` [15:0] <= y < ``CRC_Y`` [31:16], where y is the line within the frame or field. Only
+active pixels are covered, so the region is clipped to the active area. Either bound may be odd. An
+empty region gives the CRC of no bytes, 0x00000000.
+
+The monitor takes ``MON_CTRL``, ``CRC_X``, ``CRC_Y`` and ``CRC_EXPECT`` from the port settings in
+force at the frame's first pair (line 0, pair 0), and uses them for the whole frame. Because the port
+loads new settings at the end of the commit line, the frame that a commit starts is computed and
+checked with the settings of that commit. A commit of new content together with a new ``CRC_EXPECT``
+therefore never raises a false mismatch on its first frame.
+
+Results
+-------
+
+A frame or field gives a result when ``CRC_EN`` is 1 in its settings and the port displays its whole
+active area, from its first pair to the last pair of line ``VACT`` - 1. The result is written to
+``CRC_RESULTk`` no earlier than that last pair and at most 16 port clocks plus 8 core clocks after
+it. The mismatch and freeze checks of the same result raise their interrupt bits in the same core
+cycle. ``CRC_RESULTk`` always holds the result of the latest frame or field that gave one, and it is 0
+after a core reset until the next result.
+
+Note that the commit-line event of the next frame follows the last active line. When every event
+line lies at least one line after the last active line of its field, and the core clock is faster
+than a fifth of the port clock, the result is written before the frame start that the event causes.
+At a ``FRAMEk`` interrupt, ``CRC_RESULTk`` then holds the result of the frame or field that the
+previous frame start began (when it gave one).
+
+A frame or field gives no result when ``CRC_EN`` is 0 at its first pair, or when the port is reset or
+becomes idle before its last active pair. ``CRC_RESULTk`` then keeps its value and nothing is checked.
+A port starts running in blanking, so the first result after a start is that of its first whole
+frame. A result that reaches the core while the core is in reset, or while the crossing recovers from
+a reset of either side, is lost together with its interrupts. The port's freeze state still counts it.
+
+Mismatch
+--------
+
+With ``CRC_CHECK_EN`` 1 in the frame's settings, a result different from the frame's ``CRC_EXPECT``
+raises ``CRC_MISMATCHk``. Every mismatching result raises it again.
+
+Freeze
+------
+
+The monitor keeps the last result of each parity and a run count on the port side. A result is *repeated* when it
+equals the previous result of the same parity: the previous frame's in progressive mode, and the
+previous field of the same parity (field 0 or field 1) in interlaced mode. At each result the run count
+becomes run + 1 (saturating at 255) when the result is repeated and 0 when it is not.
+
+``FROZENk`` is raised at a result when ``FREEZE_EN`` is 1 in the frame's settings, ``FREEZE_FRAMES``
+is not 0, the run count after this result is at least ``FREEZE_FRAMES``, and ``FROZENk`` has not yet
+been raised in this run. It is therefore raised once per run, at the ``FREEZE_FRAMES``-th consecutive
+repeated result, or at the first result of a longer run whose settings enable it. A new run starts when
+a result is not repeated.
+
+The run count and the stored results are cleared (there is then no previous result) by a reset of the
+port and by every frame or field that gives no result. A core reset does not clear them.
+
+Interlaced mode
+---------------
+
+Field 0 and field 1 are computed and checked independently, each over the region in lines of its own
+field (y from 0 to ``VACT`` - 1). Each field gives its own result, and ``FRAME_COUNTk`` counts both.
 
 Interrupts
 ==========
@@ -1185,6 +1271,9 @@ set whose enable is set.
    * - 20, 21
      - ``FROZEN0``, ``1``
      - see Monitor
+   * - 22 to 25
+     - ``STARVE0`` to ``3``
+     - a starvation event of layer 0 to 3 (see Starvation)
 
 Decisions
 =========
