@@ -22,7 +22,7 @@ constexpr uint32_t kRegQos = 0x028;
 constexpr uint32_t kRegWbStatus = 0x060;
 constexpr uint32_t kIdValue = 0x4D445055u;
 constexpr uint32_t kVersionValue = 0x00010000u;
-constexpr uint32_t kIrqMask = 0x003FFFFFu;
+constexpr uint32_t kIrqMask = 0x03FFFFFFu;
 
 // Bank layout
 constexpr uint32_t kOutBase = 0x100;
@@ -578,6 +578,10 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
     case 0x044:
     case 0x048:
     case 0x04C:
+    case 0x070:
+    case 0x074:
+    case 0x078:
+    case 0x07C:
       return r;
     case kRegId:
     case kRegVersion:
@@ -702,6 +706,10 @@ ApbResult Model::apb_read(uint32_t addr) const {
     case 0x054:
     case 0x058:
     case 0x05C:
+    case 0x070:
+    case 0x074:
+    case 0x078:
+    case 0x07C:
       r.known = 0;
       return r;
     default:
