@@ -378,6 +378,31 @@ FrameCheck check_frame(const Frame& expected, const Frame& captured, uint32_t un
 // CRC-32 of the monitor over the region of the port settings
 uint32_t crc_region(const Frame& frame, const PortCfg& port);
 
+// Monitor of one port: the result of a frame or field and its checks
+struct MonitorResult {
+  bool valid = false;  // CRC_EN was set, so the frame gave a result
+  uint32_t crc = 0;
+  bool repeated = false;
+  int run = 0;  // run count after this result
+  bool mismatch = false;
+  bool frozen = false;
+};
+
+class MonitorState {
+ public:
+  // A frame or field displayed whole, with the settings of its first pair
+  MonitorResult frame(const Frame& frame, const PortCfg& port, int parity);
+  // A port reset, or a frame or field that gave no result
+  void clear();
+  int run() const { return run_; }
+
+ private:
+  std::array<bool, 2> has_last_{};
+  std::array<uint32_t, 2> last_{};
+  int run_ = 0;
+  bool raised_ = false;
+};
+
 // Write-back result: every byte written, in address order
 struct WbByte {
   uint32_t addr;

@@ -193,4 +193,39 @@ uint32_t crc_region(const Frame& frame, const PortCfg& port) {
   return ~crc;
 }
 
+MonitorResult MonitorState::frame(const Frame& frame, const PortCfg& port, int parity) {
+  MonitorResult result;
+  if (!port.crc_en) {
+    clear();
+    return result;
+  }
+  const int field = port.interlaced ? (parity & 1) : 0;
+  result.valid = true;
+  result.crc = crc_region(frame, port);
+  result.repeated = has_last_[field] && last_[field] == result.crc;
+  has_last_[field] = true;
+  last_[field] = result.crc;
+
+  // Run of repeated results, FROZEN once per run
+  if (result.repeated) {
+    run_ = std::min(run_ + 1, 255);
+  } else {
+    run_ = 0;
+    raised_ = false;
+  }
+  result.run = run_;
+  if (port.freeze_en && port.freeze_frames != 0 && run_ >= port.freeze_frames && !raised_) {
+    result.frozen = true;
+    raised_ = true;
+  }
+  result.mismatch = port.crc_check_en && result.crc != port.crc_expect;
+  return result;
+}
+
+void MonitorState::clear() {
+  has_last_ = {};
+  run_ = 0;
+  raised_ = false;
+}
+
 }  // namespace mdp
