@@ -36,6 +36,10 @@ constexpr uint64_t kEventCoreClocks = 16;
 // commit and the reset edge a few cycles off the design
 constexpr uint64_t kStartMarginPort = 4;
 constexpr uint64_t kStartMarginCore = 8;
+// A monitor result reaches CRC_RESULT within this after the field's last pair
+constexpr uint64_t kResultPortClocks = 16;
+constexpr uint64_t kResultCoreClocks = 8;
+constexpr uint64_t kResultMargin = 3;
 
 uint64_t encode_tag(int layer, uint64_t serial, int plane, size_t index) {
   return kTagValid | (uint64_t(layer & 7) << 56) | (uint64_t(plane & 1) << 55) | ((uint64_t(index) & 0xFFFFFF) << 31) |
@@ -259,12 +263,22 @@ void Bench::core_post_edge() {
     }
     for (auto& bit : irq_) bit = IrqBit();
     for (auto& events : bus_errors_) events.clear();
+    // Monitor interrupts on their way may still land
+    for (int port = 0; port < kPorts; ++port) {
+      for (const auto& entry : mon.entries(port)) {
+        if (entry.reset || entry.latest < cycle_) continue;
+        if (entry.result.mismatch) irq_event(18 + port, cycle_, 0, false);
+        if (entry.result.frozen) irq_event(20 + port, cycle_, 0, false);
+      }
+    }
+    mon.core_reset(cycle_);
     directed_.clear();
     // A settings transfer cut by the reset may or may not reach the port
     for (int port = 0; port < kPorts; ++port) sink[port]->make_load_optional();
   } else if (!core_reset_driven_ && core_reset_active_) {
     core_reset_active_ = false;
     core_release_cycle_ = cycle_;
+    mon.core_release(cycle_);
     for (auto& alt : alts_) alt.model.reset(cycle_);
     log().info("core reset released");
     if (on_release) on_release(kDomainCore);
@@ -295,6 +309,7 @@ void Bench::port_post_edge(int port) {
     port_ever_reset_[port] = true;
     log().info("port %d reset", port);
     sink[port]->reset_asserted(4);
+    mon.port_reset(port, cycle_);
     start_[port].armed = false;
     expects_[port].clear();
     for (int layer = 0; layer < 4; ++layer) {
@@ -669,7 +684,6 @@ void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& 
   irq_event(owner, cycle_, kCommitIrqLatency, true);
   if (owner < kPorts) {
     const mdp::PortCfg& cfg = after.active_output(owner).port;
-    crc_enabled_ever_[owner] = crc_enabled_ever_[owner] || cfg.crc_en;
     if (at_event && sink[owner]->running()) {
       sink[owner]->load_at_line_end(cfg);
     } else if (!sink[owner]->running() && cfg.enable) {
@@ -857,6 +871,7 @@ void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bo
 }
 
 void Bench::sink_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg) {
+  mon_frame(port, parity, frame, cfg);
   if (expects_[port].empty()) {
     log().error("port %d: a frame was shown without a frame start", port);
     return;
@@ -867,6 +882,23 @@ void Bench::sink_frame(int port, int parity, const mdp::Frame& frame, const mdp:
     log().error("port %d: field %d shown where field %d was started", port, parity, expect->parity);
   check_frame(port, *expect, frame, cfg);
   if (on_frame) on_frame(port, *expect, frame);
+}
+
+// Result of a frame displayed whole, its interrupts and a read of CRC_RESULT
+// once it has surely been written
+void Bench::mon_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg) {
+  uint64_t latest = cycle_ + port_to_core(port, kResultPortClocks + 1) + kResultCoreClocks + kResultMargin;
+  const MonEntry* entry = mon.frame(port, parity, frame, cfg, cycle_, latest);
+  if (!entry) return;
+  bool certain = !entry->may_be_lost;
+  if (entry->result.mismatch) irq_event(18 + port, cycle_, latest - cycle_, certain);
+  if (entry->result.frozen) irq_event(20 + port, cycle_, latest - cycle_, certain);
+  if (!opt.mon_reads) return;
+  ApbOp op;
+  op.addr = MDP_CRC_RESULT(port);
+  op.not_before = latest + 1;
+  op.done = [this](const ApbOp& done, const ApbResult& result) { apb_done(done, result); };
+  apb.push(op);
 }
 
 void Bench::sink_line(int port, int frame_line, uint64_t time_ps) {
@@ -1367,6 +1399,7 @@ void Bench::check_read(uint32_t addr, const ApbResult& result) {
   uint32_t value = result.rdata;
 
   if (addr == MDP_IRQ_STATUS) {
+    // STARVE bits follow the buffer's state, which the harness does not model
     for (int bit = 0; bit < 22; ++bit) {
       bool set = (value >> bit) & 1u;
       const IrqBit& state = irq_[size_t(bit)];
@@ -1375,7 +1408,7 @@ void Bench::check_read(uint32_t addr, const ApbResult& result) {
       if (set && !state.any && !state.possible && !underflow_bit)
         log().error("IRQ_STATUS bit %d set without its event", bit);
     }
-    if (value >> 22) log().error("IRQ_STATUS reserved bits set: 0x%08x", value);
+    if (value >> 26) log().error("IRQ_STATUS reserved bits set: 0x%08x", value);
     return;
   }
   for (int port = 0; port < kPorts; ++port) {
@@ -1398,8 +1431,11 @@ void Bench::check_read(uint32_t addr, const ApbResult& result) {
         log().error("FRAME_COUNT%d reads %u, expected %" PRIu64 " to %" PRIu64, port, value, low, high);
       return;
     }
-    if (addr == MDP_CRC_RESULT(port) && !crc_enabled_ever_[port] && value != 0) {
-      log().error("CRC_RESULT%d reads 0x%08x with the monitor never enabled", port, value);
+    if (addr == MDP_CRC_RESULT(port)) {
+      std::string expected;
+      bool strict = false;
+      if (!mon.check_read(port, value, now, &expected, &strict))
+        log().error("CRC_RESULT%d reads 0x%08x, expected %s", port, value, expected.c_str());
       return;
     }
   }

@@ -17,6 +17,7 @@
 #include "tb_axi.h"
 #include "tb_dut.h"
 #include "tb_log.h"
+#include "tb_mon.h"
 #include "tb_rng.h"
 #include "tb_setup.h"
 #include "tb_sink.h"
@@ -34,6 +35,7 @@ struct BenchOptions {
   double stall_ns = 0.0;
   bool verbose = false;
   uint64_t trace_pairs = 0;  // port levels logged after each settings load
+  bool mon_reads = true;     // CRC_RESULT read after every monitor result
   std::vector<std::string> plusargs;  // passed to Verilator
 };
 
@@ -88,6 +90,7 @@ class Bench : public SinkListener {
   Rng rng;
   ApbDriver apb;
   AxiMemory axi;
+  MonTracker mon;
   std::array<std::unique_ptr<FrameSink>, kPorts> sink;
 
   // The reference model (the first alternative while several are open)
@@ -156,6 +159,7 @@ class Bench : public SinkListener {
   uint64_t underflow_pixels(int port) const { return underflow_total_[port]; }
   uint64_t frame_starts(int port) const { return frame_serial_[port]; }
   int errors() const { return log().errors; }
+  bool irq_pin() const { return out_.irq; }
   // Faults the memory injected and the layer hits they caused
   uint64_t faults_injected() const { return faults_injected_; }
 
@@ -231,6 +235,7 @@ class Bench : public SinkListener {
   void arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, uint64_t core_clocks);
   void place_start(int port, uint64_t time_ps);
   uint64_t port_to_core(int port, uint64_t port_clocks) const;
+  void mon_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg);
   void check_frame(int port, FrameExpect& expect, const mdp::Frame& frame, const mdp::PortCfg& cfg);
   std::string describe_difference(const mdp::Model& model, int port, const mdp::Frame& want,
                                   const mdp::Frame& frame) const;
@@ -290,7 +295,6 @@ class Bench : public SinkListener {
   std::array<bool, kPorts> port_running_{};
   std::array<uint64_t, kPorts> port_state_cycle_{};
   std::array<std::vector<CountEvent>, kPorts> frame_events_;
-  std::array<bool, kPorts> crc_enabled_ever_{};
   uint64_t last_commit_cycle_ = 0;
   uint64_t idle_commit_cycle_ = 0;
   uint64_t event_commit_until_ = 0;
