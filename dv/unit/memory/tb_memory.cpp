@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vtb_memory.h"
+#include "Vtb_memory__Dpi.h"
 
 namespace {
 
@@ -35,6 +36,19 @@ enum Fault { FAULT_NONE, FAULT_RESP, FAULT_EARLY, FAULT_LATE };
 
 uint64_t cycle_count = 0;
 int error_count = 0;
+
+// Staging queue of eight beats; RREADY is high while it has room for three
+constexpr int STAGE_DEPTH = 8;
+constexpr int STAGE_MARGIN = 3;
+
+// Occupancy of the staging queue at the clock edge, from the probe bound to its ports
+int stage_count = -1;
+
+}  // namespace
+
+void tb_stage_count(int count) { stage_count = count; }
+
+namespace {
 
 #define CHECK(cond, ...)                                                      \
   do {                                                                        \
@@ -173,6 +187,10 @@ struct Params {
   double lost_last = 0.0;
   double pop = 1.0;
   int fifo_depth = 8;
+  // Order of beats of different IDs: 0 any, 1 in the column of the previous
+  // beat when one can be, 2 in the column most of the last eight beats used
+  int column_order = 0;
+  bool rready_rule = false;  // RREADY against the staging queue's occupancy
 };
 
 // Burst as the memory serves it
@@ -185,6 +203,8 @@ struct MemBurst {
   int resp = 2;
   bool extra = false;
   uint64_t ready = 0;
+  int plane = -1;  // plane and index of the first beat in the plane's frame, when known
+  int index = 0;
 };
 
 // Burst as the specification says the fetch records it
@@ -265,6 +285,16 @@ class Bench {
   uint64_t urgent_first = 0, normal_first = 0;
   int disabled_layer = -1;
   uint64_t trace_from = ~0ULL;
+
+  // Staging queue and buffer columns
+  size_t plan_beat[NUM_PLANES] = {};
+  int ar_plane = -1, ar_index = 0;
+  int last_column = -1;
+  unsigned recent_columns = 0;
+  uint64_t column_beats = 0, column_same = 0;
+  uint64_t stage_histogram[STAGE_DEPTH + 2] = {};
+  uint64_t backpressure = 0, rready_falls = 0;
+  bool prev_rready = false;
 
   // Queue a bank write; the top takes one field a cycle
   void write_cfg(int layer, const LayerCfg& c) {
@@ -354,6 +384,7 @@ class Bench {
     int arqos = top_->o_arqos;
     bool urgent = top_->o_urgent;
     unsigned starved = top_->o_starved;
+    stage_count = -1;
     top_->i_clk = 1;
     top_->eval();
     cycle_count++;
@@ -368,6 +399,19 @@ class Bench {
       reset_models();
       return;
     }
+
+    // Staging queue: never beyond its depth, RREADY low only when nearly full
+    if (stage_count >= 0) {
+      CHECK(stage_count <= STAGE_DEPTH, "staging queue holds %d beats", stage_count);
+      stage_histogram[std::min(stage_count, STAGE_DEPTH + 1)]++;
+      if (prm.rready_rule) {
+        bool want = STAGE_DEPTH - stage_count >= STAGE_MARGIN;
+        CHECK(rready == want, "RREADY %d with %d beats staged", rready, stage_count);
+      }
+    }
+    if (present.valid && !rready) backpressure++;
+    if (prev_rready && !rready) rready_falls++;
+    prev_rready = rready;
 
     int epoch_begin[NUM_LAYERS];
     int gen_begin[NUM_LAYERS];
@@ -411,6 +455,8 @@ class Bench {
       b.beat = araddr >> 5;
       b.len = arlen + 1;
       b.ready = cycle_count + rng_.range(prm.latency_min, prm.latency_max);
+      b.plane = ar_plane;
+      b.index = ar_index;
       pick_fault(b);
       mq[arid & 7].push_back(b);
       in_flight++;
@@ -509,6 +555,7 @@ class Bench {
         plans[p][r.gen] = plan;
         plans[p].erase(r.gen - 3);
         plan_next[p] = 0;
+        plan_beat[p] = 0;
         Consumer& c = cons[p];
         c.active = plan.used && !plan.beats.empty();
         c.aborted = false;
@@ -537,6 +584,7 @@ class Bench {
   // Address checks: the next burst of one of the layer's planes, in window
   void check_ar(int layer, uint32_t beat, int len, int gen) {
     bool matched = false;
+    ar_plane = -1;
     for (int p = 0; p < NUM_PLANES && !matched; p++) {
       if (PLANE_LAYER[p] != layer) continue;
       auto it = plans[p].find(gen);
@@ -551,6 +599,9 @@ class Bench {
                 layer, beat << 5, len, plan.bursts[k].second);
           CHECK(in_window, "burst %08x outside the window of plane %d", beat << 5, p);
           plan_next[p]++;
+          ar_plane = p;
+          ar_index = int(plan_beat[p]);
+          plan_beat[p] += size_t(len);
           matched = true;
         }
       } else if (in_window) {
@@ -638,6 +689,7 @@ class Bench {
     }
     if (ready.empty()) return;
     int id = ready[prm.interleave ? rng_.range(0, int(ready.size()) - 1) : 0];
+    if (prm.column_order != 0) id = column_order_id(ready);
     MemBurst& b = mq[id].front();
     present.valid = true;
     present.id = id;
@@ -650,6 +702,13 @@ class Bench {
       return;
     }
     present.beat = b.beat + b.sent;
+    if (b.plane >= 0) {
+      int column = (b.index + b.sent) & 1;
+      column_beats++;
+      if (column == last_column) column_same++;
+      last_column = column;
+      recent_columns = recent_columns << 1 | unsigned(column);
+    }
     present.resp = rng_.chance(0.1) ? 1 : 0;
     bool last = b.sent == b.len - 1;
 
@@ -683,6 +742,22 @@ class Bench {
       mq[id].pop_front();
       in_flight--;
     }
+  }
+
+  // An ID whose next beat falls in the chosen column, when there is one.
+  // Every plane writes its ring in order from an even word (see the staging
+  // test), and a read grant takes two consecutive words of a ring in one
+  // cycle, so the columns hold the even and the odd words.
+  int column_order_id(const std::vector<int>& ready) {
+    int target = last_column;
+    if (prm.column_order == 2) target = __builtin_popcount(recent_columns & 0xFFu) >= 4 ? 1 : 0;
+    std::vector<int> same;
+    for (int id : ready) {
+      const MemBurst& b = mq[id].front();
+      if (b.plane >= 0 && !b.extra && ((b.index + b.sent) & 1) == target) same.push_back(id);
+    }
+    const std::vector<int>& pool = same.empty() ? ready : same;
+    return pool[size_t(rng_.range(0, int(pool.size()) - 1))];
   }
 
   bool layer_fetching(int l) {
@@ -1194,6 +1269,69 @@ int main(int argc, char** argv) {
     tb.wait_frames(200000);
     frames++;
     tb.prm.r_stall = 0.0;
+  } else if (test == "staging_margin") {
+    // Read data faster than the buffer writes it: RVALID in every cycle, the
+    // IDs interleaved beat by beat so that consecutive beats share a buffer
+    // column as often as they can, and every consumer always ready, so that
+    // read grants take the buffer in as many cycles as they can. Every plane
+    // fetches an even number of beats per frame, so each frame starts on an
+    // even word of its ring and the column of every beat is known. Rounds
+    // take turns at three orders of the IDs: the column of the previous beat,
+    // the column of most recent beats (which fills the queue most often) and
+    // a random one.
+    tb.prm.fifo_depth = 16;
+    tb.prm.pop = 1.0;
+    tb.prm.rready_rule = true;
+    const int fmts[NUM_LAYERS] = {ARGB8888, RGB565, NV12, NV21};
+    for (int round = 0; round < 10 * scale && error_count == 0; round++) {
+      tb.prm.latency_min = rng.range(4, 40);
+      tb.prm.latency_max = tb.prm.latency_min + rng.range(0, 24);
+      tb.prm.column_order = (round % 3 + 1) % 3;
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        LayerCfg c;
+        c.owner = l % 2;
+        c.vis = true;
+        c.fmt = fmts[l];
+        int bpp = packed_bytes(c.fmt);
+        int row_beats = rng.range(1, 4);
+        c.crop_x = c.src_x = 32 * rng.range(0, 3) / bpp;
+        c.crop_w = c.src_w = 32 * row_beats / bpp;
+        c.crop_h = c.src_h = 4 * rng.range(40, 100);
+        c.pitch[0] = c.pitch[1] = 256;
+        c.base[0] = 0x1000000u * uint32_t(l + 1);
+        c.base[1] = c.base[0] + 0x800000u;
+        int planes = two_plane(c.fmt) ? 2 : 1;
+        int first = l < 2 ? 8 * l : 16 + 16 * (l - 2);
+        for (int p = 0; p < planes; p++) c.ring[p] = Ring{first + 8 * p, 8, 32, 32, 2};
+        for (int p = 0; p < planes; p++) {
+          Plan plan = make_plan(c, p == 1, 0);
+          CHECK(plan.beats.size() % 2 == 0, "layer %d plane %d fetches %zu beats, an odd count", l, p,
+                plan.beats.size());
+        }
+        tb.write_cfg(l, c);
+      }
+      tb.apply_cfg();
+      run_frames(2, 400000);
+      if (round % 10 == 9) {
+        std::printf("memory: round %d, %llu cycles, RREADY fell %llu times\n", round + 1,
+                    (unsigned long long)cycle_count, (unsigned long long)tb.rready_falls);
+      }
+    }
+    double same = tb.column_beats ? double(tb.column_same) / double(tb.column_beats) : 0.0;
+    std::printf("memory: %.1f%% of %llu beats in the column of the beat before, RREADY low with a beat "
+                "waiting in %llu cycles, %llu times\n",
+                100.0 * same, (unsigned long long)tb.column_beats, (unsigned long long)tb.backpressure,
+                (unsigned long long)tb.rready_falls);
+    std::printf("memory: staging queue occupancy at the clock edges:");
+    for (int n = 0; n <= STAGE_DEPTH; n++) {
+      std::printf(" %d:%llu", n, (unsigned long long)tb.stage_histogram[n]);
+    }
+    std::printf("\n");
+    uint64_t near_full = 0;
+    for (int n = STAGE_DEPTH - STAGE_MARGIN + 1; n <= STAGE_DEPTH; n++) near_full += tb.stage_histogram[n];
+    CHECK(near_full >= 100, "the staging queue was past its RREADY threshold in only %llu cycles",
+          (unsigned long long)near_full);
+    CHECK(tb.rready_falls >= 100, "RREADY fell only %llu times", (unsigned long long)tb.rready_falls);
   } else if (test == "dr12_window") {
     // Odd crops at the ends of the surface, every format, field fetch
     tb.prm.pop = 0.7;

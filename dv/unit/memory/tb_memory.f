@@ -9,3 +9,4 @@ rtl/mdp_pbuf_stage.sv
 rtl/mdp_pbuf_ram.sv
 rtl/mdp_pbuf.sv
 dv/unit/memory/tb_memory.sv
+dv/unit/memory/tb_stage_probe.sv
