@@ -75,6 +75,7 @@ module mdp_pbuf
   logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] read_addr1;
   logic [   NUM_PLANES-1:0][      FILL_W-1:0] level;
   logic [   NUM_PLANES-1:0]                   pending;
+  logic [   NUM_PLANES-1:0]                   fed_r;
 
   // Staging queue
   logic                                       stage_push;
@@ -339,11 +340,15 @@ module mdp_pbuf
     if (!i_rst_n) begin
       o_stage_ready <= 1'b0;
       o_starved <= '0;
+      fed_r <= '0;
       o_urgent <= 1'b0;
     end else begin
       o_stage_ready <= 32'(stage_count_next) + STAGE_MARGIN <= STAGE_DEPTH;
       for (int p = 0; p < NUM_PLANES; p++) begin
-        o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p];
+        // Starve only after the prefill, and not while a granted read is still held as used
+        o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p] && fed_r[p] &&
+            !(cmd_read_r && (cmd_rplane_r == PLANE_W'(p)));
+        fed_r[p] <= !flush[p] && (fed_r[p] || ((level[p] != '0) && !i_pb_room[p]));
       end
       o_urgent <= |o_plane_urgent;
     end

@@ -36,6 +36,7 @@ module mdp_regs
     input  logic       [NUM_OUTPUTS-1:0]            i_underflow_valid,
     input  logic       [NUM_OUTPUTS-1:0][     15:0] i_underflow_pixels,
     input  logic       [ NUM_LAYERS-1:0]            i_bus_error,
+    input  logic       [ NUM_LAYERS-1:0]            i_starved,
     input  logic                                    i_wb_busy,
     input  logic                                    i_wb_done,
     input  logic                                    i_wb_overflow,
@@ -107,6 +108,7 @@ module mdp_regs
   logic [11:0] qos;
   logic [NUM_OUTPUTS-1:0][COUNT_W-1:0] underflow_count;
   logic [NUM_LAYERS-1:0][COUNT_W-1:0] bus_error_count;
+  logic [NUM_LAYERS-1:0][COUNT_W-1:0] starve_count;
   logic [NUM_OUTPUTS-1:0][CRC_W-1:0] crc_result;
   logic [NUM_OUTPUTS-1:0][COUNT_W-1:0] frame_count;
   logic [4:0] wb_status;
@@ -171,6 +173,9 @@ module mdp_regs
       default: begin
         if ((setup_dec.index >= GLB_BUS_ERROR0) && (setup_dec.index <= GLB_BUS_ERROR3)) begin
           global_rdata = bus_error_count[2'(setup_dec.index-GLB_BUS_ERROR0)];
+        end
+        if ((setup_dec.index >= GLB_STARVE0) && (setup_dec.index <= GLB_STARVE3)) begin
+          global_rdata = starve_count[2'(setup_dec.index-GLB_STARVE0)];
         end
       end
     endcase
@@ -377,6 +382,7 @@ module mdp_regs
       .i_underflow_valid (i_underflow_valid),
       .i_underflow_pixels(i_underflow_pixels),
       .i_bus_error       (i_bus_error),
+      .i_starved         (i_starved),
       .i_wb_busy         (i_wb_busy),
       .i_wb_done         (i_wb_done),
       .i_wb_overflow     (i_wb_overflow),
@@ -391,6 +397,7 @@ module mdp_regs
       .o_qos             (qos),
       .o_underflow_count (underflow_count),
       .o_bus_error_count (bus_error_count),
+      .o_starve_count    (starve_count),
       .o_crc_result      (crc_result),
       .o_frame_count     (frame_count),
       .o_wb_status       (wb_status),

@@ -27,6 +27,8 @@ package mdp_regs_pkg;
   localparam logic [REG_IDX_W-1:0] GLB_FRAME_COUNT0 = 6'd22;
   localparam logic [REG_IDX_W-1:0] GLB_FRAME_COUNT1 = 6'd23;
   localparam logic [REG_IDX_W-1:0] GLB_WB_STATUS = 6'd24;
+  localparam logic [REG_IDX_W-1:0] GLB_STARVE0 = 6'd28;
+  localparam logic [REG_IDX_W-1:0] GLB_STARVE3 = 6'd31;
 
   localparam logic [REG_IDX_W-1:0] OUT_LAST = 6'd22;
   localparam logic [REG_IDX_W-1:0] GFX_LAST = 6'd16;
@@ -38,7 +40,7 @@ package mdp_regs_pkg;
   localparam logic [31:0] QOS_RESET = 32'h0000_0F00;
 
   // Interrupt sources
-  localparam int unsigned IRQ_W = 22;
+  localparam int unsigned IRQ_W = 26;
   localparam int unsigned IRQ_COMMIT = 0;
   localparam int unsigned IRQ_REJECT = 3;
   localparam int unsigned IRQ_FRAME = 6;
@@ -50,6 +52,7 @@ package mdp_regs_pkg;
   localparam int unsigned IRQ_WB_SKIP = 17;
   localparam int unsigned IRQ_CRC_MISMATCH = 18;
   localparam int unsigned IRQ_FROZEN = 20;
+  localparam int unsigned IRQ_STARVE = 22;
 
   // Checker rules
   localparam int unsigned RULE_W = 12;
@@ -462,7 +465,8 @@ package mdp_regs_pkg;
   // Global registers
   function automatic logic global_mapped(input logic [REG_IDX_W-1:0] index);
     return (index <= GLB_QOS) || (index == GLB_UNDERFLOW0) || (index == GLB_UNDERFLOW1) ||
-        ((index >= GLB_BUS_ERROR0) && (index <= GLB_WB_STATUS));
+        ((index >= GLB_BUS_ERROR0) && (index <= GLB_WB_STATUS)) ||
+        ((index >= GLB_STARVE0) && (index <= GLB_STARVE3));
   endfunction
 
   function automatic logic global_read_only(input logic [REG_IDX_W-1:0] index);

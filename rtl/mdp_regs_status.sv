@@ -17,6 +17,7 @@ module mdp_regs_status
     input  logic [NUM_OUTPUTS-1:0]              i_underflow_valid,
     input  logic [NUM_OUTPUTS-1:0][       15:0] i_underflow_pixels,
     input  logic [ NUM_LAYERS-1:0]              i_bus_error,
+    input  logic [ NUM_LAYERS-1:0]              i_starved,
     input  logic                                i_wb_busy,
     input  logic                                i_wb_done,
     input  logic                                i_wb_overflow,
@@ -31,6 +32,7 @@ module mdp_regs_status
     output logic [           11:0]              o_qos,
     output logic [NUM_OUTPUTS-1:0][COUNT_W-1:0] o_underflow_count,
     output logic [ NUM_LAYERS-1:0][COUNT_W-1:0] o_bus_error_count,
+    output logic [ NUM_LAYERS-1:0][COUNT_W-1:0] o_starve_count,
     output logic [NUM_OUTPUTS-1:0][  CRC_W-1:0] o_crc_result,
     output logic [NUM_OUTPUTS-1:0][COUNT_W-1:0] o_frame_count,
     output logic [            4:0]              o_wb_status,
@@ -46,6 +48,9 @@ module mdp_regs_status
   logic [3:0] wb_flags_r;
   logic [NUM_OUTPUTS-1:0][COUNT_W-1:0] underflow_r;
   logic [NUM_LAYERS-1:0][COUNT_W-1:0] bus_error_r;
+  logic [NUM_LAYERS-1:0][COUNT_W-1:0] starve_r;
+  logic [NUM_LAYERS-1:0] starved_r;
+  logic [NUM_LAYERS-1:0] starve_event;
   logic [NUM_OUTPUTS-1:0][CRC_W-1:0] crc_r;
   logic [NUM_OUTPUTS-1:0][COUNT_W-1:0] frame_r;
 
@@ -65,6 +70,7 @@ module mdp_regs_status
     irq_set[IRQ_WB_SKIP] = i_wb_skip;
     irq_set[IRQ_CRC_MISMATCH+:NUM_OUTPUTS] = i_crc_mismatch;
     irq_set[IRQ_FROZEN+:NUM_OUTPUTS] = i_frozen;
+    irq_set[IRQ_STARVE+:NUM_LAYERS] = starve_event;
   end
 
   // Interrupt status, enable and QoS
@@ -139,11 +145,38 @@ module mdp_regs_status
     end
   end
 
+  // Count a starvation event at the start of each starved run
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starved_r <= '0;
+    end else begin
+      starved_r <= i_starved;
+    end
+  end
+
+  assign starve_event = i_starved & ~starved_r;
+
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_starve
+    logic [COUNT_W-1:0] base;
+    assign base = (i_write && (i_index == GLB_STARVE0 + REG_IDX_W'(l))) ? '0 : starve_r[l];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        starve_r[l] <= '0;
+      end else if (starve_event[l] && (base != COUNT_MAX)) begin
+        starve_r[l] <= base + 1'b1;
+      end else begin
+        starve_r[l] <= base;
+      end
+    end
+  end
+
   assign o_irq_status = irq_status_r;
   assign o_irq_enable = irq_enable_r;
   assign o_qos = qos_r;
   assign o_underflow_count = underflow_r;
   assign o_bus_error_count = bus_error_r;
+  assign o_starve_count = starve_r;
   assign o_crc_result = crc_r;
   assign o_frame_count = frame_r;
   assign o_wb_status = {wb_flags_r, i_wb_busy};

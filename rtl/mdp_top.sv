@@ -99,6 +99,11 @@ module mdp_top
   logic       [      NUM_LAYERS-1:0]                 bus_error;
   logic       [      NUM_LAYERS-1:0]                 layer_hit;
   logic       [      NUM_PLANES-1:0]                 starved;
+  logic       [      NUM_LAYERS-1:0]                 layer_starved;
+  logic       [     NUM_OUTPUTS-1:0]                 crc_valid;
+  logic       [     NUM_OUTPUTS-1:0][     CRC_W-1:0] crc_result;
+  logic       [     NUM_OUTPUTS-1:0]                 crc_mismatch;
+  logic       [     NUM_OUTPUTS-1:0]                 frozen;
 
   // Buffer to layer push ports
   logic       [      NUM_PLANES-1:0]                 pb_valid;
@@ -131,8 +136,7 @@ module mdp_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                              unused;
   assign unused = ^{i_awready, i_wready, i_bid, i_bresp, i_bvalid, wb_cfg, scoef_wr,
-                    starved, pb_valid[NUM_PLANES-1:NUM_GFX], tap_port_cfg, tap_frame_pulse,
-                    tap_active, tap_line, tap_pair};
+                    pb_valid[NUM_PLANES-1:NUM_GFX]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Register file and commit engine
@@ -166,15 +170,16 @@ module mdp_top
       .i_underflow_valid (underflow_valid),
       .i_underflow_pixels(underflow_pixels),
       .i_bus_error       (bus_error),
+      .i_starved         (layer_starved),
       .i_wb_busy         (1'b0),
       .i_wb_done         (1'b0),
       .i_wb_overflow     (1'b0),
       .i_wb_error        (1'b0),
       .i_wb_skip         (1'b0),
-      .i_crc_valid       ('0),
-      .i_crc_result      ('0),
-      .i_crc_mismatch    ('0),
-      .i_frozen          ('0),
+      .i_crc_valid       (crc_valid),
+      .i_crc_result      (crc_result),
+      .i_crc_mismatch    (crc_mismatch),
+      .i_frozen          (frozen),
       .o_qos_normal      (qos_normal),
       .o_qos_urgent      (qos_urgent),
       .o_qos_write       (qos_write),
@@ -270,6 +275,14 @@ module mdp_top
       .o_starved      (starved),
       .o_urgent       (o_urgent)
   );
+
+  // A layer is starved while any of its planes is
+  assign layer_starved = {
+    starved[PLANE_V1_LUMA] | starved[PLANE_V1_CHROMA],
+    starved[PLANE_V0_LUMA] | starved[PLANE_V0_CHROMA],
+    starved[PLANE_G1],
+    starved[PLANE_G0]
+  };
 
   // Graphics layers
   for (genvar g = 0; g < NUM_GFX; g++) begin : g_gfx
@@ -368,6 +381,27 @@ module mdp_top
         .o_active          (tap_active[k]),
         .o_line            (tap_line[k]),
         .o_pair            (tap_pair[k])
+    );
+  end
+
+  // Output monitors
+  for (genvar k = 0; k < NUM_OUTPUTS; k++) begin : g_mon
+    mdp_mon u_mon (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .o_crc_valid   (crc_valid[k]),
+        .o_crc_result  (crc_result[k]),
+        .o_crc_mismatch(crc_mismatch[k]),
+        .o_frozen      (frozen[k]),
+        .i_vp_clk      (i_vp_clk[k]),
+        .i_vp_rst_n    (i_vp_rst_n[k]),
+        .i_port_cfg    (tap_port_cfg[k]),
+        .i_frame_pulse (tap_frame_pulse[k]),
+        .i_active      (tap_active[k]),
+        .i_line        (tap_line[k]),
+        .i_pair        (tap_pair[k]),
+        .i_field       (o_vp_field[k]),
+        .i_data        (o_vp_data[k])
     );
   end
 

@@ -39,6 +39,7 @@ module tb_regs;
       .i_underflow_valid (bus.underflow_valid),
       .i_underflow_pixels(bus.underflow_pixels),
       .i_bus_error       (bus.bus_error),
+      .i_starved         (bus.starved),
       .i_wb_busy         (bus.wb_busy),
       .i_wb_done         (bus.wb_done),
       .i_wb_overflow     (bus.wb_overflow),
@@ -64,6 +65,13 @@ module tb_regs;
     force dut.u_status.bus_error_r[0] = 32'hFFFF_FFFE;
     @(negedge bus.clk);
     release dut.u_status.bus_error_r[0];
+  end
+
+  // Preload a starvation counter next to saturation
+  always @(posedge bus.force_starve) begin
+    force dut.u_status.starve_r[2] = 32'hFFFF_FFFE;
+    @(negedge bus.clk);
+    release dut.u_status.starve_r[2];
   end
 
   initial begin

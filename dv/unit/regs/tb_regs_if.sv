@@ -33,6 +33,7 @@ interface tb_regs_if;
   logic [1:0] underflow_valid = '0;
   logic [1:0][15:0] underflow_pixels = '0;
   logic [3:0] bus_error = '0;
+  logic [3:0] starved = '0;
   logic wb_busy = 0, wb_done = 0, wb_overflow = 0, wb_error = 0, wb_skip = 0;
   logic [1:0] crc_valid = '0;
   logic [1:0][31:0] crc_result = '0;
@@ -41,6 +42,7 @@ interface tb_regs_if;
   logic wb_start, irq;
   logic [2:0] commit, reject;
   logic force_bus_error = 0;
+  logic force_starve = 0;
 
 
 endinterface

@@ -20,6 +20,7 @@ task test_apb();
     rd_check(16'h058 + 16'(4 * k), 0, "FRAME_COUNT reset value");
   end
   for (int l = 0; l < 4; l++) rd_check(16'h040 + 16'(4 * l), 0, "BUS_ERROR_COUNT reset value");
+  for (int l = 0; l < 4; l++) rd_check(16'h070 + 16'(4 * l), 0, "STARVE_COUNT reset value");
   rd_check(16'h020, 0, "IRQ_STATUS reset value");
   rd_check(16'h024, 0, "IRQ_ENABLE reset value");
   rd_check(16'h060, 0, "WB_STATUS reset value");
@@ -62,7 +63,8 @@ task test_apb();
   unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h0064, 16'h00FC, 16'h015C, 16'h017C, 16'h01DC,
                16'h0244, 16'h02FC, 16'h0378, 16'h03FC, 16'h0450, 16'h047C, 16'h0480, 16'h0800,
                16'h0FFC, 16'h1800, 16'h1FFC, 16'h2018, 16'h201C, 16'h2030, 16'h203C, 16'h2FF8,
-               16'h3018, 16'h4FFC, 16'h5000, 16'h7FFC, 16'hB000, 16'hBFFC, 16'hF000, 16'hFFFC};
+               16'h3018, 16'h4FFC, 16'h5000, 16'h7FFC, 16'hB000, 16'hBFFC, 16'hF000, 16'hFFFC,
+               16'h006C, 16'h0080};
   foreach (unmapped[i]) begin
     rd(unmapped[i], data, 1);
     expect_eq($sformatf("read of unmapped 0x%04h returns 0", unmapped[i]), data, 0);
@@ -125,20 +127,20 @@ task test_apb();
   rd_check(A_QOS, 32'hA5C, "QOS byte 1");
   expect_eq("QOS outputs", {vif.qos_write, vif.qos_urgent, vif.qos_normal}, 12'hA5C);
   wr(A_IRQ_ENABLE, 32'hFFFF_FFFF, 4'h5);
-  rd_check(A_IRQ_ENABLE, 32'h003F_00FF, "IRQ_ENABLE bytes 0 and 2");
+  rd_check(A_IRQ_ENABLE, 32'h00FF_00FF, "IRQ_ENABLE bytes 0 and 2");
   wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-  rd_check(A_IRQ_ENABLE, 32'h003F_FFFF, "IRQ_ENABLE reserved bits");
+  rd_check(A_IRQ_ENABLE, 32'h03FF_FFFF, "IRQ_ENABLE reserved bits");
 endtask
 
 // Interrupts, counters and status
 task test_status();
   logic [31:0] data;
-  bit [21:0] bit_of_input[$];
+  bit [25:0] bit_of_input[$];
 
-  wr(A_IRQ_ENABLE, 32'h3F_FFFF);
+  wr(A_IRQ_ENABLE, 32'h3FF_FFFF);
 
   $display("status: every event input sets its interrupt");
-  for (int n = 0; n < 14; n++) begin
+  for (int n = 0; n < 18; n++) begin
     int b;
     @(negedge vif.clk);
     case (n)
@@ -150,7 +152,8 @@ task test_status();
       8: begin b = 16; vif.wb_error = 1; end
       9: begin b = 17; vif.wb_skip = 1; end
       10, 11: begin b = 18 + n - 10; vif.crc_mismatch[n-10] = 1; end
-      default: begin b = 20 + n - 12; vif.frozen[n-12] = 1; end
+      12, 13: begin b = 20 + n - 12; vif.frozen[n-12] = 1; end
+      default: begin b = 22 + n - 14; vif.starved[n-14] = 1; end
     endcase
     @(negedge vif.clk);
     vif.underflow_valid = 0;
@@ -158,6 +161,7 @@ task test_status();
     {vif.wb_done, vif.wb_overflow, vif.wb_error, vif.wb_skip} = 0;
     vif.crc_mismatch = 0;
     vif.frozen = 0;
+    vif.starved = 0;
     expect_eq($sformatf("irq raised by bit %0d", b), vif.irq, 1);
     rd_check(A_IRQ_STATUS, 32'(1) << b, $sformatf("IRQ_STATUS bit %0d", b));
     wr(A_IRQ_STATUS, 32'(1) << b);
@@ -182,8 +186,8 @@ task test_status();
   expect_eq("irq low while disabled", vif.irq, 0);
   wr(A_IRQ_ENABLE, 32'(1) << 12);
   expect_eq("irq high once enabled", vif.irq, 1);
-  wr(A_IRQ_STATUS, 32'h3F_FFFF);
-  wr(A_IRQ_ENABLE, 32'h3F_FFFF);
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
+  wr(A_IRQ_ENABLE, 32'h3FF_FFFF);
 
   $display("status: an event in the cycle of its clear stays set");
   to_cycle(vif.cyc + 3);
@@ -197,9 +201,9 @@ task test_status();
       vif.wb_skip = 0;
     end
   join_none
-  wr(A_IRQ_STATUS, 32'h3F_FFFF);
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
   rd_check(A_IRQ_STATUS, (32'(1) << 13) | (32'(1) << 17), "events in the clear cycle");
-  wr(A_IRQ_STATUS, 32'h3F_FFFF);
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
 
   $display("status: underflow counters");
   wr(16'h030, 0);
@@ -274,7 +278,53 @@ task test_status();
     vif.bus_error[0] = 0;
   end
   rd_check(16'h040, 32'hFFFF_FFFF, "BUS_ERROR_COUNT0 saturates");
-  wr(A_IRQ_STATUS, 32'h3F_FFFF);
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
+
+  $display("status: starvation counters");
+  for (int l = 0; l < 4; l++) wr(16'h070 + 16'(4 * l), 0);
+  for (int l = 0; l < 4; l++) begin
+    for (int n = 0; n < l + 1; n++) begin
+      @(negedge vif.clk);
+      vif.starved[l] = 1;
+      repeat (n + 1) @(negedge vif.clk);
+      vif.starved[l] = 0;
+    end
+    rd_check(16'h070 + 16'(4 * l), l + 1, $sformatf("STARVE_COUNT%0d counts each starved run once", l));
+  end
+  rd_check(A_IRQ_STATUS, 32'hF << 22, "STARVE interrupts");
+  wr(A_IRQ_STATUS, 32'hF << 22);
+  @(negedge vif.clk);
+  vif.starved[1] = 1;
+  repeat (20) @(negedge vif.clk);
+  rd_check(16'h074, 3, "a long starved run counts once");
+  rd_check(A_IRQ_STATUS, 32'(1) << 23, "STARVE1 raised once");
+  wr(A_IRQ_STATUS, 32'(1) << 23);
+  rd_check(A_IRQ_STATUS, 0, "no second STARVE1 while the run lasts");
+  vif.starved[1] = 0;
+  wr(16'h074, 32'hFFFF_FFFF, 4'h0);
+  rd_check(16'h074, 0, "STARVE_COUNT1 cleared by a write without strobes");
+  to_cycle(vif.cyc + 3);
+  fork
+    begin
+      @(negedge vif.clk);
+      vif.starved[3] = 1;
+      @(negedge vif.clk);
+      vif.starved[3] = 0;
+    end
+  join_none
+  wr(16'h07C, 0);
+  rd_check(16'h07C, 1, "starvation in the clear cycle is counted after the clear");
+  vif.force_starve = 1;
+  @(negedge vif.clk);
+  vif.force_starve = 0;
+  repeat (3) begin
+    @(negedge vif.clk);
+    vif.starved[2] = 1;
+    @(negedge vif.clk);
+    vif.starved[2] = 0;
+  end
+  rd_check(16'h078, 32'hFFFF_FFFF, "STARVE_COUNT2 saturates");
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
 
   $display("status: CRC results");
   @(negedge vif.clk);
@@ -313,7 +363,7 @@ task test_status();
   rd(A_COMMIT_STATUS, data);
   expect_eq("COMMIT_STATUS port running", data[13:12], 2'b10);
   vif.port_running = 0;
-  wr(A_IRQ_STATUS, 32'h3F_FFFF);
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
   clear_monitors();
   for (int n = 0; n < 3; n++) begin
     pulse_commit(0, vif.cyc + 2);
@@ -1327,7 +1377,7 @@ task test_tables();
   set_1080p(0);
   set_gfx_full(0, 0, 0, 0);
   set_layer(2, 0, 1, 0, 0, 0, 640, 480, 0, 0, 640, 480, 2560, 16, 8);
-  wr(A_IRQ_STATUS, 32'h3F_FFFF);
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
   wr(A_IRQ_ENABLE, 32'h1);
   clear_copies();
   clear_monitors();
@@ -1363,7 +1413,7 @@ task test_tables();
   $display("tables: COMMIT rises only after the last copy");
   clut_stage[0][7] = 24'hAB_CDEF;
   gamma_stage[0][2][1023] = 12'hFED;
-  wr(A_IRQ_STATUS, 32'h3F_FFFF);
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
   clear_copies();
   clear_monitors();
   wr(A_GO, 1);
@@ -1375,7 +1425,7 @@ task test_tables();
   check_copy(5, c, "gamma 0 again");
 
   $display("tables: a table access of another table is not held");
-  wr(A_IRQ_STATUS, 32'h3F_FFFF);
+  wr(A_IRQ_STATUS, 32'h3FF_FFFF);
   wr(a_out(0, 8), 32'h1);
   wr(A_GO, 1);
   c = last_done + CHECK_LATENCY;
