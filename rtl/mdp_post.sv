@@ -276,4 +276,20 @@ module mdp_post
   post_in_no_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_slot |-> !o_ready);
 
+`ifndef SYNTHESIS
+  // Track whether the next accepted beat opens the frame
+  logic expect_sol_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_frame_start) begin
+      expect_sol_r <= 1'b1;
+    end else if (accept) begin
+      expect_sol_r <= 1'b0;
+    end
+  end
+
+  post_first_beat_sol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && expect_sol_r |-> i_beat.sol);
+`endif
+
 endmodule
