@@ -106,6 +106,57 @@ The port takes a line only if its header is at the FIFO head at the line's first
 free-running active-line count steps once per line, at the first pair of a missed line or the last pair
 of a shown line, and crosses to the core in gray code.
 
+Monitor
+=======
+
+``mdp_mon`` runs on the port clock of its output and reads the port pins (``o_vp_data``, ``o_vp_field``)
+together with the taps of ``mdp_vp``: the settings in force (``o_port_cfg``), the frame pulse at line 0
+pair 0, the active flag, the line and the pair. All of them are registered in the output stage, so they
+line up with the pins in every cycle. The first pair of a frame latches the monitor settings and the last
+active line and pair. The frame stays open until that last pair, and a frame pulse or an idle port
+while it is open cuts it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port cycle after the pair
+     - Step
+   * - 1
+     - taps and pins registered, settings latched at the frame pulse
+   * - 2
+     - region test per pixel, start and last flags
+   * - 3
+     - data term of the CRC (``mdp_mon_crc``)
+   * - 4
+     - state update
+   * - 5
+     - final complement
+   * - 6
+     - compare with ``CRC_EXPECT`` and with the previous result of the parity
+   * - 7
+     - run count, frozen decision, request raised on ``mdp_pulse_sync``
+
+The core side registers the held result on the pulse, so ``CRC_RESULTk`` changes about 7 port clocks plus
+4 core clocks after the last active pair, well inside the specified bound. A result that finds the
+crossing busy is dropped, which happens only while the crossing is held in reset. One result per frame
+leaves the crossing idle long before the next one.
+
+The CRC takes zero, four or eight bytes per clock. The bit-serial reflected update is linear, so
+eight bytes advance the state as S' = A8 S xor B8 D, with D the 64 bits of the pair, left pixel first.
+Constant functions build A4, A8, B4 and B8 at elaboration by running the serial update on unit vectors.
+The data term B D has no feedback and takes its own stage. The loop keeps only A S xor the registered
+data term, at most 33 inputs per bit, with a multiplexer for the start value and the byte count.
+
+Starvation
+==========
+
+``mdp_pbuf`` flags a plane as starved when its ring is empty, its consumer has room, and the plane still
+has bursts to issue or outstanding. Two terms keep this to real shortfalls. A per-plane flag marks the end
+of the prefill: it is set when the ring holds data while the consumer has no room, and cleared by a flush.
+In the cycle after a read grant the granted words still count as used until their release, so that cycle
+is masked to avoid a false flag after the last words of a frame. ``mdp_top`` ORs the planes of each
+layer, and ``mdp_regs_status`` counts the rising edges.
+
 Crossings
 =========
 

@@ -18,6 +18,7 @@
 #define MDP_CRC_RESULT(k)      (0x050u + 4u * (k))
 #define MDP_FRAME_COUNT(k)     (0x058u + 4u * (k))
 #define MDP_WB_STATUS          0x060u
+#define MDP_STARVE_COUNT(l)    (0x070u + 4u * (l))
 
 #define MDP_ID_VALUE           0x4D445055u
 #define MDP_VERSION_VALUE      0x00010000u
@@ -72,6 +73,7 @@
 #define MDP_IRQ_WB_SKIP        (1u << 17)
 #define MDP_IRQ_CRC_MISMATCH(k) (1u << (18 + (k)))
 #define MDP_IRQ_FROZEN(k)      (1u << (20 + (k)))
+#define MDP_IRQ_STARVE(l)      (1u << (22 + (l)))
 
 /* WB_STATUS */
 #define MDP_WB_STATUS_BUSY     (1u << 0)
