@@ -152,7 +152,8 @@ Starvation
 
 ``mdp_pbuf`` flags a plane as starved when its ring is empty, its consumer has room, and the plane still
 has bursts to issue or outstanding. Two terms keep this to real shortfalls. A per-plane flag marks the end
-of the prefill: it is set when the ring holds data while the consumer has no room, and cleared by a flush.
+of the prefill. It is set when the ring's level first reaches ``LOW`` (and is not zero), and cleared by a
+flush.
 In the cycle after a read grant the granted words still count as used until their release, so that cycle
 is masked to avoid a false flag after the last words of a frame. ``mdp_top`` ORs the planes of each
 layer, and ``mdp_regs_status`` counts the rising edges.

@@ -50,6 +50,7 @@ module mdp_pbuf
   // Beats already past the R handshake can still arrive after RREADY drops:
   // one in the fetch's R register and one in its output register
   localparam int unsigned STAGE_MARGIN = 3;
+  localparam int unsigned THRESH_WORDS = PBUF_THRESH_UNIT / AXI_BEAT_BYTES;
 
   localparam logic [NUM_PLANES-1:0][LAYER_W-1:0] PLANE_LAYER = {
     LAYER_W'(LAYER_V1),
@@ -348,7 +349,8 @@ module mdp_pbuf
         // Starve only after the prefill, and not while a granted read is still held as used
         o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p] && fed_r[p] &&
             !(cmd_read_r && (cmd_rplane_r == PLANE_W'(p)));
-        fed_r[p] <= !flush[p] && (fed_r[p] || ((level[p] != '0) && !i_pb_room[p]));
+        fed_r[p] <= !flush[p] && (fed_r[p] || ((level[p] != '0) && (32'(level[p]) >=
+            32'(i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].low) * THRESH_WORDS)));
       end
       o_urgent <= |o_plane_urgent;
     end
