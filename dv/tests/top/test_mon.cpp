@@ -443,8 +443,13 @@ TOP_TEST(mon_underflow) {
   Bench bench(opt);
   MonScene scene = make_scene(bench);
   const int port = 0;
-  // A one-segment ring: a stall of a few microseconds empties it
+  // A one-segment ring: a stall of a few microseconds empties it. A long
+  // blanking lets every stall end before the next commit line.
   scene.layer[port].ring[0] = ring_of(0, 1);
+  OutputSetup tall = timing_small(256, 400, 8, 40, 4, opt.core_period_ps, opt.port_period_ps[port]);
+  tall.bg_color = scene.out[port].bg_color;
+  tall.underflow_color = scene.out[port].underflow_color;
+  scene.out[port] = tall;
   scene.out[port].mon_ctrl = mon_ctrl(true, false, false, 0);
   program(bench, scene, port);
   set_region(bench, port, {16, 240, 2, 8, "region"});
@@ -467,11 +472,11 @@ TOP_TEST(mon_underflow) {
     if (count > 0) ++with_underflow;
   };
   for (int frame = 0; frame < frames; ++frame) {
-    // Stall from a random line of the active area
-    int line = int(bench.rng.range(1, scene.out[port].vact - 2));
+    // Stall from one of the first lines, so that the buffers run out before the last line
+    int line = int(bench.rng.range(0, 2));
     bench.run_to_line(port, line);
     bench.run_cycles(uint64_t(bench.rng.range(0, 300)));
-    double stall_us = 2.0 + double(bench.rng.range(0, 60)) / 10.0;
+    double stall_us = 8.0 + double(bench.rng.range(0, 60)) / 10.0;
     log().info("frame %d: memory stall of %.1f us at line %d", frame, stall_us, line);
     bench.axi.stall(bench.now_ps(), uint64_t(stall_us * 1e6));
     run_results(bench, port, 1);

@@ -78,9 +78,7 @@ TOP_TEST(starve) {
   fill_surface(bench, 0x10000000, pitch_for(MDP_FMT_ARGB8888, 3840), 3840 * 4, vact, 4, 0);
   fill_surface(bench, 0x20000000, pitch_for(MDP_FMT_ARGB8888, 1920), 1920 * 4, vact, 4, 0);
   LayerSetup g0 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 0x10000000, 3840, vact, 0, 0, ring_of(0, 12));
-  // Two segments hold about half a line of port 1, so a stall shorter than
-  // the fetch's 8,192-cycle loss timeout can empty them
-  LayerSetup g1 = packed_layer(MDP_OWNER_OUT1, MDP_FMT_ARGB8888, 0x20000000, 1920, vact, 0, 0, ring_of(12, 2));
+  LayerSetup g1 = packed_layer(MDP_OWNER_OUT1, MDP_FMT_ARGB8888, 0x20000000, 1920, vact, 0, 0, ring_of(12, 8));
   LayerSetup off = g1;
   off.owner = MDP_OWNER_NONE;
 
@@ -101,35 +99,47 @@ TOP_TEST(starve) {
   if (bench.underflow_pixels(0) != 0)
     log().error("%" PRIu64 " underflow pixels with ample bandwidth", bench.underflow_pixels(0));
 
-  // A stall in the middle of the active area, kept below the 8,192 cycles
-  // after which outstanding bursts count as lost
-  auto stall_phase = [&](int port, const char* phase, uint32_t starving, double stall_us) {
+  // Stalls in the middle of the active area, each below the 8,192 cycles
+  // after which outstanding bursts count as lost, with a short gap between
+  // them in which the waiting beats flow
+  auto stall_phase = [&](int port, const char* phase, uint32_t starving, int stalls) {
     clear_counts(bench);
     bench.run_frames(port, 1);
     uint64_t first_bursts = bench.axi.ars_accepted();
     uint64_t first_starts = bench.frame_starts(port);
     uint64_t underflow = bench.underflow_pixels(port);
     bench.run_to_line(port, vact / 2);
-    log().info("%s: memory stall of %.0f us at line %d", phase, stall_us, vact / 2);
-    bench.axi.stall(bench.now_ps(), uint64_t(stall_us * 1e6));
+    log().info("%s: %d memory stalls of 14 us at line %d", phase, stalls, vact / 2);
+    for (int stall = 0; stall < stalls; ++stall) {
+      bench.axi.stall(bench.now_ps(), 14000000);
+      bench.run_us(14.1);
+    }
     bench.run_frames(port, 2);
     log().info("%s: %" PRIu64 " underflow pixels", phase, bench.underflow_pixels(port) - underflow);
     check_phase(bench, phase, starving, bench.axi.ars_accepted() - first_bursts, bench.frame_starts(port) - first_starts);
   };
-  bench.opt.stall_every_lines = 0;
-  log().info("phase 2: long stall, layer 0");
-  stall_phase(0, "long stall on layer 0", 0x1, 14.0);
 
-  // A bandwidth cap at half the layer's rate
-  log().info("phase 3: 1 GB/s cap, layer 0");
-  clear_counts(bench);
-  bench.axi.cfg.bandwidth_gbps = 1.0;
-  bursts = bench.axi.ars_accepted();
-  starts = bench.frame_starts(0);
-  bench.run_frames(0, 2);
-  bench.axi.cfg.bandwidth_gbps = 9.0;
-  bench.run_frames(0, 1);
-  check_phase(bench, "bandwidth cap on layer 0", 0x1, bench.axi.ars_accepted() - bursts, bench.frame_starts(0) - starts);
+  // A bandwidth cap below the layer's rate from the middle of a frame, after
+  // the ring has built up its LOW level
+  auto cap_phase = [&](int port, const char* phase, uint32_t starving, double gbps) {
+    clear_counts(bench);
+    bench.run_frames(port, 1);
+    uint64_t first_bursts = bench.axi.ars_accepted();
+    uint64_t first_starts = bench.frame_starts(port);
+    bench.run_to_line(port, vact / 2);
+    log().info("%s: %.1f GB/s from line %d", phase, gbps, vact / 2);
+    bench.axi.cfg.bandwidth_gbps = gbps;
+    bench.run_frames(port, 1);
+    bench.axi.cfg.bandwidth_gbps = 9.0;
+    bench.run_frames(port, 2);
+    check_phase(bench, phase, starving, bench.axi.ars_accepted() - first_bursts, bench.frame_starts(port) - first_starts);
+  };
+
+  bench.opt.stall_every_lines = 0;
+  log().info("phase 2: stall, layer 0");
+  stall_phase(0, "stall on layer 0", 0x1, 1);
+  log().info("phase 3: bandwidth cap, layer 0");
+  cap_phase(0, "bandwidth cap on layer 0", 0x1, 1.0);
 
   // The same on layer 1 of port 1, with layer 0 released
   log().info("phase 4: layer 1 on port 1 alone");
@@ -146,16 +156,10 @@ TOP_TEST(starve) {
   starts = bench.frame_starts(1);
   bench.run_frames(1, 2);
   check_phase(bench, "ample bandwidth on layer 1", 0, bench.axi.ars_accepted() - bursts, bench.frame_starts(1) - starts);
-  stall_phase(1, "long stall on layer 1", 0x2, 14.0);
-  log().info("phase 5: 0.2 GB/s cap, layer 1");
-  clear_counts(bench);
-  bench.axi.cfg.bandwidth_gbps = 0.2;
-  bursts = bench.axi.ars_accepted();
-  starts = bench.frame_starts(1);
-  bench.run_frames(1, 2);
-  bench.axi.cfg.bandwidth_gbps = 9.0;
-  bench.run_frames(1, 1);
-  check_phase(bench, "bandwidth cap on layer 1", 0x2, bench.axi.ars_accepted() - bursts, bench.frame_starts(1) - starts);
+  log().info("phase 5: stalls, layer 1");
+  stall_phase(1, "stalls on layer 1", 0x2, 2);
+  log().info("phase 6: bandwidth cap, layer 1");
+  cap_phase(1, "bandwidth cap on layer 1", 0x2, 0.2);
 
   bench.check_status();
   return bench.finish(args.name);
