@@ -54,12 +54,6 @@ Cases for units not built yet
    * - Write-back
      - A ``BRESP`` error and a FIFO overflow
      - the frame is abandoned and reported, and the next frame is captured
-   * - Monitor
-     - CRC over a region with the expected value committed together with new content (DR-14)
-     - no mismatch on the first frame of the new program; a changed pixel raises ``CRC_MISMATCH``
-   * - Monitor
-     - A region that stops changing
-     - ``FROZEN`` after ``FREEZE_FRAMES`` equal results
 
 Cases not reached yet
 =====================

@@ -106,12 +106,12 @@ void require_confirmed(Bench& bench, int port, size_t min_results) {
 
 uint32_t irq_status(Bench& bench) { return bench.read(MDP_IRQ_STATUS); }
 
-// The CRC the model predicts for a port's next frame from the shadow banks
-uint32_t predicted_crc(Bench& bench, int port) {
+// The CRC the model predicts for a port's next frame or field from the shadow banks
+uint32_t predicted_crc(Bench& bench, int port, int parity = 0) {
   bench.flush();
   mdp::Model next = bench.model();
   next.commit(port);
-  mdp::Frame frame = next.compose(port, 0, bench.axi.mem);
+  mdp::Frame frame = next.compose(port, parity, bench.axi.mem);
   return mdp::crc_region(frame, next.active_output(port).port);
 }
 
@@ -305,8 +305,44 @@ TOP_TEST(mon_dr14) {
   run_results(bench, port, 3);
   expect_bit(false, "check disabled");
 
+  // Interlaced: the expected value of field 0 with new content, so every
+  // field 1 mismatches and no field 0 does, from the first field on
+  const int field_port = 1;
+  scene.out[field_port].mon_ctrl = mon_ctrl(true, true, false, 0);
+  program(bench, scene, field_port);
+  set_region(bench, field_port, {10, 170, 0, 5, "region"});
+  bench.write(MDP_OUT_CRC_EXPECT(field_port), predicted_crc(bench, field_port, 0));
+  bench.write(MDP_IRQ_ENABLE, MDP_IRQ_CRC_MISMATCH(field_port));
+  bench.bring_up(MDP_GO_OUT(field_port));
+  auto field_bit = [&](bool want, const char* when) {
+    uint32_t status = irq_status(bench);
+    bool bit = (status & MDP_IRQ_CRC_MISMATCH(field_port)) != 0;
+    bench.run_cycles(4);
+    if (bit != want) log().error("%s: CRC_MISMATCH%d is %d, expected %d", when, field_port, bit, want);
+    if (bench.irq_pin() != want) log().error("%s: o_irq is %d, expected %d", when, bench.irq_pin(), want);
+    if (bit) {
+      bench.write(MDP_IRQ_STATUS, MDP_IRQ_CRC_MISMATCH(field_port));
+      bench.flush();
+    }
+  };
+  for (int round = 0; round < 4; ++round) {
+    for (int field = 0; field < 4; ++field) {
+      run_results(bench, field_port, 1);
+      int parity = bench.mon.results(field_port).back()->parity;
+      field_bit(parity == 1, strf("round %d, field %d", round, parity).c_str());
+    }
+    bench.run_cycles(uint64_t(bench.rng.range(0, 8000)));
+    vary(bench, scene, field_port, 20 + round);
+    bench.write(MDP_OUT_CRC_EXPECT(field_port), predicted_crc(bench, field_port, 0));
+    bench.go(MDP_GO_OUT(field_port));
+    bench.wait_go_done(field_port);
+    bench.write(MDP_IRQ_STATUS, MDP_IRQ_CRC_MISMATCH(field_port));
+    bench.flush();
+  }
+
   bench.check_status();
   require_confirmed(bench, port, 30);
+  require_confirmed(bench, field_port, 16);
   return bench.finish(args.name);
 }
 
@@ -514,15 +550,17 @@ TOP_TEST(mon_underflow) {
 
 namespace {
 
-// An APB read of CRC_RESULT in the first cycle it can start after a reset
-void read_crc_at(Bench& bench, int port, uint64_t cycle) {
+// An APB read of CRC_RESULT in the first cycle it can start after a reset.
+// After a core reset it reads 0: no result can cross while the crossing recovers.
+void read_crc_at(Bench& bench, int port, uint64_t cycle, bool zero) {
   ApbOp op;
   op.addr = MDP_CRC_RESULT(port);
   op.not_before = cycle;
   op.guarded = false;
-  op.done = [port](const ApbOp&, const ApbResult& result) {
+  op.done = [port, zero](const ApbOp&, const ApbResult& result) {
     log().info("CRC_RESULT%d right after the reset: 0x%08x, %d wait states, cycle %" PRIu64, port, result.rdata,
                result.waits, result.cycle);
+    if (zero && result.rdata != 0) log().error("CRC_RESULT%d reads 0x%08x right after a core reset", port, result.rdata);
   };
   bench.push(op);
 }
@@ -562,7 +600,7 @@ TOP_TEST(mon_reset_port) {
                bench.sink[port]->frame_line());
     bench.on_release = [&bench, port](int released) {
       if (released != port_domain(port)) return;
-      read_crc_at(bench, port, bench.cycle());
+      read_crc_at(bench, port, bench.cycle(), false);
       bench.on_release = nullptr;
     };
     bench.port_reset(port, cycles);
@@ -615,8 +653,8 @@ TOP_TEST(mon_reset_core) {
     log().info("round %d: core reset for %" PRIu64 " cycles at port 0 line %d", round, cycles,
                bench.sink[0]->frame_line());
     bench.flush();
-    read_crc_at(bench, 0, bench.cycle() + 1 + cycles);
-    read_crc_at(bench, 1, bench.cycle() + 1 + cycles);
+    read_crc_at(bench, 0, bench.cycle() + 1 + cycles, true);
+    read_crc_at(bench, 1, bench.cycle() + 1 + cycles, true);
     bench.core_reset(cycles);
     bench.run_until([&] { return bench.core_in_reset(); }, 1000, "the core reset");
     bench.run_until([&] { return !bench.core_in_reset(); }, 1000, "the core reset release");
@@ -642,5 +680,35 @@ TOP_TEST(mon_reset_core) {
   bench.check_status();
   require_confirmed(bench, 0, 10);
   require_confirmed(bench, 1, 10);
+  return bench.finish(args.name);
+}
+
+// The run count saturates at 255: FREEZE_EN set after 300 repeated results
+// with FREEZE_FRAMES 200 raises FROZEN at the first result, where a count
+// that wrapped would stand at 44
+TOP_TEST(mon_frozen_saturate) {
+  Bench bench(args.options());
+  const BenchOptions& opt = bench.opt;
+  const int port = 0;
+  OutputSetup out = timing_small(64, 128, 4, 8, 4, opt.core_period_ps, opt.port_period_ps[port]);
+  out.bg_color = MDP_COLOR(300, 600, 900);
+  out.mon_ctrl = mon_ctrl(true, false, false, 200);
+  bench.program_output(port, out);
+  set_region(bench, port, {0, 0xFFFF, 0, 0xFFFF, "all"});
+  bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(port));
+  bench.bring_up(MDP_GO_OUT(port));
+  FreezeCheck check{bench, port, false};
+
+  int repeats = int(args.get("repeats", 300));
+  for (int done = 0; done < repeats; done += 50) {
+    run_results(bench, port, 50);
+    log().info("%zu results, run count %d", bench.mon.results(port).size(), bench.mon.run(port));
+  }
+  if (check.bit()) log().error("FROZEN%d set with FREEZE_EN 0", port);
+  if (bench.mon.run(port) != 255) log().error("the model's run count is %d, not 255", bench.mon.run(port));
+  check.commit(mon_ctrl(true, false, true, 200));
+  check.expect("enabled after a saturated run", 2, 1);
+  bench.check_status();
+  require_confirmed(bench, port, size_t(repeats));
   return bench.finish(args.name);
 }

@@ -67,7 +67,7 @@ int main() {
   setup::write(m, MDP_QOS, 0xFFFFFFFF);
   expect_read(m, "QOS", MDP_QOS, 0xFFF);
   setup::write(m, MDP_IRQ_ENABLE, 0xFFFFFFFF);
-  expect_read(m, "IRQ_ENABLE", MDP_IRQ_ENABLE, 0x3FFFFF);
+  expect_read(m, "IRQ_ENABLE", MDP_IRQ_ENABLE, 0x3FFFFFF);
 
   // Unmapped and read-only addresses
   check::section("errors");
@@ -87,6 +87,9 @@ int main() {
   expect_error("read of V0 offset 0x78", m.apb_read(MDP_LAYER_BASE(2) + 0x78));
   expect_error("read of WB offset 0x50", m.apb_read(MDP_WB_BASE + 0x50));
   check::equal("write of a counter PSLVERR", m.apb_write(MDP_UNDERFLOW_COUNT(1), 5).slverr, 0);
+  check::equal("write of STARVE_COUNT3 PSLVERR", m.apb_write(MDP_STARVE_COUNT(3), 5).slverr, 0);
+  check::equal("read of STARVE_COUNT0 PSLVERR", m.apb_read(MDP_STARVE_COUNT(0)).slverr, 0);
+  check::equal("STARVE_COUNT0 unpredicted", m.apb_read(MDP_STARVE_COUNT(0)).known, 0u);
   check::equal("write of IRQ_STATUS PSLVERR", m.apb_write(MDP_IRQ_STATUS, 5).slverr, 0);
   check::equal("write of WB START PSLVERR", m.apb_write(MDP_WB_START, 1).slverr, 0);
   check::equal("CRC_RESULT0 is not predicted", m.apb_read(MDP_CRC_RESULT(0)).known, 0);
