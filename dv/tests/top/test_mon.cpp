@@ -173,6 +173,26 @@ TOP_TEST(mon_crc) {
     for (int port = 0; port < 2; ++port) values[port].insert(bench.mon.results(port).back()->value);
   }
 
+  // Reads in the last active line still return the previous frame's result
+  log().info("reads in the last active line");
+  for (int frame = 0; frame < 4; ++frame) {
+    bench.run_to_line(0, scene.out[0].vact - 1);
+    bench.run_cycles(uint64_t(bench.rng.range(0, 100)) * uint64_t(frame));
+    size_t count = bench.mon.results(0).size();
+    bench.read(MDP_CRC_RESULT(0));
+    if (bench.mon.results(0).size() != count) log().error("the read in the last line came after the frame's end");
+  }
+
+  // New timing and region in one commit
+  log().info("new timing with the region");
+  scene.out[0].hact = 240;
+  scene.out[0].vact = 7;
+  bench.write(MDP_OUT_HTIMING0(0), MDP_PAIR(scene.out[0].hact, scene.out[0].htotal));
+  bench.write(MDP_OUT_VTIMING0(0), MDP_PAIR(scene.out[0].vact, scene.out[0].vtotal0));
+  set_region(bench, 0, {33, 0xFFFF, 2, 0xFFFF, "right part"});
+  bench.commit_each(MDP_GO_OUT(0));
+  run_results(bench, 0, 3);
+
   // CRC_EN off: no result, CRC_RESULT keeps its value
   log().info("monitor off for one program");
   for (int port = 0; port < 2; ++port) {
