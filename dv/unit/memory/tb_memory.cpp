@@ -1277,16 +1277,17 @@ int main(int argc, char** argv) {
     // fetches an even number of beats per frame, so each frame starts on an
     // even word of its ring and the column of every beat is known. Rounds
     // take turns at three orders of the IDs: the column of the previous beat,
-    // the column of most recent beats (which fills the queue most often) and
-    // a random one.
+    // the column of most recent beats (which fills the queue most often, so
+    // it has every other round) and a random one.
     tb.prm.fifo_depth = 16;
     tb.prm.pop = 1.0;
     tb.prm.rready_rule = true;
     const int fmts[NUM_LAYERS] = {ARGB8888, RGB565, NV12, NV21};
     for (int round = 0; round < 10 * scale && error_count == 0; round++) {
       tb.prm.latency_min = rng.range(4, 40);
-      tb.prm.latency_max = tb.prm.latency_min + rng.range(0, 24);
-      tb.prm.column_order = (round % 3 + 1) % 3;
+      tb.prm.latency_max = tb.prm.latency_min + rng.range(0, 40);
+      const int orders[4] = {2, 1, 2, 0};
+      tb.prm.column_order = orders[round % 4];
       for (int l = 0; l < NUM_LAYERS; l++) {
         LayerCfg c;
         c.owner = l % 2;
