@@ -132,7 +132,9 @@ bool check_value_ok() {
 // Every result is read back from CRC_RESULT and compared with the CRC of the
 // port data the harness captured.
 TOP_TEST(mon_crc) {
-  Bench bench(args.options());
+  BenchOptions opt = args.options();
+  opt.port_period_ps = {{uint64_t(args.get("port0_ps", 3367)), uint64_t(args.get("port1_ps", 3367))}};
+  Bench bench(opt);
   check_value_ok();
   MonScene scene = make_scene(bench);
   for (int port = 0; port < 2; ++port) {
