@@ -101,6 +101,7 @@ Bench::Bench(const BenchOptions& options) : opt(options), rng(options.seed), axi
 
   alts_.push_back(Alt());
   alts_.front().model.reset(0);
+  mon.recovery = kResetAck;
 
   apb.may_start = [this](const ApbOp& op, uint64_t completion) { return apb_may_start(op, completion); };
   axi.on_ar = [this](const ReadBurst& burst) { return on_ar(burst); };
