@@ -734,3 +734,156 @@ TOP_TEST(mon_frozen_saturate) {
   require_confirmed(bench, port, size_t(repeats));
   return bench.finish(args.name);
 }
+
+namespace {
+
+int selftest_errors = 0;
+
+void expect_equal(const char* what, uint64_t got, uint64_t want) {
+  if (got == want) return;
+  ++selftest_errors;
+  log().error("%s: %" PRIu64 " (0x%" PRIx64 "), expected %" PRIu64 " (0x%" PRIx64 ")", what, got, got, want, want);
+}
+
+mdp::Frame flat_frame(int width, int height, uint32_t value) {
+  mdp::Frame frame(width, height);
+  for (auto& pixel : frame.pixels) pixel = value;
+  return frame;
+}
+
+mdp::PortCfg monitor_cfg(bool interlaced, bool freeze, int frames) {
+  mdp::PortCfg cfg;
+  cfg.enable = true;
+  cfg.interlaced = interlaced;
+  cfg.crc_en = true;
+  cfg.freeze_en = freeze;
+  cfg.freeze_frames = frames;
+  cfg.crc_x1 = 0xFFFF;
+  cfg.crc_y1 = 0xFFFF;
+  return cfg;
+}
+
+}  // namespace
+
+// The harness's CRC, the model's monitor rules and the CRC_RESULT check,
+// without the design: known answers, and checks that must fire
+TOP_TEST(mon_selftest) {
+  Rng rng(args.seed);
+
+  // Known answers of CRC-32
+  log().info("CRC-32 known answers");
+  check_value_ok();
+  const uint8_t zeros[4] = {0, 0, 0, 0};
+  expect_equal("CRC of four zero bytes", ~crc32_bytes(zeros, 4), 0x2144DF1Cu);
+  expect_equal("CRC of no bytes", ~crc32_bytes(zeros, 0), 0);
+  expect_equal("one black pixel", crc32_pixels(flat_frame(1, 1, 0), 0, 1, 0, 1), 0x2144DF1Cu);
+  mdp::PortCfg cfg = monitor_cfg(false, false, 0);
+  expect_equal("model, one black pixel", mdp::crc_region(flat_frame(1, 1, 0), cfg), 0x2144DF1Cu);
+
+  // The model's region CRC against the harness's on random frames and regions
+  log().info("model and harness CRC over random regions");
+  for (int n = 0; n < 200; ++n) {
+    mdp::Frame frame(int(rng.range(1, 40)), int(rng.range(1, 12)));
+    for (auto& pixel : frame.pixels) pixel = rng.u32() & 0x3FFFFFFFu;
+    cfg.crc_x0 = int(rng.range(0, 45));
+    cfg.crc_x1 = rng.chance(0.2) ? 0xFFFF : int(rng.range(0, 45));
+    cfg.crc_y0 = int(rng.range(0, 14));
+    cfg.crc_y1 = rng.chance(0.2) ? 0xFFFF : int(rng.range(0, 14));
+    uint32_t model = mdp::crc_region(frame, cfg);
+    uint32_t own = crc32_pixels(frame, cfg.crc_x0, cfg.crc_x1, cfg.crc_y0, cfg.crc_y1);
+    expect_equal("model against harness CRC", model, own);
+    bool empty = cfg.crc_x0 >= std::min(cfg.crc_x1, frame.width) || cfg.crc_y0 >= std::min(cfg.crc_y1, frame.height);
+    if (empty) expect_equal("empty region", model, 0);
+  }
+
+  // Freeze runs: progressive
+  log().info("freeze runs");
+  mdp::Frame a = flat_frame(4, 2, 1);
+  mdp::Frame b = flat_frame(4, 2, 2);
+  {
+    mdp::MonitorState state;
+    mdp::PortCfg prog = monitor_cfg(false, true, 2);
+    const mdp::Frame* seq[] = {&a, &a, &a, &a, &b, &b, &b};
+    const int runs[] = {0, 1, 2, 3, 0, 1, 2};
+    const bool frozen[] = {false, false, true, false, false, false, true};
+    for (int n = 0; n < 7; ++n) {
+      mdp::MonitorResult result = state.frame(*seq[n], prog, 0);
+      expect_equal(strf("progressive result %d run", n).c_str(), uint64_t(result.run), uint64_t(runs[n]));
+      expect_equal(strf("progressive result %d frozen", n).c_str(), result.frozen, frozen[n]);
+    }
+    // A frame without a result clears the run; FREEZE_FRAMES 0 never freezes
+    mdp::PortCfg off = prog;
+    off.crc_en = false;
+    expect_equal("no result", state.frame(b, off, 0).valid, false);
+    expect_equal("after no result", uint64_t(state.frame(b, prog, 0).run), 0);
+    mdp::PortCfg zero = monitor_cfg(false, true, 0);
+    for (int n = 0; n < 4; ++n) expect_equal("FREEZE_FRAMES 0", state.frame(b, zero, 0).frozen, false);
+    // Saturation at 255, and FREEZE_EN set in a long run
+    mdp::PortCfg quiet = monitor_cfg(false, false, 200);
+    for (int n = 0; n < 300; ++n) state.frame(b, quiet, 0);
+    expect_equal("saturated run", uint64_t(state.run()), 255);
+    expect_equal("enabled in a saturated run", state.frame(b, monitor_cfg(false, true, 200), 0).frozen, true);
+    // Mismatch
+    mdp::PortCfg check = prog;
+    check.crc_check_en = true;
+    check.crc_expect = state.frame(a, prog, 0).crc;
+    expect_equal("expected value met", state.frame(a, check, 0).mismatch, false);
+    expect_equal("expected value missed", state.frame(b, check, 0).mismatch, true);
+  }
+
+  // Freeze runs: interlaced fields compare with their own parity
+  {
+    mdp::MonitorState state;
+    mdp::PortCfg fields = monitor_cfg(true, true, 2);
+    const int runs[] = {0, 0, 1, 2, 3, 4};
+    const bool frozen[] = {false, false, false, true, false, false};
+    for (int n = 0; n < 6; ++n) {
+      mdp::MonitorResult result = state.frame(n % 2 ? b : a, fields, n % 2);
+      expect_equal(strf("interlaced result %d run", n).c_str(), uint64_t(result.run), uint64_t(runs[n]));
+      expect_equal(strf("interlaced result %d frozen", n).c_str(), result.frozen, frozen[n]);
+    }
+    state.clear();
+    expect_equal("after a port reset", uint64_t(state.frame(a, fields, 0).run), 0);
+  }
+
+  // CRC_RESULT reads against results in flight, lost and reset
+  log().info("CRC_RESULT read checks");
+  {
+    MonTracker tracker;
+    std::string expected;
+    bool strict = false;
+    tracker.core_reset(10);
+    tracker.core_release(20);
+    expect_equal("power-up value", tracker.check_read(0, 0, 300, &expected, &strict) && strict, true);
+    mdp::PortCfg on = monitor_cfg(false, false, 0);
+    uint32_t first = tracker.frame(0, 0, a, on, 1000, 1040)->value;
+    uint32_t second = crc32_pixels(b, 0, 0xFFFF, 0, 0xFFFF);
+    expect_equal("result in flight, old value", tracker.check_read(0, 0, 1020, &expected, &strict), true);
+    expect_equal("result in flight, loose", strict, false);
+    expect_equal("result in flight, new value", tracker.check_read(0, first, 1020, &expected, &strict), true);
+    expect_equal("result written, old value refused", tracker.check_read(0, 0, 1041, &expected, &strict), false);
+    expect_equal("result written, new value", tracker.check_read(0, first, 1041, &expected, &strict) && strict, true);
+    expect_equal("another value refused", tracker.check_read(0, second, 1041, &expected, &strict), false);
+    expect_equal("confirmed", uint64_t(tracker.unconfirmed(0)), 0);
+    // A core reset sets 0; a result in the recovery may be lost
+    tracker.core_reset(2000);
+    expect_equal("after a core reset, 0", tracker.check_read(0, 0, 2002, &expected, &strict) && strict, true);
+    expect_equal("after a core reset, old value refused", tracker.check_read(0, first, 2002, &expected, &strict), false);
+    tracker.core_release(2005);
+    tracker.frame(0, 0, b, on, 2100, 2140);
+    expect_equal("result in the recovery, lost", tracker.check_read(0, 0, 3000, &expected, &strict), true);
+    expect_equal("result in the recovery, written", tracker.check_read(0, second, 3000, &expected, &strict), true);
+    tracker.frame(0, 0, a, on, 5000, 5040);
+    expect_equal("next result", tracker.check_read(0, first, 6000, &expected, &strict) && strict, true);
+    expect_equal("port 1 untouched by port 0", tracker.check_read(1, 0, 6000, &expected, &strict) && strict, true);
+    // A port reset while a result is in flight
+    tracker.frame(0, 0, b, on, 7000, 7040);
+    tracker.port_reset(0, 7010);
+    expect_equal("result cut by a port reset, kept", tracker.check_read(0, first, 8000, &expected, &strict), true);
+    expect_equal("result cut by a port reset, written", tracker.check_read(0, second, 8000, &expected, &strict), true);
+  }
+
+  log().info("monitor self-test: %d errors", selftest_errors);
+  std::printf("%s %s seed %" PRIu64 "\n", log().errors == 0 ? "PASS" : "FAIL", args.name.c_str(), args.seed);
+  return log().errors == 0 ? 0 : 1;
+}
