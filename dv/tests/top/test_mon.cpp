@@ -887,3 +887,39 @@ TOP_TEST(mon_selftest) {
   std::printf("%s %s seed %" PRIu64 "\n", log().errors == 0 ? "PASS" : "FAIL", args.name.c_str(), args.seed);
   return log().errors == 0 ? 0 : 1;
 }
+
+// A port disabled at its commit line and enabled again cuts no frame, so no
+// frame goes without a result: the stored result and the run survive, and
+// the same image after the restart continues the run
+TOP_TEST(mon_frozen_idle) {
+  Bench bench(args.options());
+  MonScene scene = make_scene(bench);
+  const int port = 0;
+  const int frames = 2;
+  scene.out[port].mon_ctrl = mon_ctrl(true, false, true, frames);
+  program(bench, scene, port);
+  set_region(bench, port, {0, 0xFFFF, 0, 0xFFFF, "all"});
+  bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(port));
+  bench.bring_up(MDP_GO_OUT(port));
+  FreezeCheck check{bench, port, false};
+  check.expect("static", frames + 2, frames + 1);
+  check.clear();
+
+  for (int round = 0; round < 2; ++round) {
+    // Disabled, then enabled with the same program
+    log().info("round %d: port disabled and enabled again", round);
+    OutputSetup off = scene.out[port];
+    off.enable = false;
+    bench.program_output(port, off);
+    bench.commit_each(MDP_GO_OUT(port));
+    bench.run_us(30.0);
+    program(bench, scene, port);
+    bench.bring_up(MDP_GO_OUT(port));
+    int run = bench.mon.run(port);
+    check.expect("after the restart", 3, 0);
+    if (bench.mon.run(port) != run + 3) log().error("the model's run went from %d to %d", run, bench.mon.run(port));
+  }
+  bench.check_status();
+  require_confirmed(bench, port, 10);
+  return bench.finish(args.name);
+}
