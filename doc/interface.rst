@@ -984,11 +984,10 @@ Starvation
 A plane is *starved* in a core cycle when its ring holds no data, its layer has room to take data,
 the plane's frame is not fully delivered, and the plane has left its prefill. The frame is fully
 delivered when the fetch has issued every burst of the plane's frame or field and none of them is
-outstanding. A plane is in its prefill from its layer's frame start until its ring first holds at
-least ``LOW`` x 512 bytes of data, and at least one beat. Until then the layer drains the ring as fast as
-the bursts arrive, because the output buffer ahead of it is still filling. A layer waiting for the first
-data of a frame, however long the memory takes, is therefore never starved, and neither is a layer whose
-ring has not yet built up its ``LOW`` level.
+outstanding. A plane is in its prefill from its layer's frame start until the layer has taken at least
+``LOW`` x 512 bytes of the frame's data from the ring, and at least one beat. During the prefill the
+layer drains the ring as fast as the first bursts arrive, and gaps between them are normal. A layer
+waiting for the first data of a frame, however long the memory takes, is therefore never starved.
 
 A starvation event of layer L is the first cycle of an unbroken run of cycles in which any plane of L
 is starved. Each event raises ``STARVEL`` and counts once in ``STARVE_COUNTL``. A frame start or a hit

@@ -77,6 +77,7 @@ module mdp_pbuf
   logic [   NUM_PLANES-1:0][      FILL_W-1:0] level;
   logic [   NUM_PLANES-1:0]                   pending;
   logic [   NUM_PLANES-1:0]                   fed_r;
+  logic [   NUM_PLANES-1:0][      FILL_W-1:0] taken_r;
 
   // Staging queue
   logic                                       stage_push;
@@ -342,6 +343,7 @@ module mdp_pbuf
       o_stage_ready <= 1'b0;
       o_starved <= '0;
       fed_r <= '0;
+      taken_r <= '0;
       o_urgent <= 1'b0;
     end else begin
       o_stage_ready <= 32'(stage_count_next) + STAGE_MARGIN <= STAGE_DEPTH;
@@ -349,7 +351,8 @@ module mdp_pbuf
         // Starve only after the prefill, and not while a granted read is still held as used
         o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p] && fed_r[p] &&
             !(cmd_read_r && (cmd_rplane_r == PLANE_W'(p)));
-        fed_r[p] <= !flush[p] && (fed_r[p] || ((level[p] != '0) && (32'(level[p]) >=
+        taken_r[p] <= (flush[p] || fed_r[p]) ? '0 : taken_r[p] + FILL_W'(release_words[p]);
+        fed_r[p] <= !flush[p] && (fed_r[p] || ((taken_r[p] != '0) && (32'(taken_r[p]) >=
             32'(i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].low) * THRESH_WORDS)));
       end
       o_urgent <= |o_plane_urgent;
