@@ -995,6 +995,9 @@ of the layer ends a run and restarts its prefill. A plane that runs dry during a
 prefill counts at least one event. When the memory resumes, the returning bursts can leave the ring
 empty again between them, so one stall may count more than one event. A starvation event does not
 imply an underflow at the port, since the layer's buffer and the output buffer may cover the stall.
+While the output buffer has room, a layer takes a line at up to two pixels per core clock, faster than
+the port shows it. A ring whose ``HIGH`` level cannot cover the memory latency at that rate therefore
+starves during these bursts even when the port never underflows.
 
 Errors and containment
 ----------------------
