@@ -151,13 +151,13 @@ Starvation
 ==========
 
 ``mdp_pbuf`` flags a plane as starved when its ring is empty, its consumer has room, and the plane still
-has bursts to issue or outstanding. Two terms keep this to real shortfalls. A per-plane flag marks the end
-of the prefill. It is set once the reads released to the consumer since the last flush reach ``LOW``
-(and at least one word), and cleared by a flush. The count of released words stops at the flag, so it
-never exceeds ``LOW`` plus one grant.
-In the cycle after a read grant the granted words still count as used until their release, so that cycle
-is masked to avoid a false flag after the last words of a frame. ``mdp_top`` ORs the planes of each
-layer, and ``mdp_regs_status`` counts the rising edges.
+has bursts to issue or outstanding. In the cycle after a read grant the granted words still count as used
+until their release, so that cycle is masked to avoid a false flag after the last words of a frame.
+
+``mdp_mon_starve`` keeps the flag to real shortfalls. It counts the words pushed to each plane's consumer
+since the layer's start or hit, and passes the flag only once that count has reached ``LOW`` (and at
+least one word). The count stops there, so it never exceeds ``LOW`` plus one grant. It then ORs the
+planes of each layer, and ``mdp_regs_status`` counts the rising edges.
 
 Crossings
 =========

@@ -50,7 +50,6 @@ module mdp_pbuf
   // Beats already past the R handshake can still arrive after RREADY drops:
   // one in the fetch's R register and one in its output register
   localparam int unsigned STAGE_MARGIN = 3;
-  localparam int unsigned THRESH_WORDS = PBUF_THRESH_UNIT / AXI_BEAT_BYTES;
 
   localparam logic [NUM_PLANES-1:0][LAYER_W-1:0] PLANE_LAYER = {
     LAYER_W'(LAYER_V1),
@@ -76,8 +75,6 @@ module mdp_pbuf
   logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] read_addr1;
   logic [   NUM_PLANES-1:0][      FILL_W-1:0] level;
   logic [   NUM_PLANES-1:0]                   pending;
-  logic [   NUM_PLANES-1:0]                   fed_r;
-  logic [   NUM_PLANES-1:0][      FILL_W-1:0] taken_r;
 
   // Staging queue
   logic                                       stage_push;
@@ -342,18 +339,13 @@ module mdp_pbuf
     if (!i_rst_n) begin
       o_stage_ready <= 1'b0;
       o_starved <= '0;
-      fed_r <= '0;
-      taken_r <= '0;
       o_urgent <= 1'b0;
     end else begin
       o_stage_ready <= 32'(stage_count_next) + STAGE_MARGIN <= STAGE_DEPTH;
       for (int p = 0; p < NUM_PLANES; p++) begin
-        // Starve only after the prefill, and not while a granted read is still held as used
-        o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p] && fed_r[p] &&
+        // A granted read still counts as used until its release in the next cycle
+        o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p] &&
             !(cmd_read_r && (cmd_rplane_r == PLANE_W'(p)));
-        taken_r[p] <= (flush[p] || fed_r[p]) ? '0 : taken_r[p] + FILL_W'(release_words[p]);
-        fed_r[p] <= !flush[p] && (fed_r[p] || ((taken_r[p] != '0) && (32'(taken_r[p]) >=
-            32'(i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].low) * THRESH_WORDS)));
       end
       o_urgent <= |o_plane_urgent;
     end

@@ -39,6 +39,7 @@ rtl/mdp_vp_writer.sv
 rtl/mdp_vp.sv
 rtl/mdp_mon_crc.sv
 rtl/mdp_mon.sv
+rtl/mdp_mon_starve.sv
 rtl/mdp_fetch_agen.sv
 rtl/mdp_fetch_ret.sv
 rtl/mdp_pbuf_ram.sv

@@ -276,13 +276,18 @@ module mdp_top
       .o_urgent       (o_urgent)
   );
 
-  // A layer is starved while any of its planes is
-  assign layer_starved = {
-    starved[PLANE_V1_LUMA] | starved[PLANE_V1_CHROMA],
-    starved[PLANE_V0_LUMA] | starved[PLANE_V0_CHROMA],
-    starved[PLANE_G1],
-    starved[PLANE_G0]
-  };
+  // Starvation of each layer after its prefill
+  mdp_mon_starve u_starve (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_layer_cfg  (layer_cfg),
+      .i_layer_start(layer_start),
+      .i_layer_hit  (layer_hit),
+      .i_pb_valid   (pb_valid),
+      .i_pb_wvalid  (pb_wvalid),
+      .i_starved    (starved),
+      .o_starved    (layer_starved)
+  );
 
   // Graphics layers
   for (genvar g = 0; g < NUM_GFX; g++) begin : g_gfx
