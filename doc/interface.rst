@@ -1204,7 +1204,8 @@ At a ``FRAMEk`` interrupt, ``CRC_RESULTk`` then holds the result of the frame or
 previous frame start began (when it gave one).
 
 A frame or field gives no result when ``CRC_EN`` is 0 at its first pair, or when the port is reset or
-becomes idle before its last active pair. ``CRC_RESULTk`` then keeps its value and nothing is checked.
+becomes idle before its last active pair. A commit never cuts a frame, because the port loads new settings at
+the end of the commit line, which lies after the active area. ``CRC_RESULTk`` then keeps its value and nothing is checked.
 A port starts running in blanking, so the first result after a start is that of its first whole
 frame. A result that reaches the core while the core is in reset, or while the crossing recovers from
 a reset of either side, is lost together with its interrupts. The port's freeze state still counts it.

@@ -77,6 +77,7 @@ module mdp_mon
   logic        [     X_W-1:0]            x_left;
   logic        [     X_W-1:0]            x_right;
   logic                                  line_in;
+  logic        [     PPC-1:0]            column_in;
   logic        [     PPC-1:0]            take;
   logic                                  last;
   logic                                  cut;
@@ -166,15 +167,13 @@ module mdp_mon
   end
 
   // Mark the pixels of the pair inside the region
-  assign x_left  = {pair_r, 1'b0};
+  assign x_left = {pair_r, 1'b0};
   assign x_right = {pair_r, 1'b1};
   assign line_in = (line_r >= frame_r.y0) && (line_r < frame_r.y1);
 
-  always_comb begin
-    take[0] = (x_left >= X_W'(frame_r.x0)) && (x_left < X_W'(frame_r.x1));
-    take[1] = (x_right >= X_W'(frame_r.x0)) && (x_right < X_W'(frame_r.x1));
-    take = (active_r && frame_ok && frame_r.crc_en && line_in) ? take : '0;
-  end
+  assign column_in[0] = (x_left >= X_W'(frame_r.x0)) && (x_left < X_W'(frame_r.x1));
+  assign column_in[1] = (x_right >= X_W'(frame_r.x0)) && (x_right < X_W'(frame_r.x1));
+  assign take = (active_r && frame_ok && frame_r.crc_en && line_in) ? column_in : '0;
 
   always_ff @(posedge i_vp_clk) begin
     if (!i_vp_rst_n) begin
