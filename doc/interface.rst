@@ -984,11 +984,10 @@ Starvation
 A plane is *starved* in a core cycle when its ring holds no data, its layer has room to take data,
 the plane's frame is not fully delivered, and the plane has left its prefill. The frame is fully
 delivered when the fetch has issued every burst of the plane's frame or field and none of them is
-outstanding. A plane is in its prefill from its layer's frame start until its ring first holds at
-least ``LOW`` x 512 bytes of data, and at least one beat. Until then the layer drains the ring as fast as
-the bursts arrive, because the output buffer ahead of it is still filling. A layer waiting for the first
-data of a frame, however long the memory takes, is therefore never starved, and neither is a layer whose
-ring has not yet built up its ``LOW`` level.
+outstanding. A plane is in its prefill from its layer's frame start until the layer has taken at least
+``LOW`` x 512 bytes of the frame's data from the ring, and at least one beat. During the prefill the
+layer drains the ring as fast as the first bursts arrive, and gaps between them are normal. A layer
+waiting for the first data of a frame, however long the memory takes, is therefore never starved.
 
 A starvation event of layer L is the first cycle of an unbroken run of cycles in which any plane of L
 is starved. Each event raises ``STARVEL`` and counts once in ``STARVE_COUNTL``. A frame start or a hit
@@ -996,6 +995,9 @@ of the layer ends a run and restarts its prefill. A plane that runs dry during a
 prefill counts at least one event. When the memory resumes, the returning bursts can leave the ring
 empty again between them, so one stall may count more than one event. A starvation event does not
 imply an underflow at the port, since the layer's buffer and the output buffer may cover the stall.
+While the output buffer has room, a layer takes a line at up to two pixels per core clock, faster than
+the port shows it. A ring whose ``HIGH`` level cannot cover the memory latency at that rate therefore
+starves during these bursts even when the port never underflows.
 
 Errors and containment
 ----------------------
@@ -1202,7 +1204,8 @@ At a ``FRAMEk`` interrupt, ``CRC_RESULTk`` then holds the result of the frame or
 previous frame start began (when it gave one).
 
 A frame or field gives no result when ``CRC_EN`` is 0 at its first pair, or when the port is reset or
-becomes idle before its last active pair. ``CRC_RESULTk`` then keeps its value and nothing is checked.
+becomes idle before its last active pair. A commit never cuts a frame, because the port loads new settings at
+the end of the commit line, which lies after the active area. ``CRC_RESULTk`` then keeps its value and nothing is checked.
 A port starts running in blanking, so the first result after a start is that of its first whole
 frame. A result that reaches the core while the core is in reset, or while the crossing recovers from
 a reset of either side, is lost together with its interrupts. The port's freeze state still counts it.
