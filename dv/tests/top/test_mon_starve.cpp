@@ -141,6 +141,21 @@ TOP_TEST(starve) {
   log().info("phase 3: bandwidth cap, layer 0");
   cap_phase(0, "bandwidth cap on layer 0", 0x1, 1.0);
 
+  // The cap over whole frames: the prefill ends once the layer has taken
+  // LOW of the frame's data, so a layer short of bandwidth from its frame
+  // start counts too
+  log().info("phase 3b: bandwidth cap from before the frame start, layer 0");
+  clear_counts(bench);
+  bench.run_to_line(0, vact + 1);
+  bursts = bench.axi.ars_accepted();
+  starts = bench.frame_starts(0);
+  bench.axi.cfg.bandwidth_gbps = 1.0;
+  bench.run_frames(0, 2);
+  bench.axi.cfg.bandwidth_gbps = 9.0;
+  bench.run_frames(0, 2);
+  check_phase(bench, "bandwidth cap over whole frames on layer 0", 0x1, bench.axi.ars_accepted() - bursts,
+              bench.frame_starts(0) - starts);
+
   // The same on layer 1 of port 1, with layer 0 released
   log().info("phase 4: layer 1 on port 1 alone");
   out0.enable = false;
