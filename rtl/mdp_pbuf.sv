@@ -343,7 +343,9 @@ module mdp_pbuf
     end else begin
       o_stage_ready <= 32'(stage_count_next) + STAGE_MARGIN <= STAGE_DEPTH;
       for (int p = 0; p < NUM_PLANES; p++) begin
-        o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p];
+        // A granted read still counts as used until its release in the next cycle
+        o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p] &&
+            !(cmd_read_r && (cmd_rplane_r == PLANE_W'(p)));
       end
       o_urgent <= |o_plane_urgent;
     end
