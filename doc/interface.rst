@@ -713,8 +713,11 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
    * - 7
      - Line work
      - The layer's core cycles per output line do not exceed the owner output's ``LINE_BUDGET``.
-       Graphics: ceil(src_w / 2). Video: max(ceil(src_w / 8) * R, ceil(vis_w / 2)) where
-       R = ceil(``VSTEP`` / 2^16) with scaling and 1 without. Not applied to write-back's layers.
+       Graphics: ceil(src_w / 2). Video: max(ceil(src_w / G) * R, ceil(vis_w / 2)) where
+       R = ceil(``VSTEP`` / 2^16) with scaling and 1 without, and G = 4 for the formats of three or
+       four bytes per pixel (the ARGB8888 orders, RGB888, ARGB2101010) and 8 for the others, since
+       the buffer delivers at most 64 bytes per four cycles to one plane. Not applied to
+       write-back's layers.
    * - 8
      - Window
      - ``CROP_W``, ``CROP_H``, ``WIN_W``, ``WIN_H`` >= 1; ``CROP_W`` <= 3840; ``CROP_X`` + ``CROP_W``

@@ -462,8 +462,9 @@ module mdp_regs_check_layer
     if (step_r == S_SRC) begin
       diff_h_r <= b_h_r - a_h_r;
       diff_v_r <= b_v_r - a_v_r;
-      src_x_r  <= X_W'(cfg_r.crop_x) + X_W'(a_h_r);
-      src_y_r  <= cfg_r.crop_y + COORD_W'(a_v_r);
+      src_x_r <= X_W'(cfg_r.crop_x) + X_W'(a_h_r);
+      src_y_r  <= cfg_r.crop_y + COORD_W'(a_v_r) + ((cfg_r.field_fetch && !cfg_r.scale_en) ?
+          COORD_W'(a_v_r) : '0);
       if (cfg_r.scale_en) begin
         src_hphase_r <= {
           HALF_PHASE_W'(pos_h0_r >>> STEP_FRAC_W) - HALF_PHASE_W'(a_h_r), pos_h0_r[STEP_FRAC_W-1:0]
@@ -492,7 +493,7 @@ module mdp_regs_check_layer
     if (step_r == S_END) begin
       xe_r <= X_W'(src_x_r) + src_w_r;
       cs0_r <= X_W'(src_x_r) >> 1;
-      groups_r <= (src_w_r + X_W'(7)) >> 3;
+      groups_r <= (bpp_r >= 3'd3) ? (src_w_r + X_W'(3)) >> 2 : (src_w_r + X_W'(7)) >> 3;
       pairs_r <= (src_w_r + X_W'(1)) >> 1;
       vis_pairs_r <= (X_W'(vis_w_r) + X_W'(1)) >> 1;
     end

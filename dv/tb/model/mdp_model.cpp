@@ -781,7 +781,8 @@ void Model::check_layers(int owner, Verdict& v) const {
         work = ceil_div(c.src_w, 2);
       } else {
         const int64_t rows = c.scale_en ? ceil_div(c.vstep, 65536) : 1;
-        work = std::max(ceil_div(c.src_w, 8) * rows, ceil_div(c.vis_w(), 2));
+        const int64_t group = (c.fmt <= 4 || c.fmt == 8) ? 4 : 8;
+        work = std::max(ceil_div(c.src_w, group) * rows, ceil_div(c.vis_w(), 2));
       }
       v.line_work[l] = work;
       if (output_owner && work > out.line_budget) fail(l, 7);

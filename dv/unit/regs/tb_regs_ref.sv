@@ -398,7 +398,7 @@ package tb_regs_ref;
       d.vis_y0 = vy0;
       d.vis_y1 = vy1;
       d.src_x = crop_x + ah;
-      d.src_y = crop_y + av;
+      d.src_y = crop_y + ((ffetch && !scale) ? 2 * av : av);
       d.src_w = bh - ah + 1;
       d.src_h = bv - av + 1;
 
@@ -414,7 +414,10 @@ package tb_regs_ref;
 
       // Work per output line
       if (k != WB) begin
-        if (video) work = max2(ceil_div(d.src_w, 8) * rows0, ceil_div(vx1 - vx0, 2));
+        if (video)
+          work = max2(
+              ceil_div(d.src_w, (fmt <= 4 || fmt == 8) ? 4 : 8) * rows0, ceil_div(vx1 - vx0, 2)
+          );
         else work = ceil_div(d.src_w, 2);
         if (work > budget) cause |= 1 << R_WORK;
       end

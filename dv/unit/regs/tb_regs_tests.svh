@@ -636,10 +636,17 @@ task test_rules();
 
   // Line work: a 3840-wide surface scaled to 960 with four rows per line
   set_timing(0, 1920, 2200, 2008, 2052, 1080, 1125, 1084, 1089, 0, 1100, 1920, 0);
-  set_layer(2, 0, 1, 0, 0, 0, 3840, 2160, 0, 0, 960, 540, 15360, 16, 8, 1, 'h40000, 'h40000);
+  set_layer(2, 0, 1, 5, 0, 0, 3840, 2160, 0, 0, 960, 540, 7680, 16, 8, 1, 'h40000, 'h40000);
   rule_case("V0 quarter scale at budget 1920", -1);
   wr(a_out(0, 7), 1919);
   rule_case("V0 quarter scale at budget 1919", R_WORK);
+
+  // Line work of a four-byte format, four pixels a cycle
+  set_layer(2, 0, 1, 0, 0, 0, 3840, 2160, 0, 0, 960, 540, 15360, 16, 8, 1, 'h40000, 'h40000);
+  wr(a_out(0, 7), 3840);
+  rule_case("V0 ARGB8888 quarter scale at budget 3840", -1);
+  wr(a_out(0, 7), 3839);
+  rule_case("V0 ARGB8888 quarter scale at budget 3839", R_WORK);
   set_1080p(0);
   set_layer(2, NONE, 1, 0, 0, 0, 960, 540, 0, 0, 960, 540, 3840, 16, 8);
 
@@ -810,7 +817,7 @@ task test_derived();
   derived_case("scaled 2x past the bottom right", 2, 0, 0, 0, 400, 300, 1500, 900, 800, 600, 1, 'h8000, 'h8000, 0, 0);
   derived_case("scaled 2x off the top left", 2, 0, 100, 50, 400, 300, -150, -77, 800, 600, 1, 'h8000, 'h8000, 'h4000, -'h2000);
   derived_case("scaled 1/2 off the left", 2, 0, 0, 0, 1600, 1200, -300, 10, 800, 600, 1, 'h20000, 'h20000, 0, 0);
-  derived_case("scaled 1/4 ending at the screen edge", 2, 0, 0, 0, 3840, 2160, 960, 540, 960, 540, 1, 'h40000, 'h40000, 'h8000, 'h8000);
+  derived_case("scaled 1/4 ending at the screen edge", 2, 5, 0, 0, 3840, 2160, 960, 540, 960, 540, 1, 'h40000, 'h40000, 'h8000, 'h8000);
   derived_case("scaled 3/4 with negative phases", 2, 12, 2, 2, 1000, 700, -33, -21, 1333, 933, 1, 'hC000, 'hC000, -'h18000, -'h6000);
   derived_case("scaled 16x, first taps clamp", 2, 0, 0, 0, 100, 60, -700, -500, 1600, 960, 1, 'h1000, 'h1000, 0, 0);
   derived_case("scaled, wholly off the right", 2, 0, 0, 0, 400, 300, 1920, 0, 800, 600, 1, 'h8000, 'h8000, 0, 0);
