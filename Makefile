@@ -11,12 +11,16 @@ WAIVERS := rtl/mdp_lint.vlt
 LINT_TOPS ?= mdp_top mdp_ram_1r1w
 ELAB_TOPS ?= $(LINT_TOPS)
 
+# RAM wrappers as synthesis maps them
+ASAP7_LINT := -DMDP_ASAP7 syn/mdp_ram_macro_pkg.sv syn/mdp_ram_macro_1p.sv \
+  syn/mdp_ram_macro_1r1w.sv build/lint/macro_models.sv
+
 # Runner options: JOBS parallel tests, TESTS name filter
 JOBS ?=
 TESTS ?=
 RUNNER_ARGS := $(if $(JOBS),-j $(JOBS)) $(TESTS)
 
-.PHONY: all lint elab test ci model mutants clean
+.PHONY: all lint elab test ci model mutants synth clean
 
 all: ci
 
@@ -28,6 +32,17 @@ lint:
 	  verilator --lint-only -Wall $(WAIVERS) -f $(FILELIST) --top-module $$top || status=1; \
 	  slang -q -Werror -f $(FILELIST) --top $$top || status=1; \
 	done; \
+	mkdir -p build/lint; \
+	python3 syn/macro_models.py build/lint/macro_models.sv >/dev/null || status=1; \
+	for top in $(LINT_TOPS); do \
+	  echo "lint: $$top with the ASAP7 macros"; \
+	  verilator --lint-only -Wall $(WAIVERS) $(ASAP7_LINT) -f $(FILELIST) --top-module $$top || status=1; \
+	  slang -q -Werror $(ASAP7_LINT) -f $(FILELIST) --top $$top || status=1; \
+	done; \
+	echo "lint: mdp_ram_1r1w of 300x100 with the ASAP7 macros"; \
+	verilator --lint-only -Wall $(WAIVERS) $(ASAP7_LINT) -f $(FILELIST) --top-module mdp_ram_1r1w \
+	  -GWORDS=300 -GWIDTH=100 || status=1; \
+	slang -q -Werror $(ASAP7_LINT) -f $(FILELIST) --top mdp_ram_1r1w -G WORDS=300 -G WIDTH=100 || status=1; \
 	exit $$status
 
 # Yosys elaboration on every top
@@ -35,6 +50,7 @@ elab:
 	@status=0; \
 	for top in $(ELAB_TOPS); do \
 	  dv/scripts/elab.sh $$top || status=1; \
+	  ELAB_ASAP7=1 dv/scripts/elab.sh $$top || status=1; \
 	done; \
 	exit $$status
 
@@ -55,6 +71,13 @@ model:
 mutants:
 	@python3 dv/mutants/run.py $(if $(JOBS),-j $(JOBS))
 	@python3 dv/mutants/proofs/prove.py $$(awk -F'\t' '$$8 ~ /^equivalent:/ {print $$1}' dv/mutants/mutants.tsv)
+
+# Synthesis and slow-corner timing on ASAP7, outside CI
+# TOP names the module to build (the whole design by default).
+TOP ?= mdp_top
+
+synth:
+	@syn/synth.sh $(TOP)
 
 clean:
 	rm -rf build/lint build/elab build/unit build/logs build/mutants

@@ -13,22 +13,93 @@ module mdp_ram_1p #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem_r[WORDS];
-  logic [WIDTH-1:0] rdata_r;
+`ifdef MDP_ASAP7
+  localparam bit USE_MACROS = WORDS * WIDTH > mdp_ram_macro_pkg::FLOP_MAX_BITS;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  // Access the array
-  // A write also returns the old word. The macro leaves read data undefined in
-  // a write cycle, so no user may rely on it.
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem_r[i_addr] <= i_wdata;
+  if (!USE_MACROS) begin : g_flops
+    logic [WIDTH-1:0] mem_r[WORDS];
+    logic [WIDTH-1:0] rdata_r;
+
+    // Access the array
+    // A write also returns the old word. The macro leaves read data undefined
+    // in a write cycle, so no user may rely on it.
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end
+        rdata_r <= mem_r[i_addr];
       end
-      rdata_r <= mem_r[i_addr];
+    end
+
+    assign o_rdata = rdata_r;
+  end
+`ifdef MDP_ASAP7
+  if (USE_MACROS) begin : g_macros
+    localparam int unsigned KIND = mdp_ram_macro_pkg::pick_1p(WORDS, WIDTH);
+    localparam int unsigned TILE_WORDS = mdp_ram_macro_pkg::WORDS_1P[KIND];
+    localparam int unsigned TILE_WIDTH = mdp_ram_macro_pkg::WIDTH_1P[KIND];
+    localparam int unsigned TILE_AW = $clog2(TILE_WORDS);
+    localparam int unsigned ROWS = (WORDS + TILE_WORDS - 1) / TILE_WORDS;
+    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_W = COLUMNS * TILE_WIDTH;
+
+    logic [TILE_AW-1:0] tile_addr;
+    logic [  ROW_W-1:0] row;
+    logic [  ROW_W-1:0] row_r;
+    logic [  PAD_W-1:0] wdata;
+    logic [  PAD_W-1:0] row_rdata [ROWS];
+    logic [  PAD_W-1:0] rdata;
+
+    // Split the address into macro row and word
+    if (ROWS > 1) begin : g_rows
+      assign tile_addr = i_addr[TILE_AW-1:0];
+      assign row = i_addr[ADDR_W-1:TILE_AW];
+    end else begin : g_one_row
+      assign tile_addr = TILE_AW'(i_addr);
+      assign row = '0;
+    end
+
+    assign wdata = PAD_W'(i_wdata);
+
+    // Tile the macros by depth and width
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        mdp_ram_macro_1p #(
+            .KIND(KIND)
+        ) u_tile (
+            .i_clk  (i_clk),
+            .i_en   (i_en && (row == ROW_W'(r))),
+            .i_we   (i_we),
+            .i_addr (tile_addr),
+            .i_wdata(wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+            .o_rdata(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+
+    // Select the row read in the previous cycle
+    // A macro keeps its read data while it is not enabled, as the array model
+    // does, so the selection only follows enabled accesses.
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        row_r <= row;
+      end
+    end
+
+    assign rdata   = row_rdata[row_r];
+    assign o_rdata = rdata[WIDTH-1:0];
+
+    if (PAD_W > WIDTH) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^rdata[PAD_W-1:WIDTH];
     end
   end
-
-  assign o_rdata = rdata_r;
+`endif
 
   // An address can leave the array only when WORDS is not a power of two
   if ((1 << ADDR_W) != WORDS) begin : g_addr_check

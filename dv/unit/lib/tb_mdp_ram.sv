@@ -1,16 +1,24 @@
 // RAM models testbench
 
-module tb_mdp_ram;
-
-  localparam int unsigned WORDS = 48;
-  localparam int unsigned WIDTH = 24;
-  localparam int unsigned ADDR_W = $clog2(WORDS);
+module tb_mdp_ram #(
+    parameter  int unsigned WORDS  = 48,
+    parameter  int unsigned WIDTH  = 24,
+    localparam int unsigned ADDR_W = $clog2(WORDS)
+);
 
   logic clk = 1'b0;
   int   errors = 0;
   int   reads = 0;
 
   always #5 clk = !clk;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      word[bit_index] = 1'($urandom);
+    end
+    return word;
+  endfunction
 
   task automatic fail(input string what);
     errors++;
@@ -85,7 +93,7 @@ module tb_mdp_ram;
     sp_en    <= ($urandom_range(99) < 70);
     sp_we    <= ($urandom_range(99) < 40);
     sp_addr  <= ADDR_W'($urandom_range(WORDS - 1));
-    sp_wdata <= WIDTH'($urandom);
+    sp_wdata <= random_word();
 
     if (rf_check && rf_rdata !== rf_expect) begin
       fail($sformatf("register file read %h, expected %h", rf_rdata, rf_expect));
@@ -104,7 +112,7 @@ module tb_mdp_ram;
     next_waddr = ADDR_W'($urandom_range(WORDS - 1));
     rf_waddr <= next_waddr;
     rf_raddr <= ($urandom_range(99) < 20) ? next_waddr : ADDR_W'($urandom_range(WORDS - 1));
-    rf_wdata <= WIDTH'($urandom);
+    rf_wdata <= random_word();
   end
 
   initial begin

@@ -1,0 +1,47 @@
+# Murree-DPU on ASAP7, for the OpenROAD flow
+# The Makefile's synth target sets MDP_ROOT, MDP_TOP and MDP_FILES.
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(MDP_TOP)
+export DESIGN_NICKNAME = $(MDP_TOP)
+
+# Sources
+# The macro package and instances come first, and MDP_ASAP7 selects the
+# macro tiling in the RAM wrappers.
+export VERILOG_FILES = $(MDP_ROOT)/syn/mdp_ram_macro_pkg.sv \
+                       $(MDP_ROOT)/syn/mdp_ram_macro_1p.sv \
+                       $(MDP_ROOT)/syn/mdp_ram_macro_1r1w.sv \
+                       $(MDP_FILES)
+export VERILOG_DEFINES = -D MDP_ASAP7
+export SDC_FILE = $(MDP_ROOT)/syn/mdp_top.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE      =
+export ABC_CLOCK_PERIOD_IN_PS = 2222
+
+# Slow corner for timing, fast corner for hold
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+MDP_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram_256x128 \
+             fakeram_256x64 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+             fakeram_512x8 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+             fakeram_64x20 fakeram_64x22 fakeram_32x46 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(MDP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MDP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Layout, for a unit or a reduced build
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
+
+# Speed mapping by default, ABC_AREA=1 for a quicker area mapping
+export ABC_AREA ?= 0
