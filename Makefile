@@ -20,7 +20,7 @@ JOBS ?=
 TESTS ?=
 RUNNER_ARGS := $(if $(JOBS),-j $(JOBS)) $(TESTS)
 
-.PHONY: all lint elab test ci model mutants synth clean
+.PHONY: all lint elab test ci model mutants synth pnr clean
 
 all: ci
 
@@ -78,6 +78,11 @@ TOP ?= mdp_top
 
 synth:
 	@syn/synth.sh $(TOP)
+
+# Layout is planned unit by unit and has no target yet
+pnr:
+	@echo "pnr: layout is not set up, see the implementation guide, section Layout"
+	@exit 1
 
 clean:
 	rm -rf build/lint build/elab build/unit build/logs build/mutants

@@ -90,3 +90,108 @@ set_load 2.0 [all_outputs]
 if {![info exists ::env(MDP_TIME_RESETS)] || !$::env(MDP_TIME_RESETS)} {
   set_false_path -from [get_ports -quiet {i_rst_n i_vp_rst_n*}]
 }
+
+# Clock domain crossings
+# Every crossing goes through mdp_sync, mdp_pulse_sync, mdp_reset_sync or
+# mdp_afifo. Each exception below covers only paths that start in another
+# clock's domain, so no path within a domain is cut, and a crossing that
+# bypasses these wrappers still shows up as a failing path.
+proc mdp_cell_clocks {cell} {
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_property $pin is_clock]} {
+      return [get_property $pin clocks]
+    }
+  }
+  return {}
+}
+
+proc mdp_other_clocks {cell} {
+  set own [lmap clock [mdp_cell_clocks $cell] {get_name $clock}]
+  set others {}
+  foreach clock [all_clocks] {
+    if {[lsearch -exact $own [get_name $clock]] < 0} {
+      lappend others $clock
+    }
+  }
+  return $others
+}
+
+proc mdp_cells {pattern regex} {
+  set cells {}
+  foreach cell [get_cells -quiet -hierarchical $pattern] {
+    if {[regexp $regex [get_full_name $cell]]} {
+      lappend cells $cell
+    }
+  }
+  return $cells
+}
+
+set sync_names {u_a_sees_b|u_a_echo|u_b_sees_a|u_b_echo|u_dst_req|u_src_ack|u_running_sync}
+set gray_names {u_rd_gray_sync|u_wr_gray_sync|u_count_sync}
+
+# Find the crossing cells and their clocks before any exception is made
+# Each exception clears the clock propagation, and the next clock query of a
+# cell would redo it.
+set level_stages {}
+foreach cell [mdp_cells *meta_r* "($sync_names)\[./\]meta_r"] {
+  lappend level_stages [list $cell [mdp_other_clocks $cell]]
+}
+set gray_stages {}
+foreach cell [mdp_cells *meta_r* "($gray_names)\[./\]meta_r"] {
+  lappend gray_stages [list $cell [mdp_other_clocks $cell]]
+}
+set fifo_words {}
+foreach cell [mdp_cells *mem_r* {u_vp[./]u_fifo[./]mem_r|^u_fifo[./]mem_r|^mem_r}] {
+  lappend fifo_words [list $cell [mdp_other_clocks $cell]]
+}
+set pulse_data {}
+foreach cell [mdp_cells *_hold_r* {(cfg|evt|uf)_hold_r}] {
+  lappend pulse_data [list $cell [mdp_other_clocks $cell]]
+}
+
+# First stage of a level synchronizer (mdp_sync in mdp_reset_sync,
+# mdp_pulse_sync and the port's running flag)
+# The stage samples a level that is asynchronous to it and is left to settle
+# into the second stage, so the path into it is not timed.
+foreach entry $level_stages {
+  lassign $entry cell others
+  if {[llength $others] > 0} {
+    set_false_path -from $others -to $cell
+  }
+}
+
+# First stage of a Gray-code synchronizer (mdp_afifo pointers, the port's line
+# count)
+# The bits of a Gray code must arrive within one period of each other, so that
+# the sampled code is never more than one step away from a real value. The
+# paths are bounded by the core period instead of being cut.
+foreach entry $gray_stages {
+  lassign $entry cell others
+  if {[llength $others] > 0} {
+    set_max_delay $core_period -from $others -to $cell
+  }
+}
+
+# Storage of mdp_afifo, read through the read pointer
+# A word is written at least two read-clock cycles before the write pointer
+# that exposes it has passed the synchronizer, and it is not written again
+# until the read pointer has come back. The read path is therefore not timed
+# against the write clock.
+foreach entry $fifo_words {
+  lassign $entry cell others
+  if {[llength $others] > 0} {
+    set_false_path -from $cell -to $others
+  }
+}
+
+# Data sent with an mdp_pulse_sync pulse (port settings, line events and the
+# underflow count)
+# The holding register is loaded only while the crossing is idle and keeps its
+# value until the pulse has been acknowledged, and the other side samples it
+# in the cycle of the pulse. It is not timed against the other clock.
+foreach entry $pulse_data {
+  lassign $entry cell others
+  if {[llength $others] > 0} {
+    set_false_path -from $cell -to $others
+  }
+}

@@ -1,0 +1,173 @@
+===============================
+Murree-DPU implementation guide
+===============================
+
+The design is implemented on the ASAP7 platform of OpenROAD-flow-scripts. Synthesis uses Yosys with the
+slang front end and keeps the hierarchy of the larger units, so that timing and cell counts can be read per
+unit. Arrays of more than 4,096 bits are built from the platform's RAM macros by the two RAM wrappers, and
+the netlist is timed by OpenSTA at the slow corner (WC, 0.63 V, 100 C) with the core clock at 2,222 ps and
+each port clock at 3,367 ps.
+
+Running synthesis
+=================
+
+You run synthesis from the repository root::
+
+   make synth                  # whole design, mdp_top
+   make synth TOP=mdp_scale    # one unit
+   ABC_AREA=1 make synth       # quicker mapping for area
+
+The flow needs ``FLOW_HOME`` to point to OpenROAD-flow-scripts, with ``yosys``, ``openroad`` and ``sta`` on
+the path. Every file of ``rtl/mdp_top.f`` is read, so a unit that is not yet instanced in ``mdp_top`` can
+be built on its own as long as its file is in the list. Each run goes to ``build/synth/<top>`` (or
+``<top>_area``) and takes at most four cores (``NUM_CORES`` overrides this).
+
+The run has three steps, which report their progress as they go:
+
+#. The flow's synthesis step (``syn/config.mk``), logged in ``flow.log``. ``flow.time`` holds its run time
+   and peak memory.
+#. Slow-corner timing by ``syn/timing.tcl``, logged in ``timing.log``. It writes ``cells.rpt`` (every
+   leaf cell and its master), ``endpoints.rpt`` (the worst setup slack of every endpoint, by clock),
+   ``paths.rpt`` (the ten worst paths of each clock) and ``summary.rpt`` (WNS, TNS, slew and
+   capacitance violators).
+#. ``syn/report.py``, which prints cells, macros and the worst slack of each clock per unit. With
+   ``--depth 2`` it also lists the units inside each unit. It stops with an error when a report or a
+   section of one is missing or a line cannot be read.
+
+Timing constraints
+==================
+
+One constraint file, ``syn/mdp_top.sdc``, serves synthesis, a unit build and layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Port
+     - Period
+     - Ports timed against it
+   * - ``core_clk``
+     - ``i_clk``
+     - 2,222 ps (450 MHz)
+     - APB, AXI, ``i_rst_n``, ``o_urgent``, ``o_irq``
+   * - ``vp_clk0``, ``vp_clk1``
+     - ``i_vp_clk[k]``
+     - 3,367 ps (297 MHz)
+     - ``i_vp_rst_n[k]``, the sync pins of port k and its slice of ``o_vp_data``
+
+Every input and output has a maximum delay of 30 % of its clock's period and a minimum delay of zero.
+Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF. In a unit build, every port is timed
+against ``core_clk``, except the port-side pins of ``mdp_vp``, which are timed against ``vp_clk0``. No clock
+has uncertainty added before the clock tree exists.
+
+Before placement, the reset inputs are not timed. Each one reaches every register of its domain through a
+net that has no buffers until the layout's repair step, so its delay only means something after
+placement. A layout run sets ``MDP_TIME_RESETS=1`` to time them with the rest.
+
+Clock domain crossings are excepted only at the synchronizer and FIFO wrappers. Each exception applies
+to paths that start in another clock's domain, so a crossing that bypasses the wrappers still fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoint
+     - Exception
+     - Reason
+   * - First stage of ``mdp_sync`` in ``mdp_reset_sync``, ``mdp_pulse_sync`` and the running flag
+     - false path
+     - samples an asynchronous level and settles in the second stage
+   * - First stage of the Gray-code pointers of ``mdp_afifo`` and the port's line count
+     - maximum delay of 2,222 ps
+     - the bits must arrive within one period of each other
+   * - Paths from the storage of ``mdp_afifo`` to the read clock
+     - false path
+     - a word is stable for at least two read cycles before its pointer arrives
+   * - Paths from the holding registers sent with an ``mdp_pulse_sync`` pulse (``cfg_hold_r``,
+       ``evt_hold_r``, ``uf_hold_r`` in ``mdp_vp``)
+     - false path
+     - the register is stable while the crossing is busy and is sampled in the cycle of the pulse
+
+RAM macros
+==========
+
+``rtl/mdp_ram_1p.sv`` and ``rtl/mdp_ram_1r1w.sv`` keep their array models for simulation and lint. When
+``MDP_ASAP7`` is defined, which only the synthesis flow and the ASAP7 lint, elaboration and wrapper tests
+do, an array of more than 4,096 bits is built from macros instead. The package ``syn/mdp_ram_macro_pkg.sv``
+lists the macro shapes and picks, for each array, the macro that gives the smallest total footprint
+(macro area with a 2 um halo, plus a fixed charge per macro). The array is then tiled by depth and width.
+The upper address bits select a row of macros, and the row read in the previous cycle drives the read
+data. Arrays of 4,096 bits or fewer stay in flops.
+
+A single-port array uses the ``fakeram`` macros, which are single-port with no write mask, and a
+one-read-one-write array uses the ``fakeregfile`` macros with the write mask tied high. The tiling
+assumes that a macro keeps its read data while it is not enabled, as the array model does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array (words x bits)
+     - Where
+     - Count
+     - Macro
+     - Tiling (rows x columns)
+   * - 256 x 256
+     - pixel buffer (``mdp_pbuf_ram``)
+     - 12
+     - ``fakeram7_256x256``
+     - 1 x 1
+   * - 1920 x 60
+     - port line buffers (``mdp_vp_writer``)
+     - 4
+     - ``fakeram7_2048x39``
+     - 1 x 2
+   * - 1024 x 12
+     - gamma tables (``mdp_post_gamma``) and their staging (``mdp_regs_table``)
+     - 12 + 6
+     - ``fakeram_512x8``
+     - 2 x 2
+   * - 640 x 10
+     - scaler coefficient staging (``mdp_regs_scoef``)
+     - 3
+     - ``fakeram_512x8``
+     - 2 x 2
+   * - 256 x 24
+     - CLUTs (``mdp_unpack``) and their staging (``mdp_regs_table``)
+     - 4 + 2
+     - ``fakeram7_256x32``
+     - 1 x 1
+   * - 256 x 96
+     - no user in the current design
+     - 0
+     - ``fakeram_256x128``
+     - 1 x 1
+   * - 480 x 384
+     - scaler line store (planned)
+     - 0
+     - ``fakeram_256x128``
+     - 2 x 3
+   * - 480 x 448
+     - scaler line store (planned)
+     - 0
+     - ``fakeram7_256x256``
+     - 2 x 2
+
+The tests ``lib_ram_asap7_*`` build the wrappers with ``MDP_ASAP7`` and behavioural models of the macros
+written by ``syn/macro_models.py``, and check them against a reference array for 640 x 10, 1920 x 60,
+480 x 384 and 256 x 24. ``make lint`` and ``make elab`` check every top both ways.
+
+Results
+=======
+
+RESULTS
+
+Layout
+======
+
+No layout has been run. The whole design is well past the 40,000 cells that the flow routes in about an
+hour on this platform, and a routed run of it would need more memory than one build may take. Layout is
+therefore planned unit by unit, from the same ``syn/config.mk`` and ``syn/mdp_top.sdc``, with
+``MDP_TIME_RESETS=1`` so that the reset inputs are timed once they are buffered::
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk MDP_TIME_RESETS=1 ...
+
+The ``pnr`` target does not exist yet.
