@@ -158,7 +158,96 @@ written by ``syn/macro_models.py``, and check them against a reference array for
 Results
 =======
 
-RESULTS
+The table gives the figures of ``ABC_AREA=1 make synth`` on the whole design: ``mdp_top`` with the
+graphics layers, blenders, post-processing and video ports, and without the video layers, write-back and
+monitor, which are not yet instanced. The netlist is timed at the slow corner (WC) before placement, with
+ideal clocks and no wire load, so the slack only bounds what layout will see. Slack is the worst setup
+slack of the unit's endpoints, in ps, and a dash means the unit has no endpoint on that clock. The
+``(ports)`` row holds the outputs of ``mdp_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - ``core_clk``
+     - ``vp_clk0``
+     - ``vp_clk1``
+   * - ``u_regs``
+     - 91,260
+     - 38
+     - 747
+     - \-
+     - \-
+   * - ``u_fetch``
+     - 46,318
+     - 0
+     - 370
+     - \-
+     - \-
+   * - ``u_pbuf``
+     - 40,337
+     - 12
+     - 348
+     - \-
+     - \-
+   * - ``g_gfx[0].u_layer``, ``g_gfx[1].u_layer``
+     - 22,441 each
+     - 2 each
+     - 1,145
+     - \-
+     - \-
+   * - ``g_out[0].u_blend``, ``g_out[1].u_blend``
+     - 133,553 and 133,579
+     - 0
+     - 1,210
+     - \-
+     - \-
+   * - ``g_out[0].u_post``, ``g_out[1].u_post``
+     - 63,921 and 63,840
+     - 24 each
+     - 1,175
+     - \-
+     - \-
+   * - ``g_out[0].u_vp``
+     - 35,475
+     - 4
+     - 1,488
+     - 2,065
+     - \-
+   * - ``g_out[1].u_vp``
+     - 35,574
+     - 4
+     - 1,506
+     - \-
+     - 2,065
+   * - top-level glue
+     - 3,824
+     - 0
+     - \-
+     - \-
+     - \-
+   * - ``(ports)``
+     - \-
+     - \-
+     - 623
+     - 2,254
+     - 2,254
+   * - Total
+     - 692,563
+     - 110
+     - 348
+     - 2,065
+     - 2,065
+
+Every endpoint meets setup on all three clocks. The worst core path runs from ``i_arready`` through the
+pixel buffer's free-space count of a plane ring. The worst port-clock paths are the Gray-code pointers of
+the port FIFO, which are bounded by 2,222 ps. The netlist still has slew and capacitance violations on
+nets of high fanout, which are left to the layout's repair step.
+
+The synthesis step took 52 minutes on a shared machine, and the whole run an hour, with a peak of 3.4 GB.
+The speed mapping, which is the default, takes longer.
 
 Layout
 ======

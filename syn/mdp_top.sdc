@@ -28,12 +28,12 @@ proc mdp_port_pins {k num} {
   }
   set pins {}
   foreach name {i_vp_rst_n o_vp_hsync o_vp_vsync o_vp_de o_vp_field} {
-    lappend pins {*}[get_ports -quiet "$name\\\[$k\\\]"]
+    lappend pins {*}[get_ports -quiet "$name\[$k\]"]
   }
   set data [get_ports -quiet o_vp_data*]
   set slice [expr {[llength $data] / $num}]
   for {set bit [expr {$k * $slice}]} {$bit < ($k + 1) * $slice} {incr bit} {
-    lappend pins {*}[get_ports "o_vp_data\\\[$bit\\\]"]
+    lappend pins {*}[get_ports "o_vp_data\[$bit\]"]
   }
   return $pins
 }
@@ -129,35 +129,32 @@ proc mdp_cells {pattern regex} {
 set sync_names {u_a_sees_b|u_a_echo|u_b_sees_a|u_b_echo|u_dst_req|u_src_ack|u_running_sync}
 set gray_names {u_rd_gray_sync|u_wr_gray_sync|u_count_sync}
 
-# Find the crossing cells and their clocks before any exception is made
-# Each exception clears the clock propagation, and the next clock query of a
-# cell would redo it.
-set level_stages {}
-foreach cell [mdp_cells *meta_r* "($sync_names)\[./\]meta_r"] {
-  lappend level_stages [list $cell [mdp_other_clocks $cell]]
+# Group the crossing cells by the clocks of the other domains
+# The cells and their clocks are all found before any exception is made,
+# because each exception clears the clock propagation, and one exception is
+# made per group rather than per cell.
+proc mdp_group {cells} {
+  set groups [dict create]
+  foreach cell $cells {
+    set others [mdp_other_clocks $cell]
+    if {[llength $others] > 0} {
+      dict lappend groups [lmap clock $others {get_name $clock}] $cell
+    }
+  }
+  return $groups
 }
-set gray_stages {}
-foreach cell [mdp_cells *meta_r* "($gray_names)\[./\]meta_r"] {
-  lappend gray_stages [list $cell [mdp_other_clocks $cell]]
-}
-set fifo_words {}
-foreach cell [mdp_cells *mem_r* {u_vp[./]u_fifo[./]mem_r|^u_fifo[./]mem_r|^mem_r}] {
-  lappend fifo_words [list $cell [mdp_other_clocks $cell]]
-}
-set pulse_data {}
-foreach cell [mdp_cells *_hold_r* {(cfg|evt|uf)_hold_r}] {
-  lappend pulse_data [list $cell [mdp_other_clocks $cell]]
-}
+
+set level_stages [mdp_group [mdp_cells *meta_r* "($sync_names)\[./\]meta_r"]]
+set gray_stages [mdp_group [mdp_cells *meta_r* "($gray_names)\[./\]meta_r"]]
+set fifo_words [mdp_group [mdp_cells *mem_r* {u_vp[./]u_fifo[./]mem_r|^u_fifo[./]mem_r|^mem_r}]]
+set pulse_data [mdp_group [mdp_cells *_hold_r* {(cfg|evt|uf)_hold_r}]]
 
 # First stage of a level synchronizer (mdp_sync in mdp_reset_sync,
 # mdp_pulse_sync and the port's running flag)
 # The stage samples a level that is asynchronous to it and is left to settle
 # into the second stage, so the path into it is not timed.
-foreach entry $level_stages {
-  lassign $entry cell others
-  if {[llength $others] > 0} {
-    set_false_path -from $others -to $cell
-  }
+dict for {others cells} $level_stages {
+  set_false_path -from [get_clocks $others] -to $cells
 }
 
 # First stage of a Gray-code synchronizer (mdp_afifo pointers, the port's line
@@ -165,11 +162,8 @@ foreach entry $level_stages {
 # The bits of a Gray code must arrive within one period of each other, so that
 # the sampled code is never more than one step away from a real value. The
 # paths are bounded by the core period instead of being cut.
-foreach entry $gray_stages {
-  lassign $entry cell others
-  if {[llength $others] > 0} {
-    set_max_delay $core_period -from $others -to $cell
-  }
+dict for {others cells} $gray_stages {
+  set_max_delay $core_period -from [get_clocks $others] -to $cells
 }
 
 # Storage of mdp_afifo, read through the read pointer
@@ -177,11 +171,8 @@ foreach entry $gray_stages {
 # that exposes it has passed the synchronizer, and it is not written again
 # until the read pointer has come back. The read path is therefore not timed
 # against the write clock.
-foreach entry $fifo_words {
-  lassign $entry cell others
-  if {[llength $others] > 0} {
-    set_false_path -from $cell -to $others
-  }
+dict for {others cells} $fifo_words {
+  set_false_path -from $cells -to [get_clocks $others]
 }
 
 # Data sent with an mdp_pulse_sync pulse (port settings, line events and the
@@ -189,9 +180,6 @@ foreach entry $fifo_words {
 # The holding register is loaded only while the crossing is idle and keeps its
 # value until the pulse has been acknowledged, and the other side samples it
 # in the cycle of the pulse. It is not timed against the other clock.
-foreach entry $pulse_data {
-  lassign $entry cell others
-  if {[llength $others] > 0} {
-    set_false_path -from $cell -to $others
-  }
+dict for {others cells} $pulse_data {
+  set_false_path -from $cells -to [get_clocks $others]
 }

@@ -12,6 +12,7 @@ foreach lib $::env(MDP_LIBS) {
 puts "timing: reading $results/1_2_yosys.v"
 read_verilog $results/1_2_yosys.v
 link_design $top
+puts "timing: reading constraints"
 read_sdc $::env(MDP_ROOT)/syn/mdp_top.sdc
 
 # Leaf cells with their masters
