@@ -161,7 +161,7 @@ Results
 The table gives the figures of ``ABC_AREA=1 make synth`` on the whole design: ``mdp_top`` with the
 graphics layers, blenders, post-processing and video ports, and without the video layers, write-back and
 monitor, which are not yet instanced. The netlist is timed at the slow corner (WC) before placement, with
-ideal clocks and no wire load, so the slack only bounds what layout will see. Slack is the worst setup
+ideal clocks and no wire load, so layout will use up part of this slack on wires and clock skew. Slack is the worst setup
 slack of the unit's endpoints, in ps, and a dash means the unit has no endpoint on that clock. The
 ``(ports)`` row holds the outputs of ``mdp_top``.
 

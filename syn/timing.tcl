@@ -53,4 +53,6 @@ report_tns > $build/summary.rpt
 report_wns >> $build/summary.rpt
 report_worst_slack -max >> $build/summary.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators >> $build/summary.rpt
+check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops \
+  -generated_clocks > $build/checks.rpt
 puts "timing: done"
