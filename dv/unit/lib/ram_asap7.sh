@@ -29,10 +29,12 @@ verilator --binary --timing --assert --x-assign unique --x-initial unique \
 }
 
 # Require macros in both wrappers, so the test never checks flops by mistake
-if ! grep -q -l -E 'u_tile' "$build"/obj/*.h; then
-  echo "FAIL: ram_asap7 ${words}x$width has no macro tile"
-  exit 1
-fi
+for wrapper in u_ram_1p u_ram_1r1w; do
+  if ! grep -q -E "${wrapper}__DOT__g_macros__DOT__.*u_macro" "$build"/obj/*.h; then
+    echo "FAIL: ram_asap7 ${words}x$width has no macro in $wrapper"
+    exit 1
+  fi
+done
 
 echo "ram_asap7: running ${words}x$width $*"
 run_log="$build/run.log"
