@@ -158,12 +158,12 @@ written by ``syn/macro_models.py``, and check them against a reference array for
 Results
 =======
 
-The table gives the figures of ``ABC_AREA=1 make synth`` on the whole design: ``mdp_top`` with the
-graphics layers, blenders, post-processing and video ports, and without the video layers, write-back and
-monitor, which are not yet instanced. The netlist is timed at the slow corner (WC) before placement, with
-ideal clocks and no wire load, so layout will use up part of this slack on wires and clock skew. Slack is the worst setup
-slack of the unit's endpoints, in ps, and a dash means the unit has no endpoint on that clock. The
-``(ports)`` row holds the outputs of ``mdp_top``.
+The table gives the figures of ``make synth`` on the whole design: ``mdp_top`` with the graphics layers,
+blenders, post-processing and video ports, and without the video layers, write-back and monitor, which are
+not yet instanced. The netlist is timed at the slow corner (WC) before placement, with ideal clocks and no
+wire load, so layout will use up part of this slack on wires and clock skew. Slack is the worst setup slack
+of the unit's endpoints, in ps, and a dash means the unit has no endpoint on that clock. The ``(ports)``
+row holds the outputs of ``mdp_top``.
 
 .. list-table::
    :header-rows: 1
@@ -175,51 +175,69 @@ slack of the unit's endpoints, in ps, and a dash means the unit has no endpoint 
      - ``vp_clk0``
      - ``vp_clk1``
    * - ``u_regs``
-     - 91,260
+     - 90,674
      - 38
-     - 747
+     - 710
      - \-
      - \-
    * - ``u_fetch``
-     - 46,318
+     - 36,460
      - 0
-     - 370
+     - 355
      - \-
      - \-
    * - ``u_pbuf``
-     - 40,337
+     - 37,099
      - 12
-     - 348
+     - 195
      - \-
      - \-
-   * - ``g_gfx[0].u_layer``, ``g_gfx[1].u_layer``
-     - 22,441 each
-     - 2 each
-     - 1,145
+   * - ``g_gfx[0].u_layer``
+     - 22,138
+     - 2
+     - 1,156
      - \-
      - \-
-   * - ``g_out[0].u_blend``, ``g_out[1].u_blend``
-     - 133,553 and 133,579
+   * - ``g_gfx[1].u_layer``
+     - 22,109
+     - 2
+     - 1,156
+     - \-
+     - \-
+   * - ``g_out[0].u_blend``
+     - 86,674
      - 0
-     - 1,210
+     - 916
      - \-
      - \-
-   * - ``g_out[0].u_post``, ``g_out[1].u_post``
-     - 63,921 and 63,840
-     - 24 each
-     - 1,175
+   * - ``g_out[1].u_blend``
+     - 86,393
+     - 0
+     - 916
+     - \-
+     - \-
+   * - ``g_out[0].u_post``
+     - 37,485
+     - 24
+     - 723
+     - \-
+     - \-
+   * - ``g_out[1].u_post``
+     - 37,471
+     - 24
+     - 723
      - \-
      - \-
    * - ``g_out[0].u_vp``
-     - 35,475
+     - 33,639
      - 4
-     - 1,488
+     - 1,359
      - 2,065
      - \-
    * - ``g_out[1].u_vp``
-     - 35,574
+     - 33,601
      - 4
-     - 1,506
+     - 1,318
      - \-
      - 2,065
    * - top-level glue
@@ -231,23 +249,28 @@ slack of the unit's endpoints, in ps, and a dash means the unit has no endpoint 
    * - ``(ports)``
      - \-
      - \-
-     - 623
+     - 628
      - 2,254
      - 2,254
    * - Total
-     - 692,563
+     - 527,567
      - 110
-     - 348
+     - 195
      - 2,065
      - 2,065
 
-Every endpoint meets setup on all three clocks. The worst core path runs from ``i_arready`` through the
-pixel buffer's free-space count of a plane ring. The worst port-clock paths are the Gray-code pointers of
-the port FIFO, which are bounded by 2,222 ps. The netlist still has slew and capacitance violations on
-nets of high fanout, which are left to the layout's repair step.
+Every endpoint meets setup on all three clocks. The worst core path starts at ``i_arready``, which arrives
+30 % into the cycle, and runs through the read-address arbitration of ``u_fetch`` into the free-space
+count of a plane ring in ``u_pbuf``. The worst port-clock paths are the Gray-code pointers of the port
+FIFO, which are bounded by 2,222 ps. The two unconstrained endpoints that ``check_setup`` reports are the
+input-enable flags of the port writers, whose only input is the core reset. The netlist still has slew and
+capacitance violations on nets of high fanout, which are left to the layout's repair step. Hold was not
+checked.
 
-The synthesis step took 52 minutes on a shared machine, and the whole run an hour, with a peak of 3.4 GB.
-The speed mapping, which is the default, takes longer.
+The synthesis step took 92 minutes of wall time (47 minutes of processor time) on a shared machine, with a
+peak of 1.4 GB, and writing the database took another 5 minutes at 2.8 GB. Timing took under 3 minutes.
+``ABC_AREA=1 make synth`` gives 692,563 cells, also with no failing endpoint (worst core slack 348 ps), in
+about an hour.
 
 Layout
 ======
