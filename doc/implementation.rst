@@ -37,7 +37,7 @@ The run has three steps, which report their progress as they go:
 Timing constraints
 ==================
 
-One constraint file, ``syn/mdp_top.sdc``, serves synthesis, a unit build and layout.
+One constraint file, ``syn/mdp_top.sdc``, is written for synthesis, unit builds and the later layout.
 
 .. list-table::
    :header-rows: 1
@@ -275,11 +275,15 @@ about an hour.
 Layout
 ======
 
-No layout has been run. The whole design is well past the 40,000 cells that the flow routes in about an
-hour on this platform, and a routed run of it would need more memory than one build may take. Layout is
-therefore planned unit by unit, from the same ``syn/config.mk`` and ``syn/mdp_top.sdc``, with
-``MDP_TIME_RESETS=1`` so that the reset inputs are timed once they are buffered::
+No layout has been run. At about 530,000 cells the whole design is far past what the flow can place and
+route on this platform in a working session (about 30,000 cells route in an hour, and 60,000 cells take
+18 GB). Layout will therefore be run unit by unit, with each unit's hierarchy as kept by synthesis, from the
+same ``syn/config.mk`` and ``syn/mdp_top.sdc``. The largest units are split further along the sub-units in
+the results (for example ``mdp_blend_source``, ``mdp_blend_stage``, ``mdp_regs_bank`` and
+``mdp_regs_check``), so that no run exceeds about 40,000 cells. A layout run sets ``MDP_TIME_RESETS=1``,
+which times the reset inputs once the repair step has buffered them::
 
-   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk MDP_TIME_RESETS=1 ...
+   MDP_ROOT=$PWD MDP_TOP=mdp_blend_stage MDP_FILES="<the files of rtl/mdp_top.f>" MDP_TIME_RESETS=1 \
+     make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=build/pnr/mdp_blend_stage route
 
-The ``pnr`` target does not exist yet.
+``make pnr`` only reports that layout is not set up and fails.
