@@ -1032,8 +1032,17 @@ range mapping and the matrix (when ``CSC_EN``), and emits its visible window at 
 Without ``CSC_EN`` the components pass unchanged. The matrix follows the scaler.
 
 Range mapping (VC-1) is applied to YUV formats only, before the matrix, when ``CSC_EN`` and the
-mapping's enable are set, on 12-bit values: Y' = clamp((((Y - 2048) x (``Y_RANGE`` + 9) + 4) >>> 3) +
-2048, 0, 4095), and the same for Cb and Cr with ``UV_RANGE``.
+mapping's enable are set. It works on 12-bit values and hands the matrix a result in eighths, so no
+rounding happens between the two steps:
+
+  Y8 = clamp((Y - 2048) x (``Y_RANGE`` + 9) + 16384, 0, 32760)
+
+and the same for Cb and Cr with ``UV_RANGE``. A component that is not mapped enters the matrix as 8 x Y.
+The layer matrix then computes, for the inputs in eighths x8_j,
+
+  y_i = clamp(((sum over j of C_ij * (x8_j + 8 x IN_j)) + 16384) >>> 15) + OUT_i, 0, 4095)
+
+which equals the common definition below whenever no component is mapped.
 
 Color matrix
 ------------
@@ -1054,14 +1063,14 @@ signed with 8 fraction bits (256 is unity); the taps of each phase are applied a
 normalization. Output row j of the visible window has position P = ``src_vphase`` + (j - 0) x ``VSTEP``
 counted from the visible window's first row, n = floor(P / 2^16) and phase = (P >> 10) & 63. Its taps
 are source rows n - 1 to n + 2 with vertical coefficients 0 to 3 of that phase, each row index clamped to
-0 to ``src_h`` - 1. The vertical result keeps two fraction bits:
+0 to ``src_h`` - 1. The vertical result keeps four fraction bits:
 
-  V = clamp(floor((sum_t c_t x row_t + 32) / 64), 0, 16383)
+  V = clamp(floor((sum_t c_t x row_t + 8) / 16), 0, 65535)
 
 Output column i has position P = ``src_hphase`` + i x ``HSTEP``, n and phase as above, taps at source
 columns n - 2 to n + 3 (clamped to 0 to ``src_w`` - 1) with horizontal coefficients 0 to 5:
 
-  H = clamp(floor((sum_t c_t x V_t + 512) / 1024), 0, 4095)
+  H = clamp(floor((sum_t c_t x V_t + 2048) / 4096), 0, 4095)
 
 In interlaced output, field 1 adds floor(``VSTEP`` / 2) to the vertical start position. A frame can be
 processed in strips: software fetches each strip with the overlap that its taps need and programs

@@ -276,8 +276,10 @@ Pixel decode_rgb(int fmt, const uint8_t* bytes, const uint32_t* clut);
 // Color matrix with offsets and saturation; alpha passes
 Pixel apply_csc(const Csc& csc, const Pixel& in);
 Csc identity_csc();
-// VC-1 range mapping of one 12-bit component
+// VC-1 range mapping of one 12-bit component, in eighths
 uint16_t range_map(uint16_t value, int range);
+// Layer matrix on inputs in eighths
+Pixel apply_csc_eighths(const Csc& csc, const Pixel& in, const int64_t x8[3]);
 // One layer pixel s over the composition d (keys and alpha)
 Pixel blend_pixel(const LayerCfg& layer, const Pixel& s, const Pixel& d);
 // Dither of a 12-bit value to the port's 10 bits (mode as OUT_CTRL.DITHER)

@@ -117,7 +117,21 @@ Pixel apply_csc(const Csc& csc, const Pixel& in) {
 
 uint16_t range_map(uint16_t value, int range) {
   const int64_t centred = int64_t(value) - 2048;
-  return clamp12(((centred * (range + 9) + 4) >> 3) + 2048);
+  return uint16_t(std::clamp<int64_t>(centred * (range + 9) + 16384, 0, 8 * kCompMax));
+}
+
+Pixel apply_csc_eighths(const Csc& csc, const Pixel& in, const int64_t x8[3]) {
+  int64_t y[3];
+  for (int i = 0; i < 3; ++i) {
+    int64_t sum = 0;
+    for (int j = 0; j < 3; ++j) sum += int64_t(csc.coef[i][j]) * (x8[j] + 8 * int64_t(csc.in_off[j]));
+    y[i] = ((sum + 16384) >> 15) + csc.out_off[i];
+  }
+  Pixel out = in;
+  out.c0 = clamp12(y[0]);
+  out.c1 = clamp12(y[1]);
+  out.c2 = clamp12(y[2]);
+  return out;
 }
 
 uint16_t dither(int mode, uint16_t value, int x, int y) {
@@ -316,7 +330,7 @@ Image scale_image(const Image& in, int out_w, int out_h, int64_t hphase, int64_t
           const int64_t src_row = std::clamp<int64_t>(nv - 1 + t, 0, in.height - 1);
           sum += int64_t(table.v[phase_v][t]) * component(in.at(x, int(src_row)), n);
         }
-        row[size_t(x) * 4 + n] = std::clamp<int64_t>((sum + 32) >> 6, 0, 16383);
+        row[size_t(x) * 4 + n] = std::clamp<int64_t>((sum + 8) >> 4, 0, 65535);
       }
     }
 
@@ -332,7 +346,7 @@ Image scale_image(const Image& in, int out_w, int out_h, int64_t hphase, int64_t
           const int64_t col = std::clamp<int64_t>(nh - 2 + t, 0, in.width - 1);
           sum += int64_t(table.h[phase_h][t]) * row[size_t(col) * 4 + n];
         }
-        result[n] = std::clamp<int64_t>((sum + 512) >> 10, 0, kCompMax);
+        result[n] = std::clamp<int64_t>((sum + 2048) >> 12, 0, kCompMax);
       }
       Pixel& p = out.at(i, j);
       p.a = uint16_t(result[0]);
@@ -409,12 +423,14 @@ Image Model::layer_output(int layer, int parity, const Memory& mem, int64_t hit_
   if (c.csc_en) {
     const bool yuv = format_is_yuv(c.fmt);
     for (Pixel& p : out.pixels) {
-      if (yuv && c.y_range_en) p.c1 = range_map(p.c1, c.y_range);
+      // Range mapping hands the matrix its result in eighths
+      int64_t x8[3] = {8 * int64_t(p.c0), 8 * int64_t(p.c1), 8 * int64_t(p.c2)};
+      if (yuv && c.y_range_en) x8[1] = range_map(p.c1, c.y_range);
       if (yuv && c.uv_range_en) {
-        p.c0 = range_map(p.c0, c.uv_range);
-        p.c2 = range_map(p.c2, c.uv_range);
+        x8[0] = range_map(p.c0, c.uv_range);
+        x8[2] = range_map(p.c2, c.uv_range);
       }
-      p = apply_csc(c.csc, p);
+      p = apply_csc_eighths(c.csc, p, x8);
     }
   }
 

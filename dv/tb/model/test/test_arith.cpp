@@ -75,11 +75,11 @@ int main() {
 
   // Range mapping
   check::section("range map");
-  check::equal("range 7 of 3000", range_map(3000, 7), 3952);
+  check::equal("range 7 of 3000", range_map(3000, 7), 31616);
   check::equal("range 0 of 100", range_map(100, 0), 0);
-  check::equal("range 0 of 1000", range_map(1000, 0), 869);
-  check::equal("range 3 of 2048", range_map(2048, 3), 2048);
-  check::equal("range 7 of 4095", range_map(4095, 7), 4095);
+  check::equal("range 0 of 1000", range_map(1000, 0), 6952);
+  check::equal("range 3 of 2048", range_map(2048, 3), 16384);
+  check::equal("range 7 of 4095", range_map(4095, 7), 32760);
 
   // Dither at a few positions
   check::section("dither");
