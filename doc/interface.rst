@@ -325,7 +325,7 @@ Global registers
      - ``WB_STATUS``
      - write 1 to clear
      - 0
-     - [0] busy (read-only), [1] done, [2] overflow, [3] bus error, [4] skipped.
+     - [0] busy (read-only), [1] done, [2] overflow, [3] bus error, [4] skipped (see Write-back).
 
 Output registers
 ----------------
@@ -527,7 +527,8 @@ Write-back has its bank at 0x400. All are shadow registers except ``START``.
    * - 0x04
      - ``FORMAT``
      - 0
-     - [4:0] output format: ARGB8888, RGB565, UYVY, YUY2, NV12, NV21 or P010.
+     - [4:0] output format: ARGB8888 (0), RGB565 (5), UYVY (10), YUY2 (11), NV12 (12), NV21 (13) or
+       P010 (14).
    * - 0x08, 0x0C, 0x10
      - ``BASE0``, ``BASE1``, ``PITCH``
      - 0
@@ -535,7 +536,7 @@ Write-back has its bank at 0x400. All are shadow registers except ``START``.
    * - 0x14
      - ``OUT_SIZE``
      - 0
-     - [15:0] width, [31:16] height written.
+     - [15:0] ``OUT_W``, [31:16] ``OUT_H``, pixels written per row and rows per frame or field.
    * - 0x18 to 0x24
      - ``HSTEP``, ``VSTEP``, ``HPHASE``, ``VPHASE``
      - as layers
@@ -547,11 +548,12 @@ Write-back has its bank at 0x400. All are shadow registers except ``START``.
    * - 0x48
      - ``IDLE_CYCLES``
      - 0
-     - [15:0] idle core cycles after every write burst.
+     - [15:0] core cycles with ``WVALID`` low after the last beat of every write burst.
    * - 0x4C
      - ``START``
      - immediate
-     - Writing 1 to [0] starts one memory-to-memory frame.
+     - Writing 1 to [0] starts one frame of every layer owned by write-back, which write-back captures
+       when its source is one of them.
 
 Tables
 ------
@@ -1117,26 +1119,228 @@ B[y & 3][x & 3]:
 Write-back
 ==========
 
-Write-back captures the composition of blender 0 or 1, or the output of one layer, and writes it to
-memory. It latches its bank at its own frame start (the frame start of the captured output, or
-``START`` for a layer owned by write-back) and finishes the frame with that bank, even after the next
-commit. If the source's next frame start comes before write-back has written the whole frame, that frame
-is not captured and ``WB_STATUS.SKIPPED`` and ``WB_SKIP`` are raised.
+Write-back captures frames from one source, converts them and writes them to a surface in memory over
+the AXI write channels. Each pixel passes the scaler (when ``SCALE_EN``), the write-back matrix (when
+``CSC_EN``), chroma downsampling (for the YUV formats) and the packer, and the packed bytes wait in a
+write FIFO of at least 8,192 bytes until they are written.
 
-The pipeline scales with its own scaler and coefficient copy, converts RGB to YUV with its matrix (when
-``CSC_EN``), downsamples chroma for 4:2:2 (average of each pixel pair, rounded) and 4:2:0 (average of
-each 2x2 block, rounded), packs to the output format and writes 128-byte bursts that never cross a
-128-byte boundary, with ``IDLE_CYCLES`` idle cycles after each burst. A write FIFO of at least 8 KB after
-the packer carries a capture through the specified memory stall. Capture of a displayed output never
-stalls the display: when the FIFO would overflow, write-back abandons the frame, raises ``WB_OVERFLOW``
-and waits for the next frame. A ``BRESP`` error abandons the frame and raises ``WB_ERROR``. A layer owned
-by write-back runs at write-back's pace. A frame written completely raises ``WB_DONE``.
+Sources and frames
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SOURCE``
+     - Source
+     - Frame start
+     - Source size
+   * - 0, 1
+     - Blender 0 or 1
+     - Frame start of that output with parity 0
+     - ``HACT`` x ``VACT`` of the output's active bank
+   * - 2 to 5
+     - Layer 0 to 3, owned by write-back
+     - ``START``
+     - The layer's window, ``WIN_W`` x ``WIN_H``
+
+A blender is observed, never stalled: write-back sees every beat that the blender hands to post, with
+the blended alpha. A layer owned by write-back has write-back as its only consumer and runs at
+write-back's pace. Its area is its own window, so it is either visible as a whole or, when its scaled
+source is empty (see Derived values), gives no pixels at all.
+
+Write-back is either idle or busy (``WB_STATUS.BUSY``, ``COMMIT_STATUS`` bit 14). An idle write-back
+accepts a frame start of its source when its active ``ENABLE`` is 1, the source is valid (the output's
+active ``ENABLE`` is 1, or the layer's active ``OWNER`` is write-back) and no write-back table copy is
+running. It then latches its active bank and the source size, switches to the scaler coefficient copy
+filled by the latest write-back commit, and becomes busy until the frame ends (see Events). A frame
+start that write-back does not accept has no effect, unless it comes while write-back is busy. A
+``START`` has no effect on write-back when its source is a blender.
+
+Write-back commits only while it is idle (see Commit). A frame start in the cycle of a write-back commit
+uses the bank from before the commit. A frame start after a write-back commit and before its table
+copy has ended (``COMMIT_WB``) is not accepted.
+
+The written size W x H is ``OUT_W`` x ``OUT_H`` with ``SCALE_EN``. Without it, W = min(``OUT_W``,
+source width) and H = min(``OUT_H``, source height): source columns and rows beyond are dropped. The
+checker makes the two sizes equal at the commit, and they differ only when the source output is later
+committed with another size. W must not exceed 3840, and with ``SCALE_EN`` the source width must not
+either. The checker does not test this, and the written values are undefined beyond it. A frame with
+W or H of 0, or a source with no pixels, writes nothing.
+
+Interlaced sources
+------------------
+
+When the source output's active bank is interlaced at the accepted frame start, a write-back frame is
+two fields. The bank and coefficient copy latched at the field-0 start are kept through field 1, the
+field-1 start of the same frame continues the capture, and the frame ends after field 1. Each field of
+``VACT`` rows is scaled, converted and downsampled as a frame of height H, and row r of field f is
+written to surface row 2r + f, so the surface has 2H rows. The 4:2:0 chroma of a field is taken from
+that field's rows alone, and chroma row c of field f is written to chroma row 2c + f.
+
+Scaler
+------
+
+Write-back has its own scaler, with the arithmetic of the layers' scaler (see Scaler) and the
+coefficient copy latched at its frame start. Output column i and row j of a frame or field have the
+positions P = ``HPHASE`` + i x ``HSTEP`` and P = V + j x ``VSTEP``, counted from the source's first
+column and row, and every tap index is clamped to the source. V is ``VPHASE``, and in field 1 it is
+``VPHASE`` + floor(``VSTEP`` / 2) - 2^15. This keeps the geometry of the woven frame, and at a step of
+2^16 both fields start at ``VPHASE``.
+
+Matrix and downsampling
+-----------------------
+
+With ``CSC_EN`` each pixel passes the write-back matrix (see Color matrix), with alpha unchanged.
+Without it the components pass unchanged. There is no range mapping. The YUV formats take c0 as Cr, c1
+as Y and c2 as Cb.
+
+Chroma is downsampled on the 12-bit components, co-sited with the even columns and rows. Let x0 be an
+even column, x1 = min(x0 + 1, W - 1), and for 4:2:0 let y0 be an even row of the frame or field and y1
+= min(y0 + 1, H - 1), so a missing neighbour repeats the last column or row.
+
+- 4:2:2 (UYVY, YUY2): Cb of pair x0 / 2 in row y is (c2(x0, y) + c2(x1, y) + 1) >> 1, and Cr the same
+  with c0.
+- 4:2:0 (NV12, NV21, P010): Cb of sample x0 / 2 in chroma row y0 / 2 is (c2(x0, y0) + c2(x1, y0) +
+  c2(x0, y1) + c2(x1, y1) + 2) >> 2, and Cr the same with c0.
+
+Formats and surface
+-------------------
+
+A 12-bit value v is written with n bits as v >> (12 - n). Truncation undoes the MSB replication of the
+Pixel formats section, so a surface copied through write-back at the same depth is unchanged. Multi-byte
+values are little-endian, and s is the index of a pixel pair or chroma sample (columns 2s and 2s + 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Format
+     - Plane 0 row (bytes, layout)
+     - Plane 1 row (bytes, layout)
+   * - 0
+     - ARGB8888
+     - 4 W. Pixel x at 4x: B, G, R, A of 8 bits.
+     - none
+   * - 5
+     - RGB565
+     - 2 W. Pixel x at 2x: R [15:11], G [10:5], B [4:0].
+     - none
+   * - 10
+     - UYVY
+     - 4 ceil(W / 2). Pair s at 4s: Cb, Y0, Cr, Y1 of 8 bits.
+     - none
+   * - 11
+     - YUY2
+     - 4 ceil(W / 2). Pair s at 4s: Y0, Cb, Y1, Cr.
+     - none
+   * - 12
+     - NV12
+     - W. Y of pixel x at x, 8 bits.
+     - 2 ceil(W / 2). Sample s at 2s: Cb, Cr of 8 bits.
+   * - 13
+     - NV21
+     - As NV12.
+     - 2 ceil(W / 2). Sample s at 2s: Cr, Cb.
+   * - 14
+     - P010
+     - 2 W. Y of pixel x at 2x, 16 bits with the 10-bit value in [15:6] and [5:0] zero.
+     - 4 ceil(W / 2). Sample s at 4s: Cb, Cr, 16 bits each as for Y.
+
+Y0 and Y1 are the luma of columns 2s and 2s + 1, and at an odd W the last pair's Y1 repeats the last
+pixel's Y. Row y of plane 0 starts at ``BASE0`` + y x ``PITCH0``, and chroma row c of plane 1 at
+``BASE1`` + c x ``PITCH1`` (``PITCH`` holds ``PITCH0`` in [15:0] and ``PITCH1`` in [31:16]). A
+progressive frame has H rows in plane 0 and ceil(H / 2) chroma rows, an interlaced frame twice as many.
+Exactly the row bytes of the table are written in each row, and nothing between rows.
+
+Write traffic
+-------------
+
+Each row of a plane is written as the 32-byte beats from its start, a multiple of 32 (rule 5), up to its
+last byte. The beats of a row that lie in one 128-byte aligned block form one burst, so a burst has one
+to four beats and never crosses a 128-byte boundary. ``WSTRB`` is all ones except on the last beat of a
+row, where it marks the row's bytes only. The bursts of a plane are issued in the order of its rows
+(field 0's rows before field 1's) and left to right within a row. Bursts of plane 0 and plane 1
+interleave in an order that depends on timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``AWID``, ``AWSIZE``, ``AWBURST``
+     - ``AXI_WB_ID`` (4), 5 (32 bytes), INCR
+   * - ``AWLEN``
+     - Beats of the burst minus one, 0 to 3
+   * - ``AWLOCK``, ``AWCACHE``, ``AWPROT``
+     - 0, 4'b0011, 3'b000
+   * - ``AWQOS``
+     - ``QOS.WRITE`` when ``AWVALID`` rises, held until the handshake
+   * - ``BREADY``
+     - 1 outside a core reset
+
+Write-back presents an AW only when every beat of its burst is in the write FIFO, so a burst that has
+started always completes with its data. W beats follow the order of the AWs, and the first beat of a
+burst is never presented before the burst's AW handshake. At most ``WB_MAX_WRITES`` (64) bursts are
+outstanding (from the AW handshake to the B response). That is 8 KB, enough for 5.4 GB/s at 1.5 us of
+write latency, more than the 3.6 GB/s of ARGB8888 at two pixels per core clock. ``BID`` is not checked,
+and a B response with no write outstanding is ignored.
+
+After each cycle in which the last beat of a burst is transferred (``WVALID``, ``WREADY`` and
+``WLAST`` high), ``WVALID`` stays low for the next ``IDLE_CYCLES`` core cycles. At 0 bursts can follow
+each other without a gap. During a core reset ``AWVALID``, ``WVALID`` and ``BREADY`` are low, and a reset
+abandons all writes in flight.
+
+Events
+------
+
+A frame ends with exactly one of the outcomes below. Every outcome but the first abandons the frame:
+write-back issues no further AW, completes the bursts whose AW it has issued with all their data, waits
+for their B responses and drops everything else of the frame. It takes no further pixels from a layer
+source, which waits until the next ``START`` restarts it, and ignores the rest of a blender's frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Cause
+     - Raised
+   * - Done
+     - Every byte of the frame written, every B response OKAY
+     - ``WB_DONE`` once the frame has received all its source pixels and the B responses of all its
+       bursts have arrived
+   * - Bus error
+     - A B response other than OKAY
+     - ``WB_ERROR`` at that response
+   * - Overflow
+     - A blender beat arrives while write-back's input is full, because the write FIFO and the
+       pipeline in front of it are full
+     - ``WB_OVERFLOW`` in that cycle
+   * - Cut
+     - A frame start of the source while the frame is still receiving its source pixels
+     - ``WB_SKIP`` at that frame start
+
+Write-back stays busy until its frame has ended and the B responses of all the frame's bursts have
+arrived. While it is busy, a frame start of the source with parity 0, or a ``START`` of a layer source,
+is not captured and raises ``WB_SKIP`` (that ``START`` still restarts the layer). If the running frame is
+still receiving its source pixels, the same frame start cuts it, with a single ``WB_SKIP``. A field-1
+start continues an interlaced frame whose field 0 has been received, cuts the frame (raising
+``WB_SKIP``) if field 0 is still being received, and has no effect otherwise. A frame that has received
+all its pixels and is still being written is never cut.
+
+``WB_STATUS`` bits 1 to 4 (done, overflow, bus error, skipped) are set with their event and cleared by
+writing 1. After an abandoned frame, memory holds for each plane a prefix of that plane's bursts in
+order, each written with all its strobed bytes (a burst answered with an error holds whatever the slave
+wrote).
+
+An unscaled capture takes two pixels per core clock whenever the write FIFO has room, so it overflows
+only when memory falls behind for longer than the FIFO covers. A scaled capture can also overflow when
+its scaler produces more pixels than the FIFO drains, which can happen when it upscales.
 
 Write-back's checker rules apply when its shadow ``ENABLE`` is 1: bit 0, ``SOURCE`` names a blender of an
-enabled output (judged on that output's shadow bank while its GO is pending, otherwise on its active bank) or a layer owned by
-write-back; bit 2, ``FORMAT`` is one of the write-back formats; bit 3, steps in [0x1000, 0x40000] with
-``SCALE_EN``, and without it ``OUT_SIZE`` equals the source size; bit 4, the pitch holds a row of
-``OUT_SIZE`` width; bit 5, bases and pitches are multiples of 32.
+enabled output (judged on that output's shadow bank while its GO is pending, otherwise on its active
+bank) or a layer owned by write-back; bit 2, ``FORMAT`` is one of the write-back formats; bit 3, steps in
+[0x1000, 0x40000] with ``SCALE_EN``, and without it ``OUT_SIZE`` equals the source size; bit 4, the pitch
+holds a row of ``OUT_SIZE`` width; bit 5, bases and pitches are multiples of 32.
 
 Monitor
 =======
