@@ -1294,9 +1294,10 @@ Events
 ------
 
 A frame ends with exactly one of the outcomes below. Every outcome but the first abandons the frame:
-write-back issues no further AW, completes the bursts whose AW it has issued with all their data, waits
-for their B responses and drops everything else of the frame. It takes no further pixels from a layer
-source, which waits until the next ``START`` restarts it, and ignores the rest of a blender's frame.
+write-back presents no further AW, completes the bursts whose AW it has presented with all their data,
+waits for their B responses and drops everything else of the frame. It takes no further pixels from a
+layer source, which waits until the next ``START`` restarts it, and ignores the rest of a blender's
+frame.
 
 .. list-table::
    :header-rows: 1
