@@ -1,0 +1,261 @@
+// Polyphase scaler
+
+module mdp_scale
+  import mdp_pkg::*;
+  import mdp_scale_pkg::*;
+#(
+    parameter int unsigned COPIES = 1
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,
+    input  logic                      i_copy,
+    input  logic        [COORD_W-1:0] i_src_w,
+    input  logic        [COORD_W-1:0] i_src_h,
+    input  logic        [COORD_W-1:0] i_out_w,
+    input  logic        [COORD_W-1:0] i_out_h,
+    input  logic signed [PHASE_W-1:0] i_hphase,
+    input  logic signed [PHASE_W-1:0] i_vphase,
+    input  logic        [ STEP_W-1:0] i_hstep,
+    input  logic        [ STEP_W-1:0] i_vstep,
+    input  scoef_wr_t                 i_coef_wr,
+    input  logic                      i_valid,
+    output logic                      o_ready,
+    input  vbeat_t                    i_beat,
+    output logic                      o_valid,
+    input  logic                      i_ready,
+    output beat_t                     o_beat
+);
+
+  localparam int unsigned COPY_W = (COPIES > 1) ? $clog2(COPIES) : 1;
+  localparam int unsigned SETUP_CYCLES = COORD_W + 2;
+  localparam int unsigned SETUP_W = $clog2(SETUP_CYCLES + 1);
+
+  typedef struct packed {
+    vcoef_t v;
+    hcoef_t h;
+  } phase_coef_t;
+
+  // Frame settings
+  logic        [      COORD_W-1:0] src_w_r;
+  logic        [      COORD_W-1:0] src_h_r;
+  logic        [      COORD_W-1:0] out_w_r;
+  logic        [      COORD_W-1:0] out_h_r;
+  logic signed [        POS_W-1:0] hphase_r;
+  logic signed [        POS_W-1:0] vphase_r;
+  logic        [       STEP_W-1:0] hstep_r;
+  logic        [       STEP_W-1:0] vstep_r;
+  logic        [       COPY_W-1:0] copy_r;
+
+  // Values derived during setup
+  logic        [      COORD_W-1:0] last_col_r;
+  logic        [      COORD_W-1:0] last_row_r;
+  logic        [      WORD_AW-1:0] last_word_r;
+  logic        [      COORD_W-1:0] last_pair_r;
+  logic signed [        POS_W-1:0] hphase_odd_r;
+  logic        [         STEP_W:0] hstep2_r;
+  logic        [      WORD_AW-1:0] pass_first_r;
+  logic        [      WORD_AW-1:0] pass_last_r;
+  logic        [      SETUP_W-1:0] setup_r;
+  logic        [      COORD_W-1:0] setup_count_r;
+  logic signed [        POS_W-1:0] setup_step_r;
+  logic signed [        POS_W-1:0] setup_pos_r;
+  logic                            go;
+
+  // Coefficients
+  phase_coef_t                     coef_r        [COPIES] [SCALE_PHASES];
+  logic        [       COPY_W-1:0] write_copy;
+  logic        [SCALE_PHASE_W-1:0] vert_phase;
+  logic        [SCALE_PHASE_W-1:0] horiz_phase   [   PPC];
+  hcoef_t                          horiz_coef    [   PPC];
+
+  // Row buffer writes
+  logic                            write;
+  logic                            write_bank;
+  logic                            write_last;
+  logic        [      WORD_AW-1:0] write_addr;
+  value_word_t                     write_data;
+  logic        [              1:0] bank_full;
+
+  // ---------------------------------------------------------------------------
+  // Frame settings, sampled at the start
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      src_w_r  <= i_src_w;
+      src_h_r  <= i_src_h;
+      out_w_r  <= i_out_w;
+      out_h_r  <= i_out_h;
+      hphase_r <= POS_W'(i_hphase);
+      vphase_r <= POS_W'(i_vphase);
+      hstep_r  <= i_hstep;
+      vstep_r  <= i_vstep;
+      copy_r   <= (COPIES > 1) ? COPY_W'(i_copy) : '0;
+    end
+  end
+
+  // Derive the line limits
+  always_ff @(posedge i_clk) begin
+    last_col_r   <= src_w_r - 1'b1;
+    last_row_r   <= src_h_r - 1'b1;
+    last_word_r  <= WORD_AW'((src_w_r - 1'b1) >> 3);
+    last_pair_r  <= (out_w_r - 1'b1) >> 1;
+    hphase_odd_r <= hphase_r + POS_W'(hstep_r);
+    hstep2_r     <= {hstep_r, 1'b0};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Setup
+  // A row pass without a new input row filters only the words that some output
+  // column uses, so its length follows the output width. The position of the
+  // last output column is multiplied out by shift and add.
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_r <= '0;
+    end else if (i_start) begin
+      setup_r <= SETUP_W'(SETUP_CYCLES);
+    end else if (setup_r != '0) begin
+      setup_r <= setup_r - 1'b1;
+    end
+  end
+
+  assign go = (setup_r == SETUP_W'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      setup_count_r <= i_out_w - 1'b1;
+      setup_step_r  <= POS_W'(i_hstep);
+      setup_pos_r   <= POS_W'(i_hphase);
+    end else begin
+      setup_count_r <= setup_count_r >> 1;
+      setup_step_r  <= setup_step_r <<< 1;
+      if (setup_count_r[0]) begin
+        setup_pos_r <= setup_pos_r + setup_step_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pass_first_r <= WORD_AW'(clamp_index(pos_index(hphase_r) - INDEX_W'(2), last_col_r) >> 3);
+    pass_last_r <= WORD_AW'(clamp_index(
+        pos_index(setup_pos_r) + INDEX_W'(SCALE_HTAPS - 3), last_col_r
+    ) >> 3);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coefficient copies
+
+  assign write_copy = (COPIES > 1) ? COPY_W'(i_coef_wr.bank) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_coef_wr.we) begin
+      coef_r[write_copy][i_coef_wr.addr] <= '{v: i_coef_wr.vcoef, h: i_coef_wr.hcoef};
+    end
+  end
+
+  for (genvar p = 0; p < PPC; p++) begin : g_horiz_coef
+    assign horiz_coef[p] = coef_r[copy_r][horiz_phase[p]].h;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Vertical and horizontal sides
+
+  mdp_scale_vert u_vert (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_go        (go),
+      .i_src_h     (src_h_r),
+      .i_out_h     (out_h_r),
+      .i_last_row  (last_row_r),
+      .i_last_word (last_word_r),
+      .i_pass_first(pass_first_r),
+      .i_pass_last (pass_last_r),
+      .i_vphase    (vphase_r),
+      .i_vstep     (vstep_r),
+      .o_phase     (vert_phase),
+      .i_coef      (coef_r[copy_r][vert_phase].v),
+      .i_valid     (i_valid),
+      .o_ready     (o_ready),
+      .i_beat      (i_beat),
+      .i_bank_full (bank_full),
+      .o_write     (write),
+      .o_write_bank(write_bank),
+      .o_write_last(write_last),
+      .o_write_addr(write_addr),
+      .o_write_data(write_data)
+  );
+
+  mdp_scale_horiz u_horiz (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_out_h     (out_h_r),
+      .i_last_pair (last_pair_r),
+      .i_odd_w     (out_w_r[0]),
+      .i_last_col  (last_col_r),
+      .i_last_word (last_word_r),
+      .i_hphase    (hphase_r),
+      .i_hphase_odd(hphase_odd_r),
+      .i_hstep2    (hstep2_r),
+      .o_phase     (horiz_phase),
+      .i_coef      (horiz_coef),
+      .i_write     (write),
+      .i_write_bank(write_bank),
+      .i_write_last(write_last),
+      .i_write_addr(write_addr),
+      .i_write_data(write_data),
+      .o_bank_full (bank_full),
+      .o_valid     (o_valid),
+      .i_ready     (i_ready),
+      .o_beat      (o_beat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  logic [COORD_W-1:0] out_rows_r;
+  logic [COORD_W-1:0] out_pairs_r;
+  logic               frame_r;
+
+  // Count emitted rows and pairs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      out_rows_r  <= '0;
+      out_pairs_r <= '0;
+      frame_r     <= i_rst_n && i_start;
+    end else if (o_valid && i_ready) begin
+      out_pairs_r <= o_beat.eol ? '0 : out_pairs_r + 1'b1;
+      if (o_beat.eol) begin
+        out_rows_r <= out_rows_r + 1'b1;
+      end
+    end
+  end
+
+  scale_output_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> i_start || (o_valid && $stable(
+      o_beat
+  )));
+
+  scale_output_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> frame_r && out_rows_r < out_h_r);
+
+  scale_output_row_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_beat.sol == (out_pairs_r == '0) && o_beat.eol == (out_pairs_r == last_pair_r));
+
+  scale_output_frame_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_beat.eof == (o_beat.eol && out_rows_r == out_h_r - 1'b1));
+
+  scale_output_pixels :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_beat.pv == ((o_beat.eol && out_w_r[0]) ? 2'b01 : 2'b11) && !o_beat.premult);
+
+  scale_no_input_before_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_r != '0 |-> !o_ready);
+
+endmodule

@@ -1,0 +1,63 @@
+// Scaler filter lane
+
+module mdp_scale_fir
+  import mdp_pkg::*;
+#(
+    parameter  int unsigned TAPS     = 4,
+    parameter  int unsigned SAMPLE_W = COMP_W,
+    parameter  int unsigned SHIFT    = 6,
+    parameter  int unsigned OUT_W    = 14,
+    localparam int unsigned LEVELS   = $clog2(TAPS)
+) (
+    input  logic                                      i_clk,
+    input  logic        [ TAPS-1:0][    SAMPLE_W-1:0] i_sample,
+    input  logic signed [ TAPS-1:0][SCALE_COEF_W-1:0] i_coef,
+    output logic        [OUT_W-1:0]                   o_result
+);
+
+  localparam int unsigned PRODUCT_W = SAMPLE_W + SCALE_COEF_W;
+  localparam int unsigned SUM_W = PRODUCT_W + LEVELS;
+  localparam int unsigned SHIFTED_W = SUM_W - SHIFT + 1;
+  localparam logic signed [SHIFTED_W-1:0] SHIFTED_MAX = SHIFTED_W'((1 << OUT_W) - 1);
+
+  logic signed [SUM_W-1:0] sum_r[LEVELS+1][TAPS];
+  logic signed [SHIFTED_W-1:0] rounded;
+  logic [OUT_W-1:0] result_r;
+
+  // Multiply, sample unsigned and coefficient signed
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TAPS; t++) begin
+      sum_r[0][t] <= SUM_W'($signed({1'b0, i_sample[t]}) * $signed(i_coef[t]));
+    end
+  end
+
+  // Add pairs, one tree level per stage
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned INPUTS = (TAPS + (1 << (level - 1)) - 1) >> (level - 1);
+    always_ff @(posedge i_clk) begin
+      for (int t = 0; t < (INPUTS + 1) / 2; t++) begin
+        if (2 * t + 1 < INPUTS) begin
+          sum_r[level][t] <= sum_r[level-1][2*t] + sum_r[level-1][2*t+1];
+        end else begin
+          sum_r[level][t] <= sum_r[level-1][2*t];
+        end
+      end
+    end
+  end
+
+  // Round half up and clamp
+  assign rounded = SHIFTED_W'(sum_r[LEVELS][0] >>> SHIFT) + SHIFTED_W'(sum_r[LEVELS][0][SHIFT-1]);
+
+  always_ff @(posedge i_clk) begin
+    if (rounded < 0) begin
+      result_r <= '0;
+    end else if (rounded > SHIFTED_MAX) begin
+      result_r <= '1;
+    end else begin
+      result_r <= OUT_W'(rounded);
+    end
+  end
+
+  assign o_result = result_r;
+
+endmodule

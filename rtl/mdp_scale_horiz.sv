@@ -1,0 +1,432 @@
+// Scaler horizontal side
+
+module mdp_scale_horiz
+  import mdp_pkg::*;
+  import mdp_scale_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_start,
+    input  logic        [      COORD_W-1:0] i_out_h,
+    input  logic        [      COORD_W-1:0] i_last_pair,
+    input  logic                            i_odd_w,
+    input  logic        [      COORD_W-1:0] i_last_col,
+    input  logic        [      WORD_AW-1:0] i_last_word,
+    input  logic signed [        POS_W-1:0] i_hphase,
+    input  logic signed [        POS_W-1:0] i_hphase_odd,
+    input  logic        [         STEP_W:0] i_hstep2,
+    output logic        [SCALE_PHASE_W-1:0] o_phase     [PPC],
+    input  hcoef_t                          i_coef      [PPC],
+    input  logic                            i_write,
+    input  logic                            i_write_bank,
+    input  logic                            i_write_last,
+    input  logic        [      WORD_AW-1:0] i_write_addr,
+    input  value_word_t                     i_write_data,
+    output logic        [              1:0] o_bank_full,
+    output logic                            o_valid,
+    input  logic                            i_ready,
+    output beat_t                           o_beat
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned WINDOW_WORDS = 3;
+  localparam int unsigned WINDOW_COLS = WINDOW_WORDS * VIDEO_PPC;
+  localparam int unsigned OFFSET_W = $clog2(WINDOW_COLS);
+  localparam int unsigned LANES = PPC * COMPS;
+  localparam int unsigned FIR_LATENCY = $clog2(SCALE_HTAPS) + 2;
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned FIFO_AW = $clog2(FIFO_DEPTH);
+  localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned FETCH_W = WORD_AW + 1;
+
+  typedef struct packed {
+    logic           bank;
+    logic           first;
+    logic           last;
+    logic           eof;
+    logic [PPC-1:0] pv;
+  } tag_t;
+
+  typedef logic [SCALE_HTAPS-1:0][COORD_W-1:0] cols_t;
+  typedef logic [SCALE_HTAPS-1:0][OFFSET_W-1:0] offsets_t;
+  typedef logic [WINDOW_COLS-1:0][COMPS-1:0][VALUE_W-1:0] window_t;
+
+  logic                                         active_r;
+  logic        [      COORD_W-1:0]              row_r;
+  logic        [      COORD_W-1:0]              pair_r;
+  logic                                         bank_r;
+  logic        [     CREDIT_W-1:0]              inflight_r;
+  logic        [        BANKS-1:0]              full_r;
+  logic                                         issue;
+  logic                                         advance;
+  logic                                         pop;
+
+  // Stage 1: positions
+  logic                                         s1_valid_r;
+  tag_t                                         s1_tag_r;
+  logic signed [        POS_W-1:0]              s1_pos_r       [        PPC];
+
+  // Stage 2: clamped tap columns
+  logic                                         s2_valid_r;
+  tag_t                                         s2_tag_r;
+  cols_t                                        s2_cols_r      [        PPC];
+  logic        [SCALE_PHASE_W-1:0]              s2_phase_r     [        PPC];
+
+  // Stage 3: word fetch
+  logic                                         s3_valid_r;
+  logic                                         s3_first_r;
+  tag_t                                         s3_tag_r;
+  cols_t                                        s3_cols_r      [        PPC];
+  logic        [SCALE_PHASE_W-1:0]              s3_phase_r     [        PPC];
+  logic        [      FETCH_W-1:0]              fetch_r;
+  logic        [      FETCH_W-1:0]              fetch;
+  logic        [      FETCH_W-1:0]              fetch_end;
+  logic        [      COORD_W-1:0]              base_col;
+  logic                                         push;
+  logic                                         stall;
+  logic                                         bank_read      [      BANKS];
+  logic                                         bank_write     [      BANKS];
+  value_word_t                                  bank_data      [      BANKS];
+
+  // Stage 4: fetched word
+  logic                                         s4_valid_r;
+  tag_t                                         s4_tag_r;
+  offsets_t                                     s4_offset_r    [        PPC];
+  hcoef_t                                       s4_coef_r      [        PPC];
+  logic                                         s4_push_r;
+  logic                                         s4_push_bank_r;
+  window_t                                      window_r;
+
+  // Stage 5: tap selection
+  logic                                         s5_valid_r;
+  tag_t                                         s5_tag_r;
+  offsets_t                                     s5_offset_r    [        PPC];
+  hcoef_t                                       s5_coef_r      [        PPC];
+
+  // Stage 6: filter inputs
+  logic                                         s6_valid_r;
+  tag_t                                         s6_tag_r;
+  logic        [  SCALE_HTAPS-1:0][VALUE_W-1:0] s6_sample_r    [      LANES];
+  hcoef_t                                       s6_coef_r      [        PPC];
+  logic        [  FIR_LATENCY-1:0]              fir_valid_r;
+  tag_t                                         fir_tag_r      [FIR_LATENCY];
+  logic        [       COMP_W-1:0]              result         [      LANES];
+  beat_t                                        result_beat;
+
+  // Output queue
+  beat_t                                        queue_r        [ FIFO_DEPTH];
+  logic        [      FIFO_AW-1:0]              queue_wr_r;
+  logic        [      FIFO_AW-1:0]              queue_rd_r;
+  logic        [     CREDIT_W-1:0]              queue_level_r;
+  logic                                         queue_push;
+
+  // ---------------------------------------------------------------------------
+  // Rows and pairs
+  // A pair holds a credit from issue until it leaves the output queue, so the
+  // queue never overflows and the pipeline after the fetch stage never stalls.
+
+  assign issue = active_r && advance && (inflight_r != CREDIT_W'(FIFO_DEPTH));
+  assign pop   = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      active_r   <= 1'b0;
+      row_r      <= '0;
+      pair_r     <= '0;
+      bank_r     <= 1'b0;
+      inflight_r <= '0;
+    end else begin
+      if (!active_r && row_r != i_out_h && full_r[bank_r]) begin
+        active_r <= 1'b1;
+      end
+      if (issue) begin
+        if (pair_r == i_last_pair) begin
+          active_r <= 1'b0;
+          pair_r   <= '0;
+          row_r    <= row_r + 1'b1;
+          bank_r   <= !bank_r;
+        end else begin
+          pair_r <= pair_r + 1'b1;
+        end
+      end
+      inflight_r <= inflight_r + CREDIT_W'(issue) - CREDIT_W'(pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 1 to 3, held while the fetch stage stalls
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s3_first_r <= 1'b0;
+    end else if (advance) begin
+      s1_valid_r <= issue;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+      s3_first_r <= s2_valid_r && s2_tag_r.first;
+    end else begin
+      s3_first_r <= 1'b0;
+    end
+  end
+
+  // Step the positions of the pair
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      s1_tag_r <= '{
+          bank: bank_r,
+          first: pair_r == '0,
+          last: pair_r == i_last_pair,
+          eof: pair_r == i_last_pair && row_r == i_out_h - 1'b1,
+          pv: (pair_r == i_last_pair && i_odd_w) ? PPC'(1) : '1
+      };
+      if (pair_r == '0) begin
+        s1_pos_r[0] <= i_hphase;
+        s1_pos_r[1] <= i_hphase_odd;
+      end else begin
+        for (int p = 0; p < PPC; p++) begin
+          s1_pos_r[p] <= s1_pos_r[p] + POS_W'(i_hstep2);
+        end
+      end
+    end
+  end
+
+  // Clamp the tap columns
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      s2_tag_r <= s1_tag_r;
+      for (int p = 0; p < PPC; p++) begin
+        for (int t = 0; t < SCALE_HTAPS; t++) begin
+          s2_cols_r[p][t] <= clamp_index(pos_index(s1_pos_r[p]) + INDEX_W'(t - 2), i_last_col);
+        end
+        s2_phase_r[p] <= s1_pos_r[p][PHASE_LSB+:SCALE_PHASE_W];
+      end
+      s3_tag_r   <= s2_tag_r;
+      s3_cols_r  <= s2_cols_r;
+      s3_phase_r <= s2_phase_r;
+    end
+  end
+
+  // Fetch the words up to two past the pair's first tap word
+  // The first tap of the pair moves at most eight columns a pair, so one word
+  // a pair is enough after the three words at the start of a row.
+  assign base_col = s3_cols_r[0][0];
+  assign fetch = s3_first_r ? FETCH_W'(base_col >> 3) : fetch_r;
+  assign fetch_end = FETCH_W'(base_col >> 3) + FETCH_W'(WINDOW_WORDS - 1);
+  assign push = s3_valid_r && (fetch <= fetch_end);
+  assign stall = push && (fetch != fetch_end);
+  assign advance = !stall;
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      fetch_r <= fetch + 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < PPC; p++) begin : g_phase
+    assign o_phase[p] = s3_phase_r[p];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row buffer banks
+  // A bank fills from the vertical side and is read here after its last word.
+  // It is released when the last pair of its row has fetched.
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_write[b] = i_write && (i_write_bank == 1'(b));
+      bank_read[b]  = push && (s3_tag_r.bank == 1'(b)) && (fetch <= FETCH_W'(i_last_word));
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    mdp_ram_1p #(
+        .WORDS(LINE_WORDS),
+        .WIDTH($bits(value_word_t))
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_read[b] || bank_write[b]),
+        .i_we   (bank_write[b]),
+        .i_addr (bank_write[b] ? i_write_addr : WORD_AW'(fetch)),
+        .i_wdata(i_write_data),
+        .o_rdata(bank_data[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      full_r <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (i_write && i_write_last && i_write_bank == 1'(b)) begin
+          full_r[b] <= 1'b1;
+        end else if (s3_valid_r && s3_tag_r.last && !stall && s3_tag_r.bank == 1'(b)) begin
+          full_r[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_bank_full = full_r;
+
+  // ---------------------------------------------------------------------------
+  // Stages 4 to 6
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      s4_valid_r  <= 1'b0;
+      s4_push_r   <= 1'b0;
+      s5_valid_r  <= 1'b0;
+      s6_valid_r  <= 1'b0;
+      fir_valid_r <= '0;
+    end else begin
+      s4_valid_r  <= s3_valid_r && !stall;
+      s4_push_r   <= push;
+      s5_valid_r  <= s4_valid_r;
+      s6_valid_r  <= s5_valid_r;
+      fir_valid_r <= {fir_valid_r[FIR_LATENCY-2:0], s6_valid_r};
+    end
+  end
+
+  // Tap offsets within the window and coefficients
+  // A tap lies at most 20 columns past the start of the first tap's word, so
+  // the low five bits of the difference are exact.
+  always_ff @(posedge i_clk) begin
+    s4_tag_r       <= s3_tag_r;
+    s4_push_bank_r <= s3_tag_r.bank;
+    for (int p = 0; p < PPC; p++) begin
+      for (int t = 0; t < SCALE_HTAPS; t++) begin
+        s4_offset_r[p][t] <= OFFSET_W'(s3_cols_r[p][t] - {base_col[COORD_W-1:3], 3'b000});
+      end
+      s4_coef_r[p] <= i_coef[p];
+    end
+  end
+
+  // Shift the fetched word into the window
+  always_ff @(posedge i_clk) begin
+    if (s4_push_r) begin
+      window_r <= {bank_data[s4_push_bank_r], window_r[WINDOW_COLS-1:VIDEO_PPC]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s5_tag_r    <= s4_tag_r;
+    s5_offset_r <= s4_offset_r;
+    s5_coef_r   <= s4_coef_r;
+  end
+
+  // Select the taps
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PPC; p++) begin
+      for (int c = 0; c < COMPS; c++) begin
+        for (int t = 0; t < SCALE_HTAPS; t++) begin
+          s6_sample_r[p*COMPS+c][t] <= window_r[s5_offset_r[p][t]][c];
+        end
+      end
+    end
+    s6_tag_r  <= s5_tag_r;
+    s6_coef_r <= s5_coef_r;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    mdp_scale_fir #(
+        .TAPS    (SCALE_HTAPS),
+        .SAMPLE_W(VALUE_W),
+        .SHIFT   (HSHIFT),
+        .OUT_W   (COMP_W)
+    ) u_fir (
+        .i_clk   (i_clk),
+        .i_sample(s6_sample_r[lane]),
+        .i_coef  (s6_coef_r[lane/COMPS]),
+        .o_result(result[lane])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    fir_tag_r[0] <= s6_tag_r;
+    for (int d = 1; d < FIR_LATENCY; d++) begin
+      fir_tag_r[d] <= fir_tag_r[d-1];
+    end
+  end
+
+  // Build the beat, with a missing last pixel at zero
+  always_comb begin
+    result_beat         = '0;
+    result_beat.pv      = fir_tag_r[FIR_LATENCY-1].pv;
+    result_beat.sol     = fir_tag_r[FIR_LATENCY-1].first;
+    result_beat.eol     = fir_tag_r[FIR_LATENCY-1].last;
+    result_beat.eof     = fir_tag_r[FIR_LATENCY-1].eof;
+    result_beat.premult = 1'b0;
+    for (int p = 0; p < PPC; p++) begin
+      if (result_beat.pv[p]) begin
+        result_beat.pix[p] = {
+          result[p*COMPS+3], result[p*COMPS+2], result[p*COMPS+1], result[p*COMPS+0]
+        };
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+
+  assign queue_push = fir_valid_r[FIR_LATENCY-1];
+
+  always_ff @(posedge i_clk) begin
+    if (queue_push) begin
+      queue_r[queue_wr_r] <= result_beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      queue_wr_r    <= '0;
+      queue_rd_r    <= '0;
+      queue_level_r <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_wr_r <= queue_wr_r + 1'b1;
+      end
+      if (pop) begin
+        queue_rd_r <= queue_rd_r + 1'b1;
+      end
+      queue_level_r <= queue_level_r + CREDIT_W'(queue_push) - CREDIT_W'(pop);
+    end
+  end
+
+  assign o_valid = (queue_level_r != '0) && !i_start;
+  assign o_beat  = queue_r[queue_rd_r];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  horiz_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= CREDIT_W'(FIFO_DEPTH));
+
+  horiz_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_push && !pop |-> queue_level_r < CREDIT_W'(FIFO_DEPTH));
+
+  horiz_queue_within_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_level_r <= inflight_r);
+
+  horiz_read_full_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> full_r[s3_tag_r.bank]);
+
+  horiz_bank_single_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(bank_read[0] && bank_write[0]) && !(bank_read[1] && bank_write[1]));
+
+  horiz_window_covers_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && !s3_first_r |-> fetch <= fetch_end + 1'b1);
+
+  horiz_offset_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r |-> s3_cols_r[1][SCALE_HTAPS-1] - {base_col[COORD_W-1:3], 3'b000} < COORD_W'(WINDOW_COLS));
+
+  horiz_row_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> row_r < i_out_h);
+
+endmodule
