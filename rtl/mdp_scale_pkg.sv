@@ -1,5 +1,8 @@
 // Scaler types
 
+// The file list is linted from tops that do not instance the scaler, and
+// there none of these constants is in use.
+// verilator lint_off UNUSEDPARAM
 package mdp_scale_pkg;
 
   import mdp_pkg::*;
@@ -42,3 +45,4 @@ package mdp_scale_pkg;
   endfunction
 
 endpackage
+// verilator lint_on UNUSEDPARAM
