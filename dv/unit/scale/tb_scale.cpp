@@ -25,8 +25,8 @@ constexpr int kCoefMin = -512;
 constexpr int kCoefMax = 511;
 constexpr uint64_t kStallCycles = 40000;
 
-enum TableKind { kTableRandom, kTableSinc, kTableLinear, kTableNormalized, kTableIdentity, kTableKinds };
-const char *const kTableNames[kTableKinds] = {"random", "sinc", "linear", "normalized", "identity"};
+enum TableKind { kTableRandom, kTableSinc, kTableLinear, kTableNormalized, kTableIdentity, kTableCubic, kTableKinds };
+const char *const kTableNames[kTableKinds] = {"random", "sinc", "linear", "normalized", "identity", "cubic"};
 
 enum ImageKind { kImageNoise, kImageMid, kImageRamp, kImageExtremes, kImageKinds };
 
@@ -70,6 +70,7 @@ struct Knobs {
   bool throughput = false;  // measure every frame against the bound
   bool edges = false;       // frames from the list of edge cases
   bool accuracy = false;    // the use-case-3 sweep of ratios and phases
+  bool any_filter = false;  // the sweep with random normalized taps
   bool swap_copies = false; // write the other copy while a frame runs
   bool verbose = false;
 };
@@ -90,7 +91,7 @@ class Bench {
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   uint32_t rand_bits(int n) { return uint32_t(rng_()) & ((1u << n) - 1); }
 
-  mdp::ScalerTable make_table(int kind);
+  mdp::ScalerTable make_table(int kind, uint32_t hstep = 0x10000, uint32_t vstep = 0x10000);
   void make_image(mdp::Image &img, int kind);
   uint32_t random_step();
   int64_t random_phase(int src, uint32_t step);
@@ -151,7 +152,7 @@ bool Bench::fail(const std::string &what) {
 
 // Coefficient tables
 
-mdp::ScalerTable Bench::make_table(int kind) {
+mdp::ScalerTable Bench::make_table(int kind, uint32_t hstep, uint32_t vstep) {
   mdp::ScalerTable t{};
   auto lanczos = [](double x, double a) {
     if (std::fabs(x) < 1e-12) return 1.0;
@@ -190,6 +191,17 @@ mdp::ScalerTable Bench::make_table(int kind) {
     }
   };
 
+  // Catmull-Rom cubic
+  auto cubic = [](double x) {
+    x = std::fabs(x);
+    if (x < 1) return 1.5 * x * x * x - 2.5 * x * x + 1;
+    if (x < 2) return -0.5 * x * x * x + 2.5 * x * x - 4 * x + 2;
+    return 0.0;
+  };
+
+  // Sinc cut off at the output rate when scaling down
+  const double hcut = std::min(1.0, 65536.0 / hstep), vcut = std::min(1.0, 65536.0 / vstep);
+
   for (int p = 0; p < mdp::kScalePhases; p++) {
     const double f = p / 64.0;
     switch (kind) {
@@ -199,8 +211,8 @@ mdp::ScalerTable Bench::make_table(int kind) {
         break;
       case kTableSinc: {
         double wh[6], wv[4];
-        for (int i = 0; i < 6; i++) wh[i] = lanczos((i - 2) - f, 3.0);
-        for (int i = 0; i < 4; i++) wv[i] = lanczos((i - 1) - f, 2.0);
+        for (int i = 0; i < 6; i++) wh[i] = lanczos(((i - 2) - f) * hcut, 3.0);
+        for (int i = 0; i < 4; i++) wv[i] = lanczos(((i - 1) - f) * vcut, 2.0);
         quantize(wh, 6, t.h[p]);
         quantize(wv, 4, t.v[p]);
         break;
@@ -215,6 +227,14 @@ mdp::ScalerTable Bench::make_table(int kind) {
         normalized(6, t.h[p]);
         normalized(4, t.v[p]);
         break;
+      case kTableCubic: {
+        double wh[6] = {0, 0, 0, 0, 0, 0}, wv[4];
+        for (int i = 1; i < 5; i++) wh[i] = cubic((i - 2) - f);
+        for (int i = 0; i < 4; i++) wv[i] = cubic((i - 1) - f);
+        quantize(wh, 6, t.h[p]);
+        quantize(wv, 4, t.v[p]);
+        break;
+      }
       default:
         t.h[p][2] = 256;
         t.v[p][1] = 256;
@@ -845,9 +865,13 @@ bool Bench::run() {
     if (after_reset) {
       for (int c = 0; c < copies_; c++) write_table(c, make_table(table_kind_[c]));
       after_reset = false;
-    } else if (copies_ == 1 && !restarted && f > 0 && (knobs_.accuracy || chance(knobs_.p_new_table))) {
-      table_kind_[0] = knobs_.accuracy ? (f % 3 == 0 ? kTableSinc : f % 3 == 1 ? kTableNormalized : kTableLinear)
-                                       : rand_int(0, kTableKinds - 1);
+    } else if (copies_ == 1 && !restarted && knobs_.accuracy) {
+      // Scaling filters for the frame's ratios, or any normalized taps
+      static const int kFilters[] = {kTableSinc, kTableLinear, kTableCubic, kTableSinc};
+      table_kind_[0] = knobs_.any_filter ? kTableNormalized : kFilters[f % 4];
+      write_table(0, make_table(table_kind_[0], job.hstep, job.vstep));
+    } else if (copies_ == 1 && !restarted && f > 0 && chance(knobs_.p_new_table)) {
+      table_kind_[0] = rand_int(0, kTableKinds - 1);
       write_table(0, make_table(table_kind_[0]));
     }
     job.copy = copies_ > 1 ? copy : 0;
@@ -938,8 +962,9 @@ bool make_knobs(const std::string &test, Knobs &k) {
     k.p_reset = 0.05;
     k.p_valid = 0.8;
     k.p_ready = 0.8;
-  } else if (test == "accuracy") {
+  } else if (test == "accuracy" || test == "accuracy_any_filter") {
     k.accuracy = true;
+    k.any_filter = test == "accuracy_any_filter";
     k.p_valid = 0.9;
     k.p_ready = 0.9;
   } else {
