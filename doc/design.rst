@@ -35,7 +35,7 @@ Units
      - 2
      - graphics layer: a two-word consumer FIFO, ``mdp_unpack`` at two pixels per beat and the output stage
    * - ``mdp_unpack``
-     - ``mdp_unpack*.sv``, ``mdp_upsample.sv``
+     - ``mdp_unpack*.sv``, ``mdp_csc_upsample.sv``
      - 2 (4 when the video layers exist)
      - byte alignment, format decoding, CLUT, chroma upsampling for the video layers at eight pixels per beat
    * - ``mdp_blend``

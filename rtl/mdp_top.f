@@ -21,7 +21,7 @@ rtl/mdp_ram_1p.sv
 rtl/mdp_ram_1r1w.sv
 rtl/mdp_unpack_rgb.sv
 rtl/mdp_unpack_align.sv
-rtl/mdp_upsample.sv
+rtl/mdp_csc_upsample.sv
 rtl/mdp_unpack.sv
 rtl/mdp_layer_fifo.sv
 rtl/mdp_layer_out.sv

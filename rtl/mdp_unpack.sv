@@ -463,7 +463,7 @@ module mdp_unpack
       end
     end
 
-    mdp_upsample u_upsample (
+    mdp_csc_upsample u_upsample (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_start      (i_start),

@@ -1,6 +1,6 @@
 // Chroma upsampler
 
-module mdp_upsample
+module mdp_csc_upsample
   import mdp_pkg::*;
 #(
     localparam int unsigned SLOTS    = VIDEO_PPC / 2 + 1,
