@@ -3,9 +3,10 @@
 module mdp_layer
   import mdp_pkg::*;
 #(
-    parameter int unsigned LAYER_INDEX = LAYER_G0,
-    parameter bit          IS_VIDEO    = 1'b0,
-    parameter int unsigned FIFO_WORDS  = 8
+    parameter  int unsigned LAYER_INDEX = LAYER_G0,
+    parameter  bit          IS_VIDEO    = 1'b0,
+    parameter  int unsigned FIFO_WORDS  = 8,
+    localparam int unsigned PLANES      = IS_VIDEO ? 2 : 1
 ) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
@@ -13,11 +14,12 @@ module mdp_layer
     input  logic                                              i_start,
     input  logic                                              i_field,
     input  logic                                              i_hit,
-    input  logic                                              i_pb_valid,
+    input  logic       [          PLANES-1:0]                 i_pb_valid,
     input  logic       [PBUF_GRANT_WORDS-1:0]                 i_pb_wvalid,
     input  logic       [PBUF_GRANT_WORDS-1:0][AXI_DATA_W-1:0] i_pb_data,
-    output logic                                              o_pb_room,
+    output logic       [          PLANES-1:0]                 o_pb_room,
     input  clut_wr_t                                          i_clut_wr,
+    input  scoef_wr_t                                         i_scoef_wr,
     output logic                                              o_valid,
     input  logic                                              i_ready,
     output beat_t                                             o_beat
@@ -42,10 +44,10 @@ module mdp_layer
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_start),
-      .i_push_valid (i_pb_valid),
+      .i_push_valid (i_pb_valid[0]),
       .i_push_wvalid(i_pb_wvalid),
       .i_push_data  (i_pb_data),
-      .o_room       (o_pb_room),
+      .o_room       (o_pb_room[0]),
       .o_valid      (word_valid),
       .i_ready      (word_ready),
       .o_word       (word)
@@ -55,6 +57,7 @@ module mdp_layer
   if (!IS_VIDEO) begin : g_graphics
     logic   chroma_ready_unused;
     vbeat_t vbeat_unused;
+    logic   scoef_unused;
 
     mdp_unpack #(
         .OUT_PPC(PPC)
@@ -73,10 +76,91 @@ module mdp_layer
         .o_beat      (window_beat),
         .o_vbeat     (vbeat_unused)
     );
+
+    assign scoef_unused = ^i_scoef_wr;
   end else begin : g_video
-    // The video input side (eight pixels a clock, chroma upsampling, scaler
-    // and matrix) is not part of this build.
-    $error("mdp_layer: the video pipeline is not available");
+    logic                    chroma_valid;
+    logic                    chroma_ready;
+    logic   [AXI_DATA_W-1:0] chroma;
+    logic                    vbeat_valid;
+    logic                    vbeat_ready;
+    vbeat_t                  vbeat;
+    beat_t                   beat_unused;
+    logic                    pair_valid;
+    logic                    pair_ready;
+    beat_t                   pair_beat;
+    logic                    yuv;
+    logic                    scoef_unused;
+
+    // Buffer the chroma plane
+    mdp_layer_fifo #(
+        .WORDS(FIFO_WORDS)
+    ) u_chroma_fifo (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (i_start),
+        .i_push_valid (i_pb_valid[1]),
+        .i_push_wvalid(i_pb_wvalid),
+        .i_push_data  (i_pb_data),
+        .o_room       (o_pb_room[1]),
+        .o_valid      (chroma_valid),
+        .i_ready      (chroma_ready),
+        .o_word       (chroma)
+    );
+
+    // Unpack and upsample eight pixels a beat
+    mdp_unpack #(
+        .OUT_PPC(VIDEO_PPC)
+    ) u_unpack (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_cfg       (i_cfg),
+        .i_start     (i_start),
+        .i_field     (i_field),
+        .i_word_valid({chroma_valid, word_valid}),
+        .o_word_ready({chroma_ready, word_ready}),
+        .i_word      ({chroma, word}),
+        .i_clut_wr   (i_clut_wr),
+        .o_valid     (vbeat_valid),
+        .i_ready     (vbeat_ready),
+        .o_beat      (beat_unused),
+        .o_vbeat     (vbeat)
+    );
+
+    // Split into pixel pairs
+    mdp_layer_gearbox u_gearbox (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_start  (i_start),
+        .i_premult(i_cfg.premult),
+        .i_valid  (vbeat_valid),
+        .o_ready  (vbeat_ready),
+        .i_beat   (vbeat),
+        .o_valid  (pair_valid),
+        .i_ready  (pair_ready),
+        .o_beat   (pair_beat)
+    );
+
+    assign scoef_unused = ^i_scoef_wr;
+
+    // Map the range and convert the color
+    assign yuv = (i_cfg.fmt >= FMT_UYVY) && (i_cfg.fmt <= FMT_P010);
+
+    mdp_csc u_csc (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_start    (i_start),
+        .i_enable   (i_cfg.csc_en),
+        .i_range_en (yuv),
+        .i_csc      (i_cfg.csc),
+        .i_range_map(i_cfg.range_map),
+        .i_valid    (pair_valid),
+        .o_ready    (pair_ready),
+        .i_beat     (pair_beat),
+        .o_valid    (window_valid),
+        .i_ready    (window_ready),
+        .o_beat     (window_beat)
+    );
   end
 
   // Align to the screen and fill after a hit

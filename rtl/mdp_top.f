@@ -25,6 +25,8 @@ rtl/mdp_csc_upsample.sv
 rtl/mdp_unpack.sv
 rtl/mdp_layer_fifo.sv
 rtl/mdp_layer_out.sv
+rtl/mdp_layer_gearbox.sv
+rtl/mdp_csc.sv
 rtl/mdp_layer.sv
 rtl/mdp_blend_walk.sv
 rtl/mdp_blend_source.sv

@@ -127,11 +127,11 @@ module mdp_top
   logic       [     NUM_OUTPUTS-1:0][   COORD_W-1:0] tap_line;
   logic       [     NUM_OUTPUTS-1:0][   COORD_W-1:0] tap_pair;
 
-  // Hold what only the monitor, write-back and video layers will use
+  // Hold what only the monitor and write-back will use
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                              unused;
-  assign unused = ^{i_awready, i_wready, i_bid, i_bresp, i_bvalid, wb_cfg, scoef_wr,
-                    starved, pb_valid[NUM_PLANES-1:NUM_GFX], tap_port_cfg, tap_frame_pulse,
+  assign unused = ^{i_awready, i_wready, i_bid, i_bresp, i_bvalid, wb_cfg, scoef_wr[NUM_SCALERS-1],
+                    starved, tap_port_cfg, tap_frame_pulse,
                     tap_active, tap_line, tap_pair};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -288,16 +288,38 @@ module mdp_top
         .i_pb_data  (pb_data),
         .o_pb_room  (pb_room[g]),
         .i_clut_wr  (clut_wr[g]),
+        .i_scoef_wr ('0),
         .o_valid    (layer_valid[g]),
         .i_ready    (layer_ready[g]),
         .o_beat     (layer_beat[g])
     );
   end
 
-  // Video layers are not built yet: their planes never take data and they emit nothing
-  assign pb_room[NUM_PLANES-1:NUM_GFX] = '0;
-  assign layer_valid[NUM_LAYERS-1:NUM_GFX] = '0;
-  assign layer_beat[NUM_LAYERS-1:NUM_GFX] = '0;
+  // Video layers, each with a luma and a chroma plane
+  for (genvar v = NUM_GFX; v < NUM_LAYERS; v++) begin : g_video
+    localparam int unsigned LUMA = PLANE_V0_LUMA + 2 * (v - LAYER_V0);
+
+    mdp_layer #(
+        .LAYER_INDEX(v),
+        .IS_VIDEO   (1'b1)
+    ) u_layer (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_cfg      (layer_cfg[v]),
+        .i_start    (layer_start[v]),
+        .i_field    (layer_field[v]),
+        .i_hit      (layer_hit[v]),
+        .i_pb_valid (pb_valid[LUMA+:2]),
+        .i_pb_wvalid(pb_wvalid),
+        .i_pb_data  (pb_data),
+        .o_pb_room  (pb_room[LUMA+:2]),
+        .i_clut_wr  ('0),
+        .i_scoef_wr (scoef_wr[v-LAYER_V0]),
+        .o_valid    (layer_valid[v]),
+        .i_ready    (layer_ready[v]),
+        .o_beat     (layer_beat[v])
+    );
+  end
 
   // Route each layer's ready from the blender that owns it
   always_comb begin

@@ -54,6 +54,7 @@ module tb_layer;
       .i_pb_data  (pb_data),
       .o_pb_room  (pb_room),
       .i_clut_wr  (clut_wr),
+      .i_scoef_wr ('0),
       .o_valid    (out_valid),
       .i_ready    (out_ready),
       .o_beat     (out_beat)
