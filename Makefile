@@ -8,7 +8,7 @@ FILELIST := rtl/mdp_top.f
 WAIVERS := rtl/mdp_lint.vlt
 
 # Tops checked by lint and elab
-LINT_TOPS ?= mdp_top mdp_ram_1r1w mdp_scale
+LINT_TOPS ?= mdp_top mdp_ram_1r1w mdp_scale mdp_wb
 ELAB_TOPS ?= $(LINT_TOPS)
 
 # Runner options: JOBS parallel tests, TESTS name filter

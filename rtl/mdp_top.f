@@ -33,6 +33,16 @@ rtl/mdp_layer_out.sv
 rtl/mdp_layer_gearbox.sv
 rtl/mdp_csc.sv
 rtl/mdp_layer.sv
+rtl/mdp_wb_pkg.sv
+rtl/mdp_wb_ctrl.sv
+rtl/mdp_wb_source.sv
+rtl/mdp_wb_crop.sv
+rtl/mdp_wb_widen.sv
+rtl/mdp_wb_down.sv
+rtl/mdp_wb_pack.sv
+rtl/mdp_wb_fifo.sv
+rtl/mdp_wb_axi.sv
+rtl/mdp_wb.sv
 rtl/mdp_blend_walk.sv
 rtl/mdp_blend_source.sv
 rtl/mdp_blend_stage.sv

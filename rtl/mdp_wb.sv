@@ -4,130 +4,133 @@ module mdp_wb
   import mdp_pkg::*;
   import mdp_wb_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  wb_cfg_t                             i_cfg,
-    input  out_cfg_t   [       NUM_OUTPUTS-1:0] i_out_cfg,
-    input  layer_cfg_t [        NUM_LAYERS-1:0] i_layer_cfg,
-    input  scoef_wr_t                           i_scoef_wr,
-    input  logic                                i_copy_busy,
-    input  logic       [       NUM_OUTPUTS-1:0] i_frame_start,
-    input  logic       [       NUM_OUTPUTS-1:0] i_frame_field,
-    input  logic                                i_start,
-    input  logic       [       NUM_OUTPUTS-1:0] i_blend_valid,
-    input  logic       [       NUM_OUTPUTS-1:0] i_blend_ready,
-    input  beat_t      [       NUM_OUTPUTS-1:0] i_blend_beat,
-    input  logic       [        NUM_LAYERS-1:0] i_layer_valid,
-    output logic       [        NUM_LAYERS-1:0] o_layer_ready,
-    input  beat_t      [        NUM_LAYERS-1:0] i_layer_beat,
-    input  logic       [         AXI_QOS_W-1:0] i_qos_write,
-    output logic       [          AXI_ID_W-1:0] o_awid,
-    output logic       [        AXI_ADDR_W-1:0] o_awaddr,
-    output logic       [         AXI_LEN_W-1:0] o_awlen,
-    output logic       [                   2:0] o_awsize,
-    output logic       [                   1:0] o_awburst,
-    output logic                                o_awlock,
-    output logic       [                   3:0] o_awcache,
-    output logic       [                   2:0] o_awprot,
-    output logic       [         AXI_QOS_W-1:0] o_awqos,
-    output logic                                o_awvalid,
-    input  logic                                i_awready,
-    output logic       [        AXI_DATA_W-1:0] o_wdata,
-    output logic       [        AXI_STRB_W-1:0] o_wstrb,
-    output logic                                o_wlast,
-    output logic                                o_wvalid,
-    input  logic                                i_wready,
-    input  logic       [          AXI_ID_W-1:0] i_bid,
-    input  logic       [                   1:0] i_bresp,
-    input  logic                                i_bvalid,
-    output logic                                o_bready,
-    output logic                                o_busy,
-    output logic                                o_done,
-    output logic                                o_overflow,
-    output logic                                o_error,
-    output logic                                o_skip
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  wb_cfg_t                      i_cfg,
+    input  out_cfg_t   [NUM_OUTPUTS-1:0] i_out_cfg,
+    input  layer_cfg_t [ NUM_LAYERS-1:0] i_layer_cfg,
+    input  scoef_wr_t                    i_scoef_wr,
+    input  logic                         i_copy_busy,
+    input  logic       [NUM_OUTPUTS-1:0] i_frame_start,
+    input  logic       [NUM_OUTPUTS-1:0] i_frame_field,
+    input  logic                         i_start,
+    input  logic       [NUM_OUTPUTS-1:0] i_blend_valid,
+    input  logic       [NUM_OUTPUTS-1:0] i_blend_ready,
+    input  beat_t      [NUM_OUTPUTS-1:0] i_blend_beat,
+    input  logic       [ NUM_LAYERS-1:0] i_layer_valid,
+    output logic       [ NUM_LAYERS-1:0] o_layer_ready,
+    input  beat_t      [ NUM_LAYERS-1:0] i_layer_beat,
+    input  logic       [  AXI_QOS_W-1:0] i_qos_write,
+    output logic       [   AXI_ID_W-1:0] o_awid,
+    output logic       [ AXI_ADDR_W-1:0] o_awaddr,
+    output logic       [  AXI_LEN_W-1:0] o_awlen,
+    output logic       [            2:0] o_awsize,
+    output logic       [            1:0] o_awburst,
+    output logic                         o_awlock,
+    output logic       [            3:0] o_awcache,
+    output logic       [            2:0] o_awprot,
+    output logic       [  AXI_QOS_W-1:0] o_awqos,
+    output logic                         o_awvalid,
+    input  logic                         i_awready,
+    output logic       [ AXI_DATA_W-1:0] o_wdata,
+    output logic       [ AXI_STRB_W-1:0] o_wstrb,
+    output logic                         o_wlast,
+    output logic                         o_wvalid,
+    input  logic                         i_wready,
+    input  logic       [   AXI_ID_W-1:0] i_bid,
+    input  logic       [            1:0] i_bresp,
+    input  logic                         i_bvalid,
+    output logic                         o_bready,
+    output logic                         o_busy,
+    output logic                         o_done,
+    output logic                         o_overflow,
+    output logic                         o_error,
+    output logic                         o_skip
 );
 
   // Frame settings
-  wb_cfg_t                   cfg;
-  logic                      copy;
-  logic                      interlaced;
-  logic      [COORD_W-1:0]   src_w;
-  logic      [COORD_W-1:0]   src_h;
-  logic      [COORD_W-1:0]   width;
-  logic      [COORD_W-1:0]   height;
-  logic signed [PHASE_W-1:0] vphase1;
-  logic                      clear;
-  logic                      capture;
-  logic                      drop;
-  logic                      alloc_en;
-  logic                      issue_en;
-  logic                      flush;
+  // The enable and size fields of the latched bank act in the frame control
+  /* verilator lint_off UNUSEDSIGNAL */
+  wb_cfg_t                           cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              copy;
+  logic                              interlaced;
+  logic        [        COORD_W-1:0] src_w;
+  logic        [        COORD_W-1:0] src_h;
+  logic        [        COORD_W-1:0] width;
+  logic        [        COORD_W-1:0] height;
+  logic signed [        PHASE_W-1:0] vphase1;
+  logic                              clear;
+  logic                              capture;
+  logic                              drop;
+  logic                              alloc_en;
+  logic                              issue_en;
+  logic                              flush;
 
   // Source
-  logic                      src_valid;
-  logic                      src_ready;
-  beat_t                     src_beat;
-  logic                      src_eof;
-  logic                      overflow;
+  logic                              src_valid;
+  logic                              src_ready;
+  beat_t                             src_beat;
+  logic                              src_eof;
+  logic                              overflow;
 
   // Direct path
-  logic                      crop_in_valid;
-  logic                      crop_in_ready;
-  logic                      crop_valid;
-  logic                      crop_ready;
-  beat_t                     crop_beat;
+  logic                              crop_in_valid;
+  logic                              crop_in_ready;
+  logic                              crop_valid;
+  logic                              crop_ready;
+  beat_t                             crop_beat;
 
   // Scaled path
-  logic                      widen_in_valid;
-  logic                      widen_in_ready;
-  logic                      widen_valid;
-  logic                      widen_ready;
-  vbeat_t                    widen_beat;
-  logic                      scale_valid;
-  logic                      scale_ready;
-  beat_t                     scale_beat;
-  logic                      scale_start;
-  logic                      restart_r;
-  logic                      hold;
-  logic      [1:0]           fed_fields_r;
-  logic      [1:0]           scaled_fields_r;
-  logic signed [PHASE_W-1:0] vphase;
+  logic                              widen_in_valid;
+  logic                              widen_in_ready;
+  logic                              widen_valid;
+  logic                              widen_ready;
+  vbeat_t                            widen_beat;
+  logic                              scale_valid;
+  logic                              scale_ready;
+  beat_t                             scale_beat;
+  logic                              scale_start;
+  logic                              restart_r;
+  logic                              hold;
+  logic        [                1:0] fed_fields_r;
+  logic        [                1:0] scaled_fields_r;
+  logic signed [        PHASE_W-1:0] vphase;
 
   // Matrix, downsampling and packing
-  logic                      csc_in_valid;
-  logic                      csc_in_ready;
-  beat_t                     csc_in_beat;
-  logic                      csc_valid;
-  logic                      csc_ready;
-  beat_t                     csc_beat;
-  logic                      down_valid;
-  logic                      down_ready;
-  wb_pair_t                  down_pair;
+  logic                              csc_in_valid;
+  logic                              csc_in_ready;
+  beat_t                             csc_in_beat;
+  logic                              csc_valid;
+  logic                              csc_ready;
+  beat_t                             csc_beat;
+  logic                              down_valid;
+  logic                              down_ready;
+  wb_pair_t                          down_pair;
 
   // Write FIFO and AXI
-  logic                      room;
-  logic      [WB_FIFO_AW-1:0] alloc_slot;
-  logic                      alloc;
-  logic                      alloc_plane;
-  wb_burst_t                 alloc_burst;
-  logic                      write;
-  logic                      write_plane;
-  logic      [WB_FIFO_AW-1:0] write_slot;
-  wb_word_t                  write_word;
-  logic                      pack_done;
-  logic                      burst_valid;
-  logic                      burst_ready;
-  wb_burst_t                 burst;
-  logic                      release_burst;
-  logic [WB_BEAT_INDEX_W-1:0] release_len;
-  logic                      word_valid;
-  logic                      word_ready;
-  wb_word_t                  word;
-  logic                      words_owed;
-  logic                      fifo_empty;
-  logic                      bus_error;
-  logic                      axi_idle;
+  logic                              room;
+  logic        [     WB_FIFO_AW-1:0] alloc_slot;
+  logic                              alloc;
+  logic                              alloc_plane;
+  wb_burst_t                         alloc_burst;
+  logic                              write;
+  logic                              write_plane;
+  logic        [     WB_FIFO_AW-1:0] write_slot;
+  wb_word_t                          write_word;
+  logic                              pack_done;
+  logic                              burst_valid;
+  logic                              burst_ready;
+  wb_burst_t                         burst;
+  logic                              release_burst;
+  logic        [WB_BEAT_INDEX_W-1:0] release_len;
+  logic                              word_valid;
+  logic                              word_ready;
+  wb_word_t                          word;
+  logic                              words_owed;
+  logic                              fifo_empty;
+  logic                              bus_error;
+  logic                              axi_idle;
 
   // Frame control
   mdp_wb_ctrl u_ctrl (
@@ -249,32 +252,32 @@ module mdp_wb
   mdp_scale #(
       .COPIES(2)
   ) u_scale (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (scale_start),
-      .i_copy    (copy),
-      .i_src_w   (src_w),
-      .i_src_h   (src_h),
-      .i_out_w   (width),
-      .i_out_h   (height),
-      .i_hphase  (cfg.hphase),
-      .i_vphase  (vphase),
-      .i_hstep   (cfg.hstep),
-      .i_vstep   (cfg.vstep),
-      .i_coef_wr (i_scoef_wr),
-      .i_valid   (widen_valid),
-      .o_ready   (widen_ready),
-      .i_beat    (widen_beat),
-      .o_valid   (scale_valid),
-      .i_ready   (scale_ready),
-      .o_beat    (scale_beat)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (scale_start),
+      .i_copy   (copy),
+      .i_src_w  (src_w),
+      .i_src_h  (src_h),
+      .i_out_w  (width),
+      .i_out_h  (height),
+      .i_hphase (cfg.hphase),
+      .i_vphase (vphase),
+      .i_hstep  (cfg.hstep),
+      .i_vstep  (cfg.vstep),
+      .i_coef_wr(i_scoef_wr),
+      .i_valid  (widen_valid),
+      .o_ready  (widen_ready),
+      .i_beat   (widen_beat),
+      .o_valid  (scale_valid),
+      .i_ready  (scale_ready),
+      .o_beat   (scale_beat)
   );
 
   // Join the two paths
   assign csc_in_valid = cfg.scale_en ? scale_valid : crop_valid;
-  assign csc_in_beat = cfg.scale_en ? scale_beat : crop_beat;
-  assign scale_ready = cfg.scale_en && csc_in_ready;
-  assign crop_ready = !cfg.scale_en && csc_in_ready;
+  assign csc_in_beat  = cfg.scale_en ? scale_beat : crop_beat;
+  assign scale_ready  = cfg.scale_en && csc_in_ready;
+  assign crop_ready   = !cfg.scale_en && csc_in_ready;
 
   mdp_csc u_csc (
       .i_clk      (i_clk),

@@ -4,44 +4,44 @@ module mdp_wb_axi
   import mdp_pkg::*;
   import mdp_wb_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_issue_en,
-    input  logic      [            15:0] i_idle_cycles,
-    input  logic      [   AXI_QOS_W-1:0] i_qos,
-    input  logic                         i_burst_valid,
-    output logic                         o_burst_ready,
-    input  wb_burst_t                    i_burst,
-    output logic                         o_release,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_issue_en,
+    input  logic      [               15:0] i_idle_cycles,
+    input  logic      [      AXI_QOS_W-1:0] i_qos,
+    input  logic                            i_burst_valid,
+    output logic                            o_burst_ready,
+    input  wb_burst_t                       i_burst,
+    output logic                            o_release,
     output logic      [WB_BEAT_INDEX_W-1:0] o_release_len,
-    input  logic                         i_word_valid,
-    output logic                         o_word_ready,
-    input  wb_word_t                     i_word,
-    output logic      [    AXI_ID_W-1:0] o_awid,
-    output logic      [  AXI_ADDR_W-1:0] o_awaddr,
-    output logic      [   AXI_LEN_W-1:0] o_awlen,
-    output logic      [             2:0] o_awsize,
-    output logic      [             1:0] o_awburst,
-    output logic                         o_awlock,
-    output logic      [             3:0] o_awcache,
-    output logic      [             2:0] o_awprot,
-    output logic      [   AXI_QOS_W-1:0] o_awqos,
-    output logic                         o_awvalid,
-    input  logic                         i_awready,
-    output logic      [  AXI_DATA_W-1:0] o_wdata,
-    output logic      [  AXI_STRB_W-1:0] o_wstrb,
-    output logic                         o_wlast,
-    output logic                         o_wvalid,
-    input  logic                         i_wready,
+    input  logic                            i_word_valid,
+    output logic                            o_word_ready,
+    input  wb_word_t                        i_word,
+    output logic      [       AXI_ID_W-1:0] o_awid,
+    output logic      [     AXI_ADDR_W-1:0] o_awaddr,
+    output logic      [      AXI_LEN_W-1:0] o_awlen,
+    output logic      [                2:0] o_awsize,
+    output logic      [                1:0] o_awburst,
+    output logic                            o_awlock,
+    output logic      [                3:0] o_awcache,
+    output logic      [                2:0] o_awprot,
+    output logic      [      AXI_QOS_W-1:0] o_awqos,
+    output logic                            o_awvalid,
+    input  logic                            i_awready,
+    output logic      [     AXI_DATA_W-1:0] o_wdata,
+    output logic      [     AXI_STRB_W-1:0] o_wstrb,
+    output logic                            o_wlast,
+    output logic                            o_wvalid,
+    input  logic                            i_wready,
     // Responses are matched by count, not by ID
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [    AXI_ID_W-1:0] i_bid,
+    input  logic      [       AXI_ID_W-1:0] i_bid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [             1:0] i_bresp,
-    input  logic                         i_bvalid,
-    output logic                         o_bready,
-    output logic                         o_error,
-    output logic                         o_idle
+    input  logic      [                1:0] i_bresp,
+    input  logic                            i_bvalid,
+    output logic                            o_bready,
+    output logic                            o_error,
+    output logic                            o_idle
 );
 
   localparam logic [WB_OUTSTANDING_W-1:0] MAX_WRITES = WB_OUTSTANDING_W'(WB_MAX_WRITES);
@@ -51,11 +51,11 @@ module mdp_wb_axi
   logic                        w_done;
   logic                        b_done;
   logic                        awvalid_r;
-  logic [WB_WORD_ADDR_W-1:0]   awaddr_r;
-  logic [WB_BEAT_INDEX_W-1:0]  awlen_r;
-  logic [AXI_QOS_W-1:0]        awqos_r;
+  logic [  WB_WORD_ADDR_W-1:0] awaddr_r;
+  logic [ WB_BEAT_INDEX_W-1:0] awlen_r;
+  logic [       AXI_QOS_W-1:0] awqos_r;
   logic [WB_OUTSTANDING_W-1:0] outstanding_r;
-  logic [15:0]                 idle_r;
+  logic [                15:0] idle_r;
 
   // Present a complete burst
   // Every burst presented counts as outstanding, so the limit also holds
@@ -118,8 +118,8 @@ module mdp_wb_axi
 
   // Count responses
   assign o_bready = i_rst_n;
-  assign b_done = i_bvalid && o_bready && (outstanding_r != '0);
-  assign o_error = b_done && (i_bresp != AXI_RESP_OKAY);
+  assign b_done   = i_bvalid && o_bready && (outstanding_r != '0);
+  assign o_error  = b_done && (i_bresp != AXI_RESP_OKAY);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,15 +133,15 @@ module mdp_wb_axi
 
   // Protocol checks
 `ifndef SYNTHESIS
-  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned TALLY_W = 32;
   localparam int unsigned RING_W = $clog2(WB_MAX_WRITES);
 
-  logic [COUNT_W-1:0] aw_beats_r;
-  logic [COUNT_W-1:0] aw_bursts_r;
-  logic [COUNT_W-1:0] w_beats_r;
-  logic [COUNT_W-1:0] w_bursts_r;
-  logic [COUNT_W-1:0] b_count_r;
-  logic [COUNT_W-1:0] burst_end_r[WB_MAX_WRITES];
+  logic [TALLY_W-1:0] aw_beats_r;
+  logic [TALLY_W-1:0] aw_bursts_r;
+  logic [TALLY_W-1:0] w_beats_r;
+  logic [TALLY_W-1:0] w_bursts_r;
+  logic [TALLY_W-1:0] b_count_r;
+  logic [TALLY_W-1:0] burst_end_r [WB_MAX_WRITES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,9 +152,9 @@ module mdp_wb_axi
       b_count_r   <= '0;
     end else begin
       if (aw_done) begin
-        aw_beats_r  <= aw_beats_r + COUNT_W'(o_awlen) + 1'b1;
+        aw_beats_r <= aw_beats_r + TALLY_W'(o_awlen) + 1'b1;
         aw_bursts_r <= aw_bursts_r + 1'b1;
-        burst_end_r[aw_bursts_r[RING_W-1:0]] <= aw_beats_r + COUNT_W'(o_awlen) + 1'b1;
+        burst_end_r[aw_bursts_r[RING_W-1:0]] <= aw_beats_r + TALLY_W'(o_awlen) + 1'b1;
       end
       if (w_done) begin
         w_beats_r <= w_beats_r + 1'b1;
@@ -170,11 +170,21 @@ module mdp_wb_axi
 
   // Address and data hold while stalled
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid && !i_awready |=> o_awvalid && $stable(o_awaddr) && $stable(o_awlen) &&
-      $stable(o_awqos));
+      o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awaddr
+  ) && $stable(
+      o_awlen
+  ) && $stable(
+      o_awqos
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wstrb) &&
-      $stable(o_wlast));
+      o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wstrb
+  ) && $stable(
+      o_wlast
+  ));
 
   // Bursts stay within one 128-byte block
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -188,8 +198,7 @@ module mdp_wb_axi
       o_wvalid |-> o_wlast == (w_beats_r + 1'b1 == burst_end_r[w_bursts_r[RING_W-1:0]]));
 
   // A response only for a burst whose data has gone
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bvalid |-> b_count_r < w_bursts_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> b_count_r < w_bursts_r);
 `endif
 
 endmodule

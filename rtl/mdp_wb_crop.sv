@@ -3,30 +3,30 @@
 module mdp_wb_crop
   import mdp_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_clear,
-    input  logic [COORD_W-1:0] i_w,
-    input  logic [COORD_W-1:0] i_h,
-    input  logic               i_valid,
-    output logic               o_ready,
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_clear,
+    input  logic  [COORD_W-1:0] i_w,
+    input  logic  [COORD_W-1:0] i_h,
+    input  logic                i_valid,
+    output logic                o_ready,
     // Only the field flags of the source are used, the kept window sets the rest
     /* verilator lint_off UNUSEDSIGNAL */
-    input  beat_t              i_beat,
+    input  beat_t               i_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic               o_valid,
-    input  logic               i_ready,
-    output beat_t              o_beat
+    output logic                o_valid,
+    input  logic                i_ready,
+    output beat_t               o_beat
 );
 
-  logic [COORD_W-1:0] pair_r;
-  logic [COORD_W-1:0] row_r;
-  logic [COORD_W-1:0] last_pair;
-  logic               take;
-  logic               keep;
-  logic               at_last;
-  logic               out_valid_r;
-  beat_t              out_beat_r;
+  logic  [COORD_W-1:0] pair_r;
+  logic  [COORD_W-1:0] row_r;
+  logic  [COORD_W-1:0] last_pair;
+  logic                take;
+  logic                keep;
+  logic                at_last;
+  logic                out_valid_r;
+  beat_t               out_beat_r;
 
   // Locate the pair in the source
   assign last_pair = (i_w - 1'b1) >> 1;

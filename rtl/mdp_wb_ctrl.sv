@@ -4,45 +4,45 @@ module mdp_wb_ctrl
   import mdp_pkg::*;
   import mdp_wb_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  wb_cfg_t                             i_cfg,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  wb_cfg_t                       i_cfg,
     // Only the enable, interlace and size of an output are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  out_cfg_t   [       NUM_OUTPUTS-1:0] i_out_cfg,
-    input  layer_cfg_t [        NUM_LAYERS-1:0] i_layer_cfg,
-    input  scoef_wr_t                           i_scoef_wr,
+    input  out_cfg_t    [NUM_OUTPUTS-1:0] i_out_cfg,
+    input  layer_cfg_t  [ NUM_LAYERS-1:0] i_layer_cfg,
+    input  scoef_wr_t                     i_scoef_wr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                i_copy_busy,
-    input  logic       [       NUM_OUTPUTS-1:0] i_frame_start,
-    input  logic       [       NUM_OUTPUTS-1:0] i_frame_field,
-    input  logic                                i_start,
-    input  logic                                i_src_eof,
-    input  logic                                i_overflow,
-    input  logic                                i_bus_error,
-    input  logic                                i_pack_done,
-    input  logic                                i_fifo_empty,
-    input  logic                                i_axi_idle,
-    input  logic                                i_words_owed,
-    output wb_cfg_t                             o_cfg,
-    output logic                                o_copy,
-    output logic                                o_interlaced,
-    output logic       [           COORD_W-1:0] o_src_w,
-    output logic       [           COORD_W-1:0] o_src_h,
-    output logic       [           COORD_W-1:0] o_w,
-    output logic       [           COORD_W-1:0] o_h,
-    output logic signed [          PHASE_W-1:0] o_vphase1,
-    output logic                                o_clear,
-    output logic                                o_capture,
-    output logic                                o_drop,
-    output logic                                o_alloc_en,
-    output logic                                o_issue_en,
-    output logic                                o_flush,
-    output logic                                o_busy,
-    output logic                                o_done,
-    output logic                                o_overflow,
-    output logic                                o_error,
-    output logic                                o_skip
+    input  logic                          i_copy_busy,
+    input  logic        [NUM_OUTPUTS-1:0] i_frame_start,
+    input  logic        [NUM_OUTPUTS-1:0] i_frame_field,
+    input  logic                          i_start,
+    input  logic                          i_src_eof,
+    input  logic                          i_overflow,
+    input  logic                          i_bus_error,
+    input  logic                          i_pack_done,
+    input  logic                          i_fifo_empty,
+    input  logic                          i_axi_idle,
+    input  logic                          i_words_owed,
+    output wb_cfg_t                       o_cfg,
+    output logic                          o_copy,
+    output logic                          o_interlaced,
+    output logic        [    COORD_W-1:0] o_src_w,
+    output logic        [    COORD_W-1:0] o_src_h,
+    output logic        [    COORD_W-1:0] o_w,
+    output logic        [    COORD_W-1:0] o_h,
+    output logic signed [    PHASE_W-1:0] o_vphase1,
+    output logic                          o_clear,
+    output logic                          o_capture,
+    output logic                          o_drop,
+    output logic                          o_alloc_en,
+    output logic                          o_issue_en,
+    output logic                          o_flush,
+    output logic                          o_busy,
+    output logic                          o_done,
+    output logic                          o_overflow,
+    output logic                          o_error,
+    output logic                          o_skip
 );
 
   typedef enum logic [2:0] {
@@ -55,40 +55,40 @@ module mdp_wb_ctrl
 
   localparam logic [COORD_W-1:0] MAX_W = COORD_W'(WB_MAX_WIDTH);
 
-  state_e                      state_r;
-  state_e                      state_nxt;
-  logic                        field_r;
-  logic                        empty_r;
-  logic                        latest_copy_r;
-  wb_cfg_t                     cfg_r;
-  logic                        copy_r;
-  logic                        interlaced_r;
-  logic [COORD_W-1:0]          src_w_r;
-  logic [COORD_W-1:0]          src_h_r;
-  logic [COORD_W-1:0]          w_r;
-  logic [COORD_W-1:0]          h_r;
-  logic signed [PHASE_W-1:0]   vphase1_r;
+  state_e                    state_r;
+  state_e                    state_nxt;
+  logic                      field_r;
+  logic                      empty_r;
+  logic                      latest_copy_r;
+  wb_cfg_t                   cfg_r;
+  logic                      copy_r;
+  logic                      interlaced_r;
+  logic        [COORD_W-1:0] src_w_r;
+  logic        [COORD_W-1:0] src_h_r;
+  logic        [COORD_W-1:0] w_r;
+  logic        [COORD_W-1:0] h_r;
+  logic signed [PHASE_W-1:0] vphase1_r;
 
-  logic                        from_blend;
-  logic                        source_ok;
-  logic                        start0;
-  logic                        start1;
-  logic                        frame_in;
-  logic                        interlaced_in;
-  logic [COORD_W-1:0]          src_w_in;
-  logic [COORD_W-1:0]          src_h_in;
-  logic [COORD_W-1:0]          w_in;
-  logic [COORD_W-1:0]          h_in;
-  logic                        accept;
-  logic                        field_ends;
-  logic                        frame_ends;
-  logic                        cut;
-  logic                        resume;
-  logic                        skip_nxt;
-  logic                        overflow_nxt;
-  logic                        error_nxt;
-  logic                        done_nxt;
-  logic                        flush_nxt;
+  logic                      from_blend;
+  logic                      source_ok;
+  logic                      start0;
+  logic                      start1;
+  logic                      frame_in;
+  logic                      interlaced_in;
+  logic        [COORD_W-1:0] src_w_in;
+  logic        [COORD_W-1:0] src_h_in;
+  logic        [COORD_W-1:0] w_in;
+  logic        [COORD_W-1:0] h_in;
+  logic                      accept;
+  logic                      field_ends;
+  logic                      frame_ends;
+  logic                      cut;
+  logic                      resume;
+  logic                      skip_nxt;
+  logic                      overflow_nxt;
+  logic                      error_nxt;
+  logic                      done_nxt;
+  logic                      flush_nxt;
 
   // Follow the coefficient copies
   always_ff @(posedge i_clk) begin
@@ -269,11 +269,11 @@ module mdp_wb_ctrl
   assign o_vphase1    = vphase1_r;
 
   // Steer the datapath
-  assign o_capture  = state_r == S_RUN;
-  assign o_drop     = empty_r;
-  assign o_alloc_en = (state_r == S_RUN) || (state_r == S_WAIT_FIELD1) || (state_r == S_DRAIN);
-  assign o_issue_en = o_alloc_en;
-  assign o_busy     = state_r != S_IDLE;
+  assign o_capture    = state_r == S_RUN;
+  assign o_drop       = empty_r;
+  assign o_alloc_en   = (state_r == S_RUN) || (state_r == S_WAIT_FIELD1) || (state_r == S_DRAIN);
+  assign o_issue_en   = o_alloc_en;
+  assign o_busy       = state_r != S_IDLE;
 
   // The frame starts only from idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |-> state_r == S_RUN ||

@@ -4,50 +4,53 @@ module mdp_wb_down
   import mdp_pkg::*;
   import mdp_wb_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_clear,
-    input  wb_chroma_e         i_chroma,
-    input  logic [COORD_W-1:0] i_h,
-    input  logic               i_valid,
-    output logic               o_ready,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_clear,
+    input  wb_chroma_e               i_chroma,
+    input  logic       [COORD_W-1:0] i_h,
+    input  logic                     i_valid,
+    output logic                     o_ready,
     // Premultiplication is not kept in memory
     /* verilator lint_off UNUSEDSIGNAL */
-    input  beat_t              i_beat,
+    input  beat_t                    i_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic               o_valid,
-    input  logic               i_ready,
-    output wb_pair_t           o_pair
+    output logic                     o_valid,
+    input  logic                     i_ready,
+    output wb_pair_t                 o_pair
 );
 
   localparam int unsigned PAIRS = WB_MAX_WIDTH / PPC;
   localparam int unsigned PAIR_W = $clog2(PAIRS);
   localparam int unsigned QUAD_W = WB_SUM_W + 1;
 
-  logic                       advance;
-  logic                       take;
-  logic [        PAIR_W-1:0]  pair_r;
-  logic [       COORD_W-1:0]  row_r;
-  logic                       odd_row;
-  logic                       last_row;
-  logic [COMP_W-1:0]          right_cb;
-  logic [COMP_W-1:0]          right_cr;
-  logic [      WB_SUM_W-1:0]  sum_cb;
-  logic [      WB_SUM_W-1:0]  sum_cr;
-  logic                       ram_en;
-  logic [  2*WB_SUM_W-1:0]    ram_rdata;
+  logic                      advance;
+  logic                      take;
+  logic     [    PAIR_W-1:0] pair_r;
+  logic     [   COORD_W-1:0] row_r;
+  logic                      odd_row;
+  logic                      last_row;
+  logic     [    COMP_W-1:0] right_cb;
+  logic     [    COMP_W-1:0] right_cr;
+  logic     [  WB_SUM_W-1:0] sum_cb;
+  logic     [  WB_SUM_W-1:0] sum_cr;
+  logic                      ram_en;
+  logic     [2*WB_SUM_W-1:0] ram_rdata;
 
-  logic                       mid_valid_r;
-  beat_t                      mid_beat_r;
-  logic [      WB_SUM_W-1:0]  mid_cb_r;
-  logic [      WB_SUM_W-1:0]  mid_cr_r;
-  logic                       mid_quad_r;
-  logic                       mid_chroma_r;
+  logic                      mid_valid_r;
+  // Premultiplication is not kept in memory
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_t                     mid_beat_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [  WB_SUM_W-1:0] mid_cb_r;
+  logic     [  WB_SUM_W-1:0] mid_cr_r;
+  logic                      mid_quad_r;
+  logic                      mid_chroma_r;
 
-  logic [        QUAD_W-1:0]  quad_cb;
-  logic [        QUAD_W-1:0]  quad_cr;
-  logic                       out_valid_r;
-  wb_pair_t                   out_pair_r;
+  logic     [    QUAD_W-1:0] quad_cb;
+  logic     [    QUAD_W-1:0] quad_cr;
+  logic                      out_valid_r;
+  wb_pair_t                  out_pair_r;
 
   assign advance = !out_valid_r || i_ready;
   assign o_ready = advance;
@@ -74,13 +77,13 @@ module mdp_wb_down
   // Sum each pair, repeating the last pixel of an odd row
   assign right_cb = i_beat.pv[1] ? i_beat.pix[1].c2 : i_beat.pix[0].c2;
   assign right_cr = i_beat.pv[1] ? i_beat.pix[1].c0 : i_beat.pix[0].c0;
-  assign sum_cb = WB_SUM_W'(i_beat.pix[0].c2) + WB_SUM_W'(right_cb);
-  assign sum_cr = WB_SUM_W'(i_beat.pix[0].c0) + WB_SUM_W'(right_cr);
+  assign sum_cb   = WB_SUM_W'(i_beat.pix[0].c2) + WB_SUM_W'(right_cb);
+  assign sum_cr   = WB_SUM_W'(i_beat.pix[0].c0) + WB_SUM_W'(right_cr);
 
   // Keep the pair sums of an even row for the odd row below
   // The RAM is touched only when the pipeline advances, so its read data
   // holds while the beat that needs it waits.
-  assign ram_en = take && (i_chroma == WB_CHROMA_420) && (odd_row || !last_row);
+  assign ram_en   = take && (i_chroma == WB_CHROMA_420) && (odd_row || !last_row);
 
   mdp_ram_1p #(
       .WORDS(PAIRS),
@@ -104,10 +107,10 @@ module mdp_wb_down
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      mid_beat_r   <= i_beat;
-      mid_cb_r     <= sum_cb;
-      mid_cr_r     <= sum_cr;
-      mid_quad_r   <= i_chroma == WB_CHROMA_420 && odd_row;
+      mid_beat_r <= i_beat;
+      mid_cb_r <= sum_cb;
+      mid_cr_r <= sum_cr;
+      mid_quad_r <= i_chroma == WB_CHROMA_420 && odd_row;
       mid_chroma_r <= i_chroma == WB_CHROMA_422 || (i_chroma == WB_CHROMA_420 && (odd_row || last_row));
     end
   end
@@ -135,8 +138,8 @@ module mdp_wb_down
       out_pair_r.eof    <= mid_beat_r.eof;
       out_pair_r.chroma <= mid_chroma_r;
       if (mid_quad_r) begin
-        out_pair_r.cb <= quad_cb[QUAD_W-1:2];
-        out_pair_r.cr <= quad_cr[QUAD_W-1:2];
+        out_pair_r.cb <= COMP_W'(quad_cb >> 2);
+        out_pair_r.cr <= COMP_W'(quad_cr >> 2);
       end else begin
         out_pair_r.cb <= COMP_W'((WB_SUM_W'(mid_cb_r) + WB_SUM_W'(1)) >> 1);
         out_pair_r.cr <= COMP_W'((WB_SUM_W'(mid_cr_r) + WB_SUM_W'(1)) >> 1);
@@ -148,7 +151,6 @@ module mdp_wb_down
   assign o_pair  = out_pair_r;
 
   // Rows never pass the line store
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      take |-> 32'(pair_r) < PAIRS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) take |-> 32'(pair_r) < PAIRS);
 
 endmodule

@@ -4,28 +4,28 @@ module mdp_wb_fifo
   import mdp_pkg::*;
   import mdp_wb_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_flush,
-    input  logic                       i_alloc,
-    input  logic                       i_alloc_plane,
-    input  wb_burst_t                  i_alloc_burst,
-    output logic      [WB_FIFO_AW-1:0] o_alloc_slot,
-    output logic                       o_room,
-    input  logic                       i_write,
-    input  logic                       i_write_plane,
-    input  logic      [WB_FIFO_AW-1:0] i_write_slot,
-    input  wb_word_t                   i_write_word,
-    output logic                       o_burst_valid,
-    input  logic                       i_burst_ready,
-    output wb_burst_t                  o_burst,
-    input  logic                       i_release,
-    input  logic [WB_BEAT_INDEX_W-1:0] i_release_len,
-    output logic                       o_word_valid,
-    input  logic                       i_word_ready,
-    output wb_word_t                   o_word,
-    output logic                       o_words_owed,
-    output logic                       o_empty
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_flush,
+    input  logic                            i_alloc,
+    input  logic                            i_alloc_plane,
+    input  wb_burst_t                       i_alloc_burst,
+    output logic      [     WB_FIFO_AW-1:0] o_alloc_slot,
+    output logic                            o_room,
+    input  logic                            i_write,
+    input  logic                            i_write_plane,
+    input  logic      [     WB_FIFO_AW-1:0] i_write_slot,
+    input  wb_word_t                        i_write_word,
+    output logic                            o_burst_valid,
+    input  logic                            i_burst_ready,
+    output wb_burst_t                       o_burst,
+    input  logic                            i_release,
+    input  logic      [WB_BEAT_INDEX_W-1:0] i_release_len,
+    output logic                            o_word_valid,
+    input  logic                            i_word_ready,
+    output wb_word_t                        o_word,
+    output logic                            o_words_owed,
+    output logic                            o_empty
 );
 
   localparam int unsigned PLANES = 2;
@@ -33,37 +33,37 @@ module mdp_wb_fifo
   localparam logic [WB_FIFO_LEVEL_W-1:0] BURST_ROOM = WB_FIFO_LEVEL_W'(AXI_MAX_BEATS);
 
   // Word slots
-  logic [     WB_FIFO_AW-1:0] alloc_slot_r;
-  logic [WB_FIFO_LEVEL_W-1:0] free_r;
-  logic [     WB_FIFO_AW-1:0] read_slot_r;
-  logic [WB_FIFO_LEVEL_W-1:0] owed_r;
+  logic      [     WB_FIFO_AW-1:0] alloc_slot_r;
+  logic      [WB_FIFO_LEVEL_W-1:0] free_r;
+  logic      [     WB_FIFO_AW-1:0] read_slot_r;
+  logic      [WB_FIFO_LEVEL_W-1:0] owed_r;
 
   // Burst records
-  logic [       WB_FIFO_AW:0] burst_wr_r;
-  logic [       WB_FIFO_AW:0] burst_rd_r;
-  logic [     PLANES-1:0]     open_r;
-  logic [     WB_FIFO_AW:0]   open_index_r     [PLANES];
+  logic      [       WB_FIFO_AW:0] burst_wr_r;
+  logic      [       WB_FIFO_AW:0] burst_rd_r;
+  logic      [         PLANES-1:0] open_r;
+  logic      [       WB_FIFO_AW:0] open_index_r       [PLANES];
 
   // Burst record read-out
-  logic                       burst_read;
-  logic                       burst_move;
-  logic                       burst_pop;
-  logic                       burst_ram_valid_r;
-  logic [       WB_FIFO_AW:0] burst_ram_index_r;
-  wb_burst_t                  burst_ram_data;
-  logic                       burst_head_valid_r;
-  logic [       WB_FIFO_AW:0] burst_head_index_r;
-  wb_burst_t                  burst_head_r;
-  logic                       burst_complete;
+  logic                            burst_read;
+  logic                            burst_move;
+  logic                            burst_pop;
+  logic                            burst_ram_valid_r;
+  logic      [       WB_FIFO_AW:0] burst_ram_index_r;
+  wb_burst_t                       burst_ram_data;
+  logic                            burst_head_valid_r;
+  logic      [       WB_FIFO_AW:0] burst_head_index_r;
+  wb_burst_t                       burst_head_r;
+  logic                            burst_complete;
 
   // Word read-out
-  logic                       word_read;
-  logic                       word_move;
-  logic                       word_pop;
-  logic                       word_ram_valid_r;
-  wb_word_t                   word_ram_data;
-  logic                       word_head_valid_r;
-  wb_word_t                   word_head_r;
+  logic                            word_read;
+  logic                            word_move;
+  logic                            word_pop;
+  logic                            word_ram_valid_r;
+  wb_word_t                        word_ram_data;
+  logic                            word_head_valid_r;
+  wb_word_t                        word_head_r;
 
   // Store words and burst records
   mdp_ram_1r1w #(
@@ -129,7 +129,7 @@ module mdp_wb_fifo
 
   // Read burst records ahead
   // A record leaves only when none of its words is still to be written.
-  assign burst_pop = o_burst_valid && i_burst_ready;
+  assign burst_pop  = o_burst_valid && i_burst_ready;
   assign burst_move = burst_ram_valid_r && (!burst_head_valid_r || burst_pop);
   assign burst_read = (burst_rd_r != burst_wr_r) && (!burst_ram_valid_r || burst_move);
 

@@ -4,33 +4,36 @@ module mdp_wb_pack
   import mdp_pkg::*;
   import mdp_wb_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_clear,
-    input  fmt_e                   i_fmt,
-    input  logic [    COORD_W-1:0] i_w,
-    input  logic                   i_interlaced,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_clear,
+    input  fmt_e                       i_fmt,
+    input  logic      [   COORD_W-1:0] i_w,
+    input  logic                       i_interlaced,
     // Bases and pitches are multiples of 32, so their low bits are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [ AXI_ADDR_W-1:0] i_base0,
-    input  logic [ AXI_ADDR_W-1:0] i_base1,
-    input  logic [    PITCH_W-1:0] i_pitch0,
-    input  logic [    PITCH_W-1:0] i_pitch1,
+    input  logic      [AXI_ADDR_W-1:0] i_base0,
+    input  logic      [AXI_ADDR_W-1:0] i_base1,
+    input  logic      [   PITCH_W-1:0] i_pitch0,
+    input  logic      [   PITCH_W-1:0] i_pitch1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   i_valid,
-    output logic                   o_ready,
-    input  wb_pair_t               i_pair,
-    input  logic                   i_alloc_en,
-    input  logic                   i_room,
-    input  logic [ WB_FIFO_AW-1:0] i_alloc_slot,
-    output logic                   o_alloc,
-    output logic                   o_alloc_plane,
-    output wb_burst_t              o_alloc_burst,
-    output logic                   o_write,
-    output logic                   o_write_plane,
-    output logic [ WB_FIFO_AW-1:0] o_write_slot,
-    output wb_word_t               o_write_word,
-    output logic                   o_done
+    input  logic                       i_valid,
+    output logic                       o_ready,
+    // Rows are tracked by their ends
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wb_pair_t                   i_pair,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       i_alloc_en,
+    input  logic                       i_room,
+    input  logic      [WB_FIFO_AW-1:0] i_alloc_slot,
+    output logic                       o_alloc,
+    output logic                       o_alloc_plane,
+    output wb_burst_t                  o_alloc_burst,
+    output logic                       o_write,
+    output logic                       o_write_plane,
+    output logic      [WB_FIFO_AW-1:0] o_write_slot,
+    output wb_word_t                   o_write_word,
+    output logic                       o_done
 );
 
   localparam int unsigned PLANES = 2;
@@ -102,27 +105,27 @@ module mdp_wb_pack
 
   // Lay out the bytes of a pair
   always_comb begin
-    logic [7:0] y0;
-    logic [7:0] y1;
-    logic [7:0] cb;
-    logic [7:0] cr;
+    logic [ 7:0] y0;
+    logic [ 7:0] y1;
+    logic [ 7:0] cb;
+    logic [ 7:0] cr;
     logic [15:0] rgb0;
     logic [15:0] rgb1;
     logic [15:0] wide0;
     logic [15:0] wide1;
     logic [15:0] wide_cb;
     logic [15:0] wide_cr;
-    logic [COMP_W-1:0] luma1;
 
-    luma1 = i_pair.pv[1] ? i_pair.pix[1].c1 : i_pair.pix[0].c1;
     y0 = i_pair.pix[0].c1[COMP_W-1-:8];
-    y1 = luma1[COMP_W-1-:8];
+    y1 = i_pair.pv[1] ? i_pair.pix[1].c1[COMP_W-1-:8] : y0;
     cb = i_pair.cb[COMP_W-1-:8];
     cr = i_pair.cr[COMP_W-1-:8];
-    rgb0 = {i_pair.pix[0].c0[COMP_W-1-:5], i_pair.pix[0].c1[COMP_W-1-:6],
-            i_pair.pix[0].c2[COMP_W-1-:5]};
-    rgb1 = {i_pair.pix[1].c0[COMP_W-1-:5], i_pair.pix[1].c1[COMP_W-1-:6],
-            i_pair.pix[1].c2[COMP_W-1-:5]};
+    rgb0 = {
+      i_pair.pix[0].c0[COMP_W-1-:5], i_pair.pix[0].c1[COMP_W-1-:6], i_pair.pix[0].c2[COMP_W-1-:5]
+    };
+    rgb1 = {
+      i_pair.pix[1].c0[COMP_W-1-:5], i_pair.pix[1].c1[COMP_W-1-:6], i_pair.pix[1].c2[COMP_W-1-:5]
+    };
     wide0 = {i_pair.pix[0].c1[COMP_W-1-:10], 6'd0};
     wide1 = {i_pair.pix[1].c1[COMP_W-1-:10], 6'd0};
     wide_cb = {i_pair.cb[COMP_W-1-:10], 6'd0};
@@ -159,12 +162,12 @@ module mdp_wb_pack
         chunk[0] = {32'd0, wide1, wide0};
         count[0] = i_pair.pv[1] ? 4'd4 : 4'd2;
         chunk[1] = {32'd0, wide_cr, wide_cb};
-        size[1] = 4'd4;
+        size[1]  = 4'd4;
         count[1] = 4'd4;
       end
       default: begin
         chunk[0] = {48'd0, y1, y0};
-        size[0] = 4'd2;
+        size[0]  = 4'd2;
         count[0] = i_pair.pv[1] ? 4'd2 : 4'd1;
         chunk[1] = (i_fmt == FMT_NV21) ? {48'd0, cb, cr} : {48'd0, cr, cb};
       end
@@ -268,9 +271,9 @@ module mdp_wb_pack
 
     always_ff @(posedge i_clk) begin
       if (take && plane_on[p] && word_end) begin
-        wr_data_r[p]  <= merged;
-        wr_strb_r[p]  <= strb;
-        wr_addr_r[p]  <= addr_r[p];
+        wr_data_r[p] <= merged;
+        wr_strb_r[p] <= strb;
+        wr_addr_r[p] <= addr_r[p];
         wr_first_r[p] <= block_start;
         wr_close_r[p] <= row_end || (block_left == '0);
         wr_len_r[p]   <= (WB_ROW_WORDS_W'(block_left) < words_left) ? block_left :

@@ -13,7 +13,7 @@ package mdp_wb_pkg;
   localparam int unsigned WB_BEAT_INDEX_W = $clog2(AXI_MAX_BEATS);
 
   // Surface rows
-  localparam int unsigned WB_ROW_BYTES_W = 15;
+  localparam int unsigned WB_ROW_BYTES_W = COORD_W + 2;
   localparam int unsigned WB_ROW_WORDS_W = WB_ROW_BYTES_W - $clog2(AXI_BEAT_BYTES) + 1;
   localparam int unsigned WB_MAX_WIDTH = MAX_LINE_PIXELS;
 

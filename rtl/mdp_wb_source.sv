@@ -5,39 +5,39 @@ module mdp_wb_source
 #(
     parameter int unsigned DEPTH = 8
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_clear,
-    input  logic                     i_capture,
-    input  logic                     i_drop,
-    input  wb_src_e                  i_src,
-    input  logic  [NUM_OUTPUTS-1:0]  i_blend_valid,
-    input  logic  [NUM_OUTPUTS-1:0]  i_blend_ready,
-    input  beat_t [NUM_OUTPUTS-1:0]  i_blend_beat,
-    input  logic  [ NUM_LAYERS-1:0]  i_layer_valid,
-    input  beat_t [ NUM_LAYERS-1:0]  i_layer_beat,
-    output logic  [ NUM_LAYERS-1:0]  o_layer_ready,
-    output logic                     o_valid,
-    input  logic                     i_ready,
-    output beat_t                    o_beat,
-    output logic                     o_eof,
-    output logic                     o_overflow
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  logic                      i_capture,
+    input  logic                      i_drop,
+    input  wb_src_e                   i_src,
+    input  logic    [NUM_OUTPUTS-1:0] i_blend_valid,
+    input  logic    [NUM_OUTPUTS-1:0] i_blend_ready,
+    input  beat_t   [NUM_OUTPUTS-1:0] i_blend_beat,
+    input  logic    [ NUM_LAYERS-1:0] i_layer_valid,
+    input  beat_t   [ NUM_LAYERS-1:0] i_layer_beat,
+    output logic    [ NUM_LAYERS-1:0] o_layer_ready,
+    output logic                      o_valid,
+    input  logic                      i_ready,
+    output beat_t                     o_beat,
+    output logic                      o_eof,
+    output logic                      o_overflow
 );
 
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam logic [LEVEL_W-1:0] ROOM_LEVEL = LEVEL_W'(DEPTH - 2);
 
-  logic                   from_layer;
-  logic                   room;
-  logic                   take;
-  beat_t                  take_beat;
-  logic                   seen_r;
-  logic                   seen_drop_r;
-  logic                   seen_layer_r;
-  beat_t                  seen_beat_r;
-  logic                   push;
-  logic                   fifo_ready;
-  logic   [LEVEL_W-1:0]   level;
+  logic                from_layer;
+  logic                room;
+  logic                take;
+  beat_t               take_beat;
+  logic                seen_r;
+  logic                seen_drop_r;
+  logic                seen_layer_r;
+  beat_t               seen_beat_r;
+  logic                push;
+  logic                fifo_ready;
+  logic  [LEVEL_W-1:0] level;
 
   // Observe the blender or take from the layer
   // A layer is offered room for one beat more than the FIFO takes in this

@@ -21,15 +21,15 @@ module mdp_wb_widen
   localparam int unsigned SLOTS = VIDEO_PPC / PPC;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
 
-  logic                 take;
-  logic                 emit;
-  logic [SLOT_W-1:0]    slot_r;
-  logic                 row_start_r;
-  pix_t [VIDEO_PPC-1:0] pix_r;
-  logic [VIDEO_PPC-1:0] pv_r;
-  logic [VIDEO_PPC-1:0] pv_next;
-  logic                 out_valid_r;
-  vbeat_t               out_beat_r;
+  logic                   take;
+  logic                   emit;
+  logic   [   SLOT_W-1:0] slot_r;
+  logic                   row_start_r;
+  pix_t   [VIDEO_PPC-1:0] pix_r;
+  logic   [VIDEO_PPC-1:0] pv_r;
+  logic   [VIDEO_PPC-1:0] pv_next;
+  logic                   out_valid_r;
+  vbeat_t                 out_beat_r;
 
   assign o_ready = !i_hold && (!out_valid_r || i_ready);
   assign take = i_valid && o_ready;
