@@ -1334,8 +1334,9 @@ order, each written with all its strobed bytes (a burst answered with an error h
 wrote).
 
 An unscaled capture takes two pixels per core clock whenever the write FIFO has room, so it overflows
-only when memory falls behind for longer than the FIFO covers. A scaled capture can also overflow when
-its scaler produces more pixels than the FIFO drains, which can happen when it upscales.
+only when memory falls behind for longer than the FIFO covers. A scaled capture of a blender also
+overflows when the scaler cannot take the source as fast as the blender delivers it, which depends on
+the source and output sizes. A capture of a layer never overflows.
 
 Write-back's checker rules apply when its shadow ``ENABLE`` is 1: bit 0, ``SOURCE`` names a blender of an
 enabled output (judged on that output's shadow bank while its GO is pending, otherwise on its active

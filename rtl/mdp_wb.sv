@@ -48,6 +48,9 @@ module mdp_wb
     output logic                         o_skip
 );
 
+  // Source beats buffered while the scaler sets up a frame or field
+  localparam int unsigned SOURCE_DEPTH = 24;
+
   // Frame settings
   // The enable and size fields of the latched bank act in the frame control
   /* verilator lint_off UNUSEDSIGNAL */
@@ -91,10 +94,13 @@ module mdp_wb
   logic                              scale_ready;
   beat_t                             scale_beat;
   logic                              scale_start;
+  logic                              fed_now;
+  logic                              scaled_now;
+  logic                              fed_r;
+  logic                              scaled_r;
+  logic                              discard;
   logic                              restart_r;
-  logic                              hold;
-  logic        [                1:0] fed_fields_r;
-  logic        [                1:0] scaled_fields_r;
+  logic                              second_r;
   logic signed [        PHASE_W-1:0] vphase;
 
   // Matrix, downsampling and packing
@@ -173,7 +179,9 @@ module mdp_wb
   );
 
   // Source and input buffer
-  mdp_wb_source u_source (
+  mdp_wb_source #(
+      .DEPTH(SOURCE_DEPTH)
+  ) u_source (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (clear),
@@ -194,9 +202,12 @@ module mdp_wb
   );
 
   // Steer to the scaler or around it
-  assign widen_in_valid = src_valid && cfg.scale_en;
+  // The scaler can deliver its last row before it has read every source
+  // row, so the rest of a field is dropped once the field's output is out.
+  assign discard = scaled_r && !fed_r;
+  assign widen_in_valid = src_valid && cfg.scale_en && !discard;
   assign crop_in_valid = src_valid && !cfg.scale_en;
-  assign src_ready = cfg.scale_en ? widen_in_ready : crop_in_ready;
+  assign src_ready = cfg.scale_en ? (discard || widen_in_ready) : crop_in_ready;
 
   mdp_wb_crop u_crop (
       .i_clk  (i_clk),
@@ -213,34 +224,39 @@ module mdp_wb
   );
 
   // Feed the scaler one field at a time
-  // Field 1 waits until the scaler has delivered field 0, then restarts the
-  // scaler with its own vertical start.
-  assign hold = fed_fields_r != scaled_fields_r;
+  // Field 1 waits until field 0 has been both read and delivered, then the
+  // scaler restarts with field 1's vertical start.
+  assign fed_now = cfg.scale_en && src_valid && src_ready && src_beat.eof;
+  assign scaled_now = scale_valid && scale_ready && scale_beat.eof;
   assign scale_start = clear || restart_r;
-  assign vphase = (restart_r || (scaled_fields_r != '0)) ? vphase1 : cfg.vphase;
+  assign vphase = restart_r ? vphase1 : cfg.vphase;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || restart_r) begin
+      fed_r    <= 1'b0;
+      scaled_r <= 1'b0;
+    end else begin
+      fed_r    <= fed_r || fed_now;
+      scaled_r <= scaled_r || scaled_now;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
-      fed_fields_r    <= '0;
-      scaled_fields_r <= '0;
-      restart_r       <= 1'b0;
+      restart_r <= 1'b0;
+      second_r  <= 1'b0;
     end else begin
-      if (widen_in_valid && widen_in_ready && src_beat.eof) begin
-        fed_fields_r <= fed_fields_r + 1'b1;
-      end
-      restart_r <= scale_valid && scale_ready && scale_beat.eof && interlaced &&
-          (scaled_fields_r == '0);
-      if (restart_r) begin
-        scaled_fields_r <= scaled_fields_r + 1'b1;
-      end
+      restart_r <= interlaced && !second_r && !restart_r && (fed_r || fed_now) &&
+          (scaled_r || scaled_now);
+      second_r <= second_r || restart_r;
     end
   end
 
   mdp_wb_widen u_widen (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(clear),
-      .i_hold (hold),
+      .i_clear(clear || restart_r),
+      .i_hold (fed_r),
       .i_valid(widen_in_valid),
       .o_ready(widen_in_ready),
       .i_beat (src_beat),

@@ -271,8 +271,10 @@ module mdp_wb_ctrl
   // Steer the datapath
   assign o_capture    = state_r == S_RUN;
   assign o_drop       = empty_r;
-  assign o_alloc_en   = (state_r == S_RUN) || (state_r == S_WAIT_FIELD1) || (state_r == S_DRAIN);
-  assign o_issue_en   = o_alloc_en;
+  // Nothing left from an abandoned frame may reach the FIFO before the clear
+  assign o_alloc_en = ((state_r == S_RUN) || (state_r == S_WAIT_FIELD1) || (state_r == S_DRAIN)) &&
+      !o_clear;
+  assign o_issue_en = o_alloc_en;
   assign o_busy       = state_r != S_IDLE;
 
   // The frame starts only from idle

@@ -55,6 +55,7 @@ module mdp_wb_pack
   // Beat taken and its chunks
   logic take;
   logic [PLANES-1:0] plane_on;
+  logic [PLANES-1:0] ends_word;
   chunk_t chunk[PLANES];
   logic [3:0] count[PLANES];
   logic [3:0] size[PLANES];
@@ -174,10 +175,10 @@ module mdp_wb_pack
     endcase
   end
 
-  // Take a pair when both planes can hand on a word
+  // Take a pair unless it ends a word that its plane cannot hand on yet
   assign plane_on[0] = 1'b1;
   assign plane_on[1] = two_plane && i_pair.chroma;
-  assign o_ready = (&(~wr_valid_r | grant)) && (fields_left_r != '0);
+  assign o_ready = (&(~wr_valid_r | grant | ~ends_word)) && (fields_left_r != '0);
   assign take = i_valid && o_ready;
 
   for (genvar p = 0; p < PLANES; p++) begin : g_plane
@@ -204,6 +205,7 @@ module mdp_wb_pack
     assign strb = strb_r[p] | mask;
     assign row_end = i_pair.eol;
     assign word_end = lane_end[LANE_W] || row_end;
+    assign ends_word[p] = plane_on[p] && word_end;
 
     // Measure the burst at its first word
     assign block_start = (index_r[p] == '0) || (addr_r[p][WB_BEAT_INDEX_W-1:0] == '0);

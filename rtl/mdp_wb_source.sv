@@ -76,8 +76,9 @@ module mdp_wb_source
   end
 
   // Register the beat seen
+  // Capture starts in the clear cycle, so the clear leaves the beat seen alone
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
       seen_r <= 1'b0;
     end else begin
       seen_r <= take && i_capture;
