@@ -68,6 +68,7 @@ struct Knobs {
   bool skip = false;           // a frame start while the frame is written
   bool copy_busy = false;      // frame starts during a table copy
   int field_gap_max = 20;      // cycles from field 0's last beat to the field-1 start
+  bool fill_writes = false;  // responses slow enough to reach the write limit
   int frames = 40;
 };
 
@@ -144,6 +145,7 @@ class Bench {
   };
   std::deque<Resp> b_queue_;
   int outstanding_ = 0;
+  int max_outstanding_ = 0;
   int error_burst_ = -1;
   int bursts_seen_ = 0;
   uint64_t idle_until_ = 0;
@@ -219,6 +221,7 @@ void Bench::cycle() {
   if (t->o_awvalid && t->i_awready) {
     aw_queue_.push_back({t->o_awaddr, int(t->o_awlen)});
     ++outstanding_;
+    max_outstanding_ = std::max(max_outstanding_, outstanding_);
     if (outstanding_ > kMaxWrites) fail("more than 64 writes outstanding");
   }
 
@@ -745,36 +748,38 @@ bool Bench::run() {
     if (!run_frame(f)) break;
     counts[error_ ? 1 : overflow_ ? 2 : done_ ? 0 : 3]++;
   }
-  std::printf("frames done %d, bus error %d, overflow %d, cut %d\n", counts[0], counts[1], counts[2], counts[3]);
+  std::printf("frames done %d, bus error %d, overflow %d, cut %d, most writes outstanding %d\n", counts[0],
+              counts[1], counts[2], counts[3], max_outstanding_);
+  if (knobs_.fill_writes && max_outstanding_ != kMaxWrites) fail("the write limit was never reached");
   return !failed_;
 }
 
 bool make_knobs(const std::string& test, Knobs& k) {
   if (test == "formats") {
-    k.frames = 60;
+    k.frames = 300;
   } else if (test == "odd") {
     k.w_min = 1;
     k.w_max = 9;
     k.h_min = 1;
     k.h_max = 5;
-    k.frames = 80;
+    k.frames = 300;
   } else if (test == "wide") {
     k.w_min = 200;
     k.w_max = 700;
     k.h_min = 2;
     k.h_max = 4;
-    k.frames = 12;
+    k.frames = 40;
   } else if (test == "crop") {
     k.crop = true;
-    k.frames = 60;
+    k.frames = 200;
   } else if (test == "csc") {
     k.csc = 1;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "blend") {
     k.blend = true;
     k.p_awready = 0.9;
     k.p_wready = 0.9;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "blend_full_rate") {
     k.blend = true;
     k.p_valid = 1.0;
@@ -784,16 +789,16 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.w_max = 600;
     k.h_min = 2;
     k.h_max = 6;
-    k.frames = 20;
+    k.frames = 60;
   } else if (test == "interlaced") {
     k.blend = true;
     k.interlaced = true;
-    k.frames = 30;
+    k.frames = 120;
   } else if (test == "scale") {
     k.scale = 1;
     k.w_max = 40;
     k.h_max = 6;
-    k.frames = 30;
+    k.frames = 150;
   } else if (test == "scale_interlaced") {
     k.scale = 1;
     k.blend = true;
@@ -802,7 +807,7 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.field_gap_max = 400;
     k.w_max = 40;
     k.h_max = 6;
-    k.frames = 20;
+    k.frames = 80;
   } else if (test == "scale_blend") {
     k.scale = 1;
     k.blend = true;
@@ -813,13 +818,29 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.w_max = 400;
     k.h_min = 4;
     k.h_max = 8;
-    k.frames = 20;
+    k.frames = 60;
+  } else if (test == "max_width") {
+    k.w_min = 3700;
+    k.w_max = 3840;
+    k.h_min = 1;
+    k.h_max = 4;
+    k.frames = 14;
+  } else if (test == "outstanding") {
+    k.w_min = 1000;
+    k.w_max = 2000;
+    k.h_min = 2;
+    k.h_max = 4;
+    k.p_awready = 1.0;
+    k.p_wready = 1.0;
+    k.b_delay_max = 3000;
+    k.fill_writes = true;
+    k.frames = 6;
   } else if (test == "idle") {
     k.idle_max = 9;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "bus_error") {
     k.p_bresp_error = 0.7;
-    k.frames = 50;
+    k.frames = 200;
   } else if (test == "overflow") {
     k.blend = true;
     k.stall_memory = true;
@@ -828,22 +849,22 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.w_max = 800;
     k.h_min = 8;
     k.h_max = 16;
-    k.frames = 10;
+    k.frames = 30;
   } else if (test == "cut") {
     k.cut = true;
-    k.frames = 50;
+    k.frames = 200;
   } else if (test == "cut_blend") {
     k.cut = true;
     k.blend = true;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "skip") {
     k.skip = true;
     k.p_awready = 0.3;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "copy_busy") {
     k.copy_busy = true;
     k.scale = -1;
-    k.frames = 20;
+    k.frames = 80;
   } else {
     return false;
   }
