@@ -1,5 +1,8 @@
 // Write-back types
 
+// The file list is linted from tops that do not instance write-back, and
+// there none of these constants is in use.
+// verilator lint_off UNUSEDPARAM
 package mdp_wb_pkg;
   import mdp_pkg::*;
 
@@ -66,3 +69,4 @@ package mdp_wb_pkg;
   endfunction
 
 endpackage
+// verilator lint_on UNUSEDPARAM
