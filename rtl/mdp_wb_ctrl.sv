@@ -259,23 +259,24 @@ module mdp_wb_ctrl
     end
   end
 
-  assign o_cfg        = cfg_r;
-  assign o_copy       = copy_r;
+  assign o_cfg = cfg_r;
+  assign o_copy = copy_r;
   assign o_interlaced = interlaced_r;
-  assign o_src_w      = src_w_r;
-  assign o_src_h      = src_h_r;
-  assign o_w          = w_r;
-  assign o_h          = h_r;
-  assign o_vphase1    = vphase1_r;
+  assign o_src_w = src_w_r;
+  assign o_src_h = src_h_r;
+  assign o_w = w_r;
+  assign o_h = h_r;
+  assign o_vphase1 = vphase1_r;
 
   // Steer the datapath
-  assign o_capture    = state_r == S_RUN;
-  assign o_drop       = empty_r;
+  assign o_capture = state_r == S_RUN;
+  assign o_drop = empty_r;
   // Nothing left from an abandoned frame may reach the FIFO before the clear
   assign o_alloc_en = ((state_r == S_RUN) || (state_r == S_WAIT_FIELD1) || (state_r == S_DRAIN)) &&
       !o_clear;
   assign o_issue_en = o_alloc_en;
-  assign o_busy       = state_r != S_IDLE;
+  // Busy falls with the done event, so a commit never comes ahead of it
+  assign o_busy = (state_r != S_IDLE) || o_done;
 
   // The frame starts only from idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |-> state_r == S_RUN ||

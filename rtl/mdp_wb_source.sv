@@ -48,7 +48,7 @@ module mdp_wb_source
   always_comb begin
     o_layer_ready = '0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      o_layer_ready[l] = i_capture && room && (3'(i_src) == 3'(l + 2));
+      o_layer_ready[l] = i_rst_n && i_capture && room && (3'(i_src) == 3'(l + 2));
     end
   end
 
