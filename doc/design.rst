@@ -106,6 +106,87 @@ The port takes a line only if its header is at the FIFO head at the line's first
 free-running active-line count steps once per line, at the first pair of a missed line or the last pair
 of a shown line, and crosses to the core in gray code.
 
+Write-back
+==========
+
+``mdp_wb`` is built but not yet placed in ``mdp_top``. Its ports use the top's existing signals, and the
+top ORs ``o_layer_ready`` into ``layer_ready`` for the layers that write-back owns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Connects to
+   * - ``i_cfg``
+     - in
+     - ``wb_cfg``, write-back's active bank
+   * - ``i_out_cfg``, ``i_layer_cfg``
+     - in
+     - the outputs' and layers' active banks (enable, interlace, size, owner, visible window)
+   * - ``i_scoef_wr``
+     - in
+     - ``scoef_wr[2]``, write-back's coefficient writes with the copy in ``bank``
+   * - ``i_copy_busy``
+     - in
+     - write-back's table copy running (``COMMIT_STATUS`` bit 10); ``mdp_regs`` does not bring it out yet
+   * - ``i_frame_start``, ``i_frame_field``
+     - in
+     - ``frame_start``, ``frame_field`` of both outputs
+   * - ``i_start``
+     - in
+     - ``wb_start``, the ``START`` pulse
+   * - ``i_blend_valid``, ``i_blend_ready``, ``i_blend_beat``
+     - in
+     - both blender streams, observed only
+   * - ``i_layer_valid``, ``i_layer_beat``, ``o_layer_ready``
+     - in, in, out
+     - the four layer streams, with one ready per layer
+   * - ``i_qos_write``
+     - in
+     - ``qos_write``
+   * - ``o_aw*``, ``i_awready``, ``o_w*``, ``i_wready``, ``i_b*``, ``o_bready``
+     - both
+     - the AXI write channels of ``mdp_top``
+   * - ``o_busy``, ``o_done``, ``o_overflow``, ``o_error``, ``o_skip``
+     - out
+     - ``i_wb_busy`` (level) and the event pulses of ``mdp_regs``
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``mdp_wb_ctrl.sv``
+     - frame states (idle, receiving, waiting for field 1, draining, abandoning), bank latch, sizes, events
+   * - ``mdp_wb_source.sv``
+     - source select, beat register, 24-beat input FIFO, overflow and field-end detection
+   * - ``mdp_wb_crop.sv``
+     - the direct path's crop to W x H
+   * - ``mdp_wb_widen.sv``
+     - two-pixel beats packed into the scaler's eight-pixel beats
+   * - ``mdp_wb_down.sv``
+     - 4:2:2 and 4:2:0 chroma downsampling, with the pair sums of an even row in a 1920 x 26 ``mdp_ram_1p``
+   * - ``mdp_wb_pack.sv``
+     - byte layout of every format, one 32-byte word per plane, row and field addresses, burst lengths
+   * - ``mdp_wb_fifo.sv``
+     - the write FIFO: 256 x 289 words (data, strobes, last) and 256 x 29 burst records, both ``mdp_ram_1r1w``
+   * - ``mdp_wb_axi.sv``
+     - AW, W and B, the 64-write limit, the idle gap and the protocol assertions
+
+A frame starts in the cycle after the accepted frame start. In that cycle the units are cleared and the
+source is already captured, because a blender may hand over a beat there. The scaler's own instance
+restarts for field 1 once field 0 has been both read and delivered, and the rest of a field is dropped
+when the scaler delivers its last row before reading every source row. The input FIFO covers the
+scaler's setup at a frame or field start (about 18 cycles) at the blender's full rate.
+
+The packer builds one word per plane and hands it to the write FIFO through one write port, luma first.
+At the first word of a burst it reserves the burst's slots and writes a burst record, so the words of a
+burst lie together even when the luma and chroma bursts interleave. A record reaches AW only when none
+of its words is still to be written, and its words are released to W at the AW handshake. An abandoned
+frame stops both the reservations and AW. Once every burst that reached AW has its data sent and its
+response back, the FIFO is emptied.
+
 Crossings
 =========
 
