@@ -69,6 +69,7 @@ struct Knobs {
   bool copy_busy = false;      // frame starts during a table copy
   int field_gap_max = 20;      // cycles from field 0's last beat to the field-1 start
   bool fill_writes = false;  // responses slow enough to reach the write limit
+  bool reset = false;        // core resets in the middle of frames
   int frames = 40;
 };
 
@@ -200,6 +201,11 @@ void Bench::cycle() {
   t->i_clk = 0;
   t->eval();
   Verilated::threadContextp()->timeInc(1);
+
+  // Nothing moves in reset
+  if (!t->i_rst_n && (t->o_awvalid || t->o_wvalid || t->o_bready || t->o_layer_ready)) {
+    fail("a handshake signal is high in reset");
+  }
 
   // Protocol rules of every cycle
   if (t->o_wvalid && now_ < idle_until_) fail("WVALID inside the idle gap after a burst");
@@ -651,7 +657,8 @@ bool Bench::run_frame(int frame) {
 
   // Feed the source, with field 1 after its start
   bool cut = knobs_.cut && chance(0.5);
-  const size_t cut_at = cut ? size_t(rand_int(0, int(beats_.size()) - 1)) : 0;
+  const bool reset_now = knobs_.reset && chance(0.5);
+  const size_t cut_at = (cut || reset_now) ? size_t(rand_int(0, int(beats_.size()) - 1)) : 0;
   bool skipped = false;
   bool field1_started = false;
   const size_t all = beats_.size();
@@ -667,6 +674,23 @@ bool Bench::run_frame(int frame) {
       hold_source_ = false;
       field1_started = true;
       continue;
+    }
+    if (reset_now && taken >= cut_at) {
+      // Reset the block and the bus models together
+      top_->i_rst_n = 0;
+      idle_cycles(rand_int(1, 5));
+      aw_queue_.clear();
+      b_queue_.clear();
+      outstanding_ = 0;
+      w_beat_ = 0;
+      idle_until_ = 0;
+      top_->i_rst_n = 1;
+      beats_.clear();
+      cycle();
+      if (top_->o_busy || done_ || error_ || overflow_) fail("write-back not idle and quiet after a reset");
+      std::printf("frame %d: reset after %zu beats\n", frame, taken);
+      idle_cycles(rand_int(2, 10));
+      return !failed_;
     }
     if (cut && taken >= cut_at) {
       if (knobs_.blend) frame_start_ = true;
@@ -748,7 +772,7 @@ bool Bench::run() {
     if (!run_frame(f)) break;
     counts[error_ ? 1 : overflow_ ? 2 : done_ ? 0 : 3]++;
   }
-  std::printf("frames done %d, bus error %d, overflow %d, cut %d, most writes outstanding %d\n", counts[0],
+  std::printf("frames done %d, bus error %d, overflow %d, cut or reset %d, most writes outstanding %d\n", counts[0],
               counts[1], counts[2], counts[3], max_outstanding_);
   if (knobs_.fill_writes && max_outstanding_ != kMaxWrites) fail("the write limit was never reached");
   return !failed_;
@@ -835,6 +859,16 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.b_delay_max = 3000;
     k.fill_writes = true;
     k.frames = 6;
+  } else if (test == "reset") {
+    k.reset = true;
+    k.blend = false;
+    k.p_awready = 0.5;
+    k.frames = 150;
+  } else if (test == "reset_blend") {
+    k.reset = true;
+    k.blend = true;
+    k.p_awready = 0.5;
+    k.frames = 150;
   } else if (test == "idle") {
     k.idle_max = 9;
     k.frames = 150;
