@@ -32,8 +32,14 @@ Units
        thresholds, urgency, read grants to the layers
    * - ``mdp_layer``
      - ``mdp_layer*.sv``
+     - 4
+     - graphics layer: a consumer FIFO, ``mdp_unpack`` at two pixels per beat and the output stage; video
+       layer: a consumer FIFO per plane, ``mdp_unpack`` at eight pixels per beat, the scaler or the
+       eight-to-two gearbox, ``mdp_csc`` and the output stage
+   * - ``mdp_csc``
+     - ``mdp_csc.sv``, with the matrix of ``mdp_post_matrix.sv``
      - 2
-     - graphics layer: a two-word consumer FIFO, ``mdp_unpack`` at two pixels per beat and the output stage
+     - range mapping and the color matrix of a video layer at two pixels per beat
    * - ``mdp_unpack``
      - ``mdp_unpack*.sv``, ``mdp_csc_upsample.sv``
      - 2 (4 when the video layers exist)
@@ -51,8 +57,8 @@ Units
      - 2
      - line buffer writer, async FIFO, port-side timing generator and output stage, settings handshake
 
-The video layers' scaler and matrix (``mdp_scale``, ``mdp_csc``), write-back (``mdp_wb``) and the monitor
-(``mdp_mon``) are not built yet. ``mdp_top`` leaves their inputs idle.
+The video layers' scaler (``mdp_scale``), write-back (``mdp_wb``) and the monitor (``mdp_mon``) are not
+built yet. ``mdp_top`` leaves their inputs idle.
 
 Streams
 =======
@@ -67,6 +73,28 @@ A layer emits its visible window aligned to screen pixel pairs: pixel 0 of a bea
 column, and the valid bits mark the window, so an odd window origin starts each row with a beat whose
 pixel 0 is not valid. Padded pixels are zero. The blender takes beats only from layers whose active owner
 is its output.
+
+Video layers
+============
+
+A video layer takes words of its luma plane (plane 2 + 2(L - 2)) and its chroma plane (the next one) into
+two consumer FIFOs. ``mdp_unpack`` turns them into eight-pixel beats (``vbeat_t``) of the source
+rectangle with chroma upsampled to 4:4:4. Each row starts in ``pix[0]``, and only the last beat of a row
+can have invalid pixels, which always follow the valid ones. Without scaling, the gearbox
+(``mdp_layer_gearbox``) splits each beat into pixel pairs, one per clock, and takes the next beat in the
+cycle that it sends the last pair of the held one, so rows follow each other without a gap. It sets the
+premultiplied flag from ``PREMULT``. With scaling, ``mdp_scale`` takes the eight-pixel beats instead and
+emits the visible window's pixel count in pairs.
+
+``mdp_csc`` samples ``CSC_EN``, the range mapping and the matrix at the layer start. Range mapping takes
+two stages (a multiply by ``Y_RANGE`` + 9 or ``UV_RANGE`` + 9, then the rounding, shift and clamp) and is
+applied only to YUV formats. The matrix is ``mdp_post_matrix``, four stages. The beats enter against
+credits of an eight-beat output FIFO, so ``o_ready`` depends only on registers and a beat leaves seven
+cycles after it was taken. Alpha, the valid bits, the flags and the premultiplied flag pass beside the
+pixels unchanged, and invalid pixels leave as zero.
+
+The output stage (``mdp_layer_out``) then aligns the pairs to the screen and fills after a hit, as in a
+graphics layer. A layer start flushes every stage, so nothing of an older frame or epoch passes it.
 
 Pulses and banks
 ================
