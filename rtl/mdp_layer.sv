@@ -79,18 +79,26 @@ module mdp_layer
 
     assign scoef_unused = ^i_scoef_wr;
   end else begin : g_video
-    logic                    chroma_valid;
-    logic                    chroma_ready;
-    logic   [AXI_DATA_W-1:0] chroma;
-    logic                    vbeat_valid;
-    logic                    vbeat_ready;
-    vbeat_t                  vbeat;
-    beat_t                   beat_unused;
-    logic                    pair_valid;
-    logic                    pair_ready;
-    beat_t                   pair_beat;
-    logic                    yuv;
-    logic                    scoef_unused;
+    logic                         chroma_valid;
+    logic                         chroma_ready;
+    logic        [AXI_DATA_W-1:0] chroma;
+    logic                         vbeat_valid;
+    logic                         vbeat_ready;
+    vbeat_t                       vbeat;
+    beat_t                        beat_unused;
+    logic                         scale_en_r;
+    logic                         premult_r;
+    logic                         gear_valid;
+    logic                         gear_ready;
+    beat_t                        gear_beat;
+    logic                         scale_valid;
+    logic                         scale_ready;
+    beat_t                        scale_beat;
+    logic signed [   PHASE_W-1:0] vphase;
+    logic                         pair_valid;
+    logic                         pair_ready;
+    beat_t                        pair_beat;
+    logic                         yuv;
 
     // Buffer the chroma plane
     mdp_layer_fifo #(
@@ -127,21 +135,61 @@ module mdp_layer
         .o_vbeat     (vbeat)
     );
 
+    // Choose the scaler or the gearbox for the frame
+    always_ff @(posedge i_clk) begin
+      if (i_start) begin
+        scale_en_r <= i_cfg.scale_en;
+        premult_r  <= i_cfg.premult;
+      end
+    end
+
+    assign vbeat_ready = scale_en_r ? scale_ready : gear_ready;
+
     // Split into pixel pairs
     mdp_layer_gearbox u_gearbox (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_start(i_start),
+        .i_valid(vbeat_valid && !scale_en_r),
+        .o_ready(gear_ready),
+        .i_beat (vbeat),
+        .o_valid(gear_valid),
+        .i_ready(pair_ready && !scale_en_r),
+        .o_beat (gear_beat)
+    );
+
+    // Scale to the visible window
+    // Field 1 of an interlaced output starts half a vertical step lower.
+    assign vphase = i_cfg.src_vphase + (i_field ? PHASE_W'(i_cfg.vstep >> 1) : '0);
+
+    mdp_scale u_scale (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_start  (i_start),
-        .i_premult(i_cfg.premult),
-        .i_valid  (vbeat_valid),
-        .o_ready  (vbeat_ready),
+        .i_copy   (1'b0),
+        .i_src_w  (i_cfg.src_w),
+        .i_src_h  (i_cfg.src_h),
+        .i_out_w  (i_cfg.vis_x1 - i_cfg.vis_x0),
+        .i_out_h  (i_cfg.vis_y1 - i_cfg.vis_y0),
+        .i_hphase (i_cfg.src_hphase),
+        .i_vphase (vphase),
+        .i_hstep  (i_cfg.hstep),
+        .i_vstep  (i_cfg.vstep),
+        .i_coef_wr(i_scoef_wr),
+        .i_valid  (vbeat_valid && scale_en_r),
+        .o_ready  (scale_ready),
         .i_beat   (vbeat),
-        .o_valid  (pair_valid),
-        .i_ready  (pair_ready),
-        .o_beat   (pair_beat)
+        .o_valid  (scale_valid),
+        .i_ready  (pair_ready && scale_en_r),
+        .o_beat   (scale_beat)
     );
 
-    assign scoef_unused = ^i_scoef_wr;
+    // Merge the two paths and mark premultiplied pixels
+    always_comb begin
+      pair_valid = scale_en_r ? scale_valid : gear_valid;
+      pair_beat = scale_en_r ? scale_beat : gear_beat;
+      pair_beat.premult = premult_r;
+    end
 
     // Map the range and convert the color
     assign yuv = (i_cfg.fmt >= FMT_UYVY) && (i_cfg.fmt <= FMT_P010);

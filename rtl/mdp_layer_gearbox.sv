@@ -6,7 +6,6 @@ module mdp_layer_gearbox
     input  logic   i_clk,
     input  logic   i_rst_n,
     input  logic   i_start,
-    input  logic   i_premult,
     input  logic   i_valid,
     output logic   o_ready,
     input  vbeat_t i_beat,
@@ -22,7 +21,6 @@ module mdp_layer_gearbox
   vbeat_t              held_r;
   logic   [PAIR_W-1:0] pair_r;
   logic   [PAIR_W-1:0] last_pair_r;
-  logic                premult_r;
   logic   [PAIR_W-1:0] in_last_pair;
   logic                at_last;
   logic                load;
@@ -64,19 +62,13 @@ module mdp_layer_gearbox
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      premult_r <= i_premult;
-    end
-  end
-
   // Present one pair at a time
   assign o_valid = held_valid_r;
 
   always_comb begin
     o_beat.pix     = held_r.pix[PPC*pair_r+:PPC];
     o_beat.pv      = held_r.pv[PPC*pair_r+:PPC];
-    o_beat.premult = premult_r;
+    o_beat.premult = 1'b0;
     o_beat.sol     = held_r.sol && (pair_r == '0);
     o_beat.eol     = held_r.eol && at_last;
     o_beat.eof     = held_r.eof && at_last;
