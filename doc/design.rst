@@ -82,9 +82,10 @@ two consumer FIFOs. ``mdp_unpack`` turns them into eight-pixel beats (``vbeat_t`
 rectangle with chroma upsampled to 4:4:4. Each row starts in ``pix[0]``, and only the last beat of a row
 can have invalid pixels, which always follow the valid ones. Without scaling, the gearbox
 (``mdp_layer_gearbox``) splits each beat into pixel pairs, one per clock, and takes the next beat in the
-cycle that it sends the last pair of the held one, so rows follow each other without a gap. It sets the
-premultiplied flag from ``PREMULT``. With scaling, ``mdp_scale`` takes the eight-pixel beats instead and
-emits the visible window's pixel count in pairs.
+cycle that it sends the last pair of the held one, so rows follow each other without a gap. With scaling,
+``mdp_scale`` takes the eight-pixel beats instead and emits the visible window's pixel count in pairs. The
+layer picks one of the two paths at the layer start from ``SCALE_EN`` and marks the pairs with ``PREMULT``.
+For field 1 of an interlaced output it adds floor(``VSTEP`` / 2) to the scaler's vertical start.
 
 ``mdp_csc`` samples ``CSC_EN``, the range mapping and the matrix at the layer start. Range mapping takes
 two stages (a multiply by ``Y_RANGE`` + 9 or ``UV_RANGE`` + 9, then the rounding, shift and clamp) and is
