@@ -21,7 +21,7 @@ rtl/mdp_ram_1p.sv
 rtl/mdp_ram_1r1w.sv
 rtl/mdp_unpack_rgb.sv
 rtl/mdp_unpack_align.sv
-rtl/mdp_upsample.sv
+rtl/mdp_csc_upsample.sv
 rtl/mdp_unpack.sv
 rtl/mdp_scale_pkg.sv
 rtl/mdp_scale_fir.sv
@@ -30,6 +30,8 @@ rtl/mdp_scale_horiz.sv
 rtl/mdp_scale.sv
 rtl/mdp_layer_fifo.sv
 rtl/mdp_layer_out.sv
+rtl/mdp_layer_gearbox.sv
+rtl/mdp_csc.sv
 rtl/mdp_layer.sv
 rtl/mdp_blend_walk.sv
 rtl/mdp_blend_source.sv
