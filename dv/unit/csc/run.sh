@@ -12,13 +12,14 @@ cd "$root"
 build=build/unit/csc/tb_csc
 mkdir -p "$build"
 
-# Build under a lock, with the reference model
+# Build under a lock, with the packages of the file list and the reference model
+packages=$(grep -E '_pkg\.sv$' rtl/mdp_top.f | tr '\n' ' ')
 echo "csc: building tb_csc"
 flock "$build.lock" verilator --cc --exe --build --assert \
   --x-assign unique --x-initial unique -O2 \
   -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model" \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_csc_top -o tb_csc -y rtl \
-  rtl/mdp_pkg.sv rtl/mdp_csc.sv dv/unit/csc/tb_csc_top.sv dv/unit/csc/tb_csc.cpp \
+  $packages rtl/mdp_csc.sv dv/unit/csc/tb_csc_top.sv dv/unit/csc/tb_csc.cpp \
   "$root/dv/tb/model/mdp_model.cpp" "$root/dv/tb/model/mdp_pixel.cpp" "$root/dv/tb/model/mdp_port.cpp" \
   >"$build.build.log" 2>&1 || {
   tail -n 60 "$build.build.log"

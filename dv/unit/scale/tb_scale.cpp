@@ -140,6 +140,7 @@ class Bench {
   int table_uses_[kTableKinds] = {};
   uint64_t comps_ = 0, comps_clamped_ = 0;
   double worst_ratio_ = 0.0;
+  int over_bound_ = 0;
   std::string worst_ratio_job_;
   int widest_ = 0;
 };
@@ -351,6 +352,9 @@ std::vector<Job> Bench::edge_jobs() {
       {24, 6, 24, 6, 0x10000, 0x10000, -30 * one, -10 * one},
       {63, 3, 63, 3, 0x10001, 0x10000, 0, one - 1},
       {64, 1, 1, 1, 0x40000, 0x40000, 63 * one + 0xFFFF, 0},
+      {200, 6, 400, 3, 0x8000, 0x20000, 2 * one + one / 2, 2 * one + one / 2},  // derived phases at their top
+      {64, 5, 256, 2, 0x4000, 0x28000, 2 * one, 3 * one - 1},
+      {640, 12, 640, 12, 0x10000, 0x10000, 2 * one, 2 * one},
   };
   std::vector<Job> jobs;
   for (const Shape &s : shapes) {
@@ -798,13 +802,12 @@ bool Bench::run_job(Job &job, Job *next) {
                   job.out_w, job.out_h, job.hstep, job.vstep, (unsigned long long)used,
                   (unsigned long long)job.bound);
     }
+    // Report every frame over the bound, and fail at the end
     if (used > job.bound) {
-      char text[300];
-      std::snprintf(text, sizeof(text),
-                    "throughput: %dx%d to %dx%d, steps 0x%x 0x%x, phases %lld %lld took %llu cycles, bound %llu",
-                    job.src_w, job.src_h, job.out_w, job.out_h, job.hstep, job.vstep, (long long)job.hphase,
-                    (long long)job.vphase, (unsigned long long)used, (unsigned long long)job.bound);
-      return fail(text);
+      over_bound_++;
+      std::printf("over the bound: %dx%d to %dx%d, steps 0x%x 0x%x, phases %lld %lld: %llu cycles, bound %llu\n",
+                  job.src_w, job.src_h, job.out_w, job.out_h, job.hstep, job.vstep, (long long)job.hphase,
+                  (long long)job.vphase, (unsigned long long)used, (unsigned long long)job.bound);
     }
   }
 
@@ -905,10 +908,14 @@ bool Bench::run() {
   std::printf("; widest source %d; %.1f%% of output components clamped\n", widest_,
               comps_ ? 100.0 * double(comps_clamped_) / double(comps_) : 0.0);
   if (knobs_.swap_copies) std::printf("scale: %d coefficient writes while a frame ran\n", copy_writes_in_frame_);
-  if (knobs_.throughput) std::printf("scale: worst throughput %.3f of the bound (%s)\n", worst_ratio_, worst_ratio_job_.c_str());
+  if (knobs_.throughput) {
+    std::printf("scale: %d of %d frames over the throughput bound, worst %.3f of the bound (%s)\n", over_bound_,
+                frames_done_, worst_ratio_, worst_ratio_job_.c_str());
+  }
 
   // The test must have reached what it is for
   if (frames_done_ == 0) return fail("no frame completed");
+  if (over_bound_ > 0) return fail(std::to_string(over_bound_) + " frames over the throughput bound");
   if (knobs_.p_restart > 0 && (restart_mid_in_ == 0 || restart_mid_out_ == 0)) return fail("no restart in the middle of a row");
   if (knobs_.p_reset > 0 && reset_mid_line_ == 0) return fail("no reset in the middle of a line");
   if (knobs_.swap_copies && copy_writes_in_frame_ == 0) return fail("no coefficient write while a frame ran");
