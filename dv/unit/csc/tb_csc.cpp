@@ -42,7 +42,7 @@ struct Expect {
 
 // What a test varies
 struct Knobs {
-  int segments = 300;
+  int segments = 1000;
   int beats_max = 60;
   double p_valid = 1.0, p_ready = 1.0;
   bool junk_settings = true;
@@ -404,7 +404,12 @@ bool Bench::run() {
   top_->i_start = 0;
   top_->i_valid = 0;
   drive_junk_settings();
+
+  // Check assertions from the end of the first reset: the RAM wrappers' address
+  // checks see random state at the first edges
+  Verilated::assertOn(false);
   reset(8);
+  Verilated::assertOn(true);
   for (int i = 0; i < 2; i++) cycle();
 
   for (int seg = 0; seg < knobs_.segments && !failed_; seg++) {

@@ -57,7 +57,7 @@ struct Job {
 
 // What a test varies
 struct Knobs {
-  int frames = 200;
+  int frames = 500;
   int src_w_min = 1, src_w_max = 48;
   int src_h_min = 1, src_h_max = 10;
   int out_w_max = 160, out_h_max = 16;
@@ -838,7 +838,12 @@ bool Bench::run() {
   top_->i_valid = 0;
   top_->i_ready = 0;
   drive_idle_settings();
+
+  // Check assertions from the end of the first reset: the RAM wrappers' address
+  // checks see random state at the first edges
+  Verilated::assertOn(false);
   reset(8);
+  Verilated::assertOn(true);
   for (int i = 0; i < 3; i++) cycle();
   for (int c = 0; c < copies_; c++) {
     table_kind_[c] = knobs_.accuracy ? kTableSinc : rand_int(0, kTableKinds - 1);
@@ -930,7 +935,7 @@ bool make_knobs(const std::string &test, Knobs &k) {
   } else if (test == "full_rate") {
     k.throughput = true;
     k.junk_settings = false;
-    k.frames = 150;
+    k.frames = 300;
     k.src_w_max = 200;
     k.out_w_max = 400;
   } else if (test == "wide") {
@@ -957,7 +962,6 @@ bool make_knobs(const std::string &test, Knobs &k) {
     k.p_reset = 0.3;
     k.p_valid = 0.8;
     k.p_ready = 0.8;
-    k.frames = 150;
   } else if (test == "copies") {
     k.swap_copies = true;
     k.p_valid = 0.8;
