@@ -32,9 +32,6 @@ Cases for units not built yet
      - A scaled layer ending exactly at the right and bottom screen edges, and partly off screen on each side
      - derived source rectangle and phases, bit-exact output
    * - Video layers
-     - Scaler and matrix over all 64 phases and ratios from 1/4 to 16
-     - within 1 LSB at 12 bits of a double-precision NumPy model with the same quantized coefficients
-   * - Video layers
      - Format unpacking and BT.709 conversion of the same surfaces
      - within 2 LSB at 8 bits of ffmpeg's rawvideo conversions
    * - Write-back
@@ -71,6 +68,10 @@ Cases not reached yet
      - Check
    * - An early read and a late start injected into the top-level harness
      - the harness's checks on a port's first frame fire
+   * - Each output row of the scaler timed on its own in steady state, with both sides always ready (the
+       unit tests time whole frames only)
+     - every row within max(ceil(``src_w``/8) x R, ceil(``out_w``/2)) + 32 cycles, R being the new input
+       rows that the row needs
    * - The pixel buffer's staging queue filled by a memory model that returns beats faster than the buffer
      writes them
      - no overflow, ``RREADY`` low only when the queue is nearly full

@@ -3,34 +3,34 @@
 module tb_csc_top
   import mdp_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_start,
-    input  logic                           i_enable,
-    input  logic                           i_range_en,
-    input  logic        [  CSC_COEF_W-1:0] i_coef    [3][3],
-    input  logic        [CSC_OFFSET_W-1:0] i_in_off  [3],
-    input  logic        [CSC_OFFSET_W-1:0] i_out_off [3],
-    input  logic                           i_y_en,
-    input  logic        [             2:0] i_y_range,
-    input  logic                           i_uv_en,
-    input  logic        [             2:0] i_uv_range,
-    input  logic                           i_valid,
-    output logic                           o_ready,
-    input  logic        [      COMP_W-1:0] i_pix     [PPC][4],
-    input  logic        [         PPC-1:0] i_pv,
-    input  logic                           i_premult,
-    input  logic                           i_sol,
-    input  logic                           i_eol,
-    input  logic                           i_eof,
-    output logic                           o_valid,
-    input  logic                           i_ready,
-    output logic        [      COMP_W-1:0] o_pix     [PPC][4],
-    output logic        [         PPC-1:0] o_pv,
-    output logic                           o_premult,
-    output logic                           o_sol,
-    output logic                           o_eol,
-    output logic                           o_eof
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_start,
+    input  logic                    i_enable,
+    input  logic                    i_range_en,
+    input  logic [  CSC_COEF_W-1:0] i_coef    [  3][3],
+    input  logic [CSC_OFFSET_W-1:0] i_in_off  [  3],
+    input  logic [CSC_OFFSET_W-1:0] i_out_off [  3],
+    input  logic                    i_y_en,
+    input  logic [             2:0] i_y_range,
+    input  logic                    i_uv_en,
+    input  logic [             2:0] i_uv_range,
+    input  logic                    i_valid,
+    output logic                    o_ready,
+    input  logic [      COMP_W-1:0] i_pix     [PPC][4],
+    input  logic [         PPC-1:0] i_pv,
+    input  logic                    i_premult,
+    input  logic                    i_sol,
+    input  logic                    i_eol,
+    input  logic                    i_eof,
+    output logic                    o_valid,
+    input  logic                    i_ready,
+    output logic [      COMP_W-1:0] o_pix     [PPC][4],
+    output logic [         PPC-1:0] o_pv,
+    output logic                    o_premult,
+    output logic                    o_sol,
+    output logic                    o_eol,
+    output logic                    o_eof
 );
 
   csc_cfg_t   csc;
@@ -53,7 +53,8 @@ module tb_csc_top
 
   // Pack the input beat
   always_comb begin
-    for (int p = 0; p < PPC; p++) in_beat.pix[p] = {i_pix[p][0], i_pix[p][1], i_pix[p][2], i_pix[p][3]};
+    for (int p = 0; p < PPC; p++)
+    in_beat.pix[p] = {i_pix[p][0], i_pix[p][1], i_pix[p][2], i_pix[p][3]};
     in_beat.pv      = i_pv;
     in_beat.premult = i_premult;
     in_beat.sol     = i_sol;
