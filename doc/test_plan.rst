@@ -68,10 +68,6 @@ Cases not reached yet
      - Check
    * - An early read and a late start injected into the top-level harness
      - the harness's checks on a port's first frame fire
-   * - Each output row of the scaler timed on its own in steady state, with both sides always ready (the
-       unit tests time whole frames only)
-     - every row within max(ceil(``src_w``/8) x R, ceil(``out_w``/2)) + 32 cycles, R being the new input
-       rows that the row needs
    * - The pixel buffer's staging queue filled by a memory model that returns beats faster than the buffer
      writes them
      - no overflow, ``RREADY`` low only when the queue is nearly full

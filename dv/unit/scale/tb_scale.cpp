@@ -52,7 +52,7 @@ struct Job {
   std::vector<InBeat> beats;
   std::vector<OutBeat> out;
   uint64_t bound = 0;
-  std::vector<uint64_t> row_bound;  // cumulative, per output row
+  std::vector<uint64_t> row_bound;  // each output row's own bound
 };
 
 // What a test varies
@@ -141,6 +141,10 @@ class Bench {
   uint64_t comps_ = 0, comps_clamped_ = 0;
   double worst_ratio_ = 0.0;
   int over_bound_ = 0;
+  std::vector<uint64_t> row_end_;
+  uint64_t rows_timed_ = 0, rows_over_ = 0;
+  double worst_row_ratio_ = 0.0;
+  std::string worst_row_job_;
   std::string worst_ratio_job_;
   int widest_ = 0;
 };
@@ -469,8 +473,9 @@ void Bench::finish_job(Job &job) {
     int64_t rows = std::max<int64_t>(0, high - high_prev);
     high_prev = std::max(high_prev, high);
     if (j == job.out_h - 1) rows += job.src_h - 1 - high_prev;  // rows no output needs still come in
-    total += std::max(cost_in * uint64_t(rows), cost_out) + 32;
-    job.row_bound.push_back(total);
+    const uint64_t row = std::max(cost_in * uint64_t(rows), cost_out) + 32;
+    total += row;
+    job.row_bound.push_back(row);
   }
   job.bound = total;
 }
@@ -589,6 +594,7 @@ void Bench::cycle() {
                       got.pix[1][0], got.pix[1][1], got.pix[1][2], got.pix[1][3]);
         fail(text);
       }
+      if (e.eol) row_end_.push_back(cycle_);
       out_at_++;
       last_handshake_ = cycle_;
     }
@@ -682,6 +688,7 @@ bool Bench::run_job(Job &job, Job *next) {
   in_at_ = 0;
   out_at_ = 0;
   offering_ = false;
+  row_end_.clear();
   drive_settings(job);
   top_->i_start = 1;
   start_cycle_ = cycle_;
@@ -802,6 +809,21 @@ bool Bench::run_job(Job &job, Job *next) {
                   job.out_w, job.out_h, job.hstep, job.vstep, (unsigned long long)used,
                   (unsigned long long)job.bound);
     }
+    // Time each row after the first on its own
+    for (size_t j = 1; j < row_end_.size() && j < job.row_bound.size(); j++) {
+      const double row_ratio = double(row_end_[j] - row_end_[j - 1]) / double(job.row_bound[j]);
+      rows_timed_++;
+      rows_over_ += row_ratio > 1.0;
+      if (row_ratio > worst_row_ratio_) {
+        worst_row_ratio_ = row_ratio;
+        char text[200];
+        std::snprintf(text, sizeof(text), "row %zu of %dx%d to %dx%d, steps 0x%x 0x%x: %llu cycles against %llu", j,
+                      job.src_w, job.src_h, job.out_w, job.out_h, job.hstep, job.vstep,
+                      (unsigned long long)(row_end_[j] - row_end_[j - 1]), (unsigned long long)job.row_bound[j]);
+        worst_row_job_ = text;
+      }
+    }
+
     // Report every frame over the bound, and fail at the end
     if (used > job.bound) {
       over_bound_++;
@@ -916,11 +938,15 @@ bool Bench::run() {
   if (knobs_.throughput) {
     std::printf("scale: %d of %d frames over the throughput bound, worst %.3f of the bound (%s)\n", over_bound_,
                 frames_done_, worst_ratio_, worst_ratio_job_.c_str());
+    std::printf("scale: %llu of %llu rows after the first over their own bound, worst %.3f (%s)\n",
+                (unsigned long long)rows_over_, (unsigned long long)rows_timed_, worst_row_ratio_,
+                worst_row_job_.c_str());
   }
 
   // The test must have reached what it is for
   if (frames_done_ == 0) return fail("no frame completed");
   if (over_bound_ > 0) return fail(std::to_string(over_bound_) + " frames over the throughput bound");
+  if (rows_over_ > 0) return fail(std::to_string(rows_over_) + " rows over their own throughput bound");
   if (knobs_.p_restart > 0 && (restart_mid_in_ == 0 || restart_mid_out_ == 0)) return fail("no restart in the middle of a row");
   if (knobs_.p_reset > 0 && reset_mid_line_ == 0) return fail("no reset in the middle of a line");
   if (knobs_.swap_copies && copy_writes_in_frame_ == 0) return fail("no coefficient write while a frame ran");
