@@ -137,9 +137,16 @@ module mdp_layer
 
     // Choose the scaler or the gearbox for the frame
     always_ff @(posedge i_clk) begin
-      if (i_start) begin
+      if (!i_rst_n) begin
+        scale_en_r <= 1'b0;
+      end else if (i_start) begin
         scale_en_r <= i_cfg.scale_en;
-        premult_r  <= i_cfg.premult;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_start) begin
+        premult_r <= i_cfg.premult;
       end
     end
 
@@ -209,6 +216,10 @@ module mdp_layer
         .i_ready    (window_ready),
         .o_beat     (window_beat)
     );
+
+    video_unused_path_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+        !(scale_en_r ? gear_valid : scale_valid));
   end
 
   // Align to the screen and fill after a hit
