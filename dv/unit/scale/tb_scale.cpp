@@ -713,7 +713,7 @@ bool Bench::run_job(Job &job, Job *next) {
         cut.in = size_t(rand64(1, int64_t(job.beats.size())));
         break;
       default:
-        cut.out = size_t(rand64(0, int64_t(job.out.size()) - 1));
+        cut.out = size_t(rand64(1, std::max<int64_t>(1, int64_t(job.out.size()) - 1)));
         break;
     }
     return cut;
