@@ -221,12 +221,13 @@ Beat Bench::transform(const Beat &in) const {
     px.c0 = in.pix[p][1];
     px.c1 = in.pix[p][2];
     px.c2 = in.pix[p][3];
-    if (settings_.range_en && settings_.y_en) px.c1 = mdp::range_map(px.c1, settings_.y_range);
+    int64_t x8[3] = {8 * int64_t(px.c0), 8 * int64_t(px.c1), 8 * int64_t(px.c2)};
+    if (settings_.range_en && settings_.y_en) x8[1] = mdp::range_map(px.c1, settings_.y_range);
     if (settings_.range_en && settings_.uv_en) {
-      px.c0 = mdp::range_map(px.c0, settings_.uv_range);
-      px.c2 = mdp::range_map(px.c2, settings_.uv_range);
+      x8[0] = mdp::range_map(px.c0, settings_.uv_range);
+      x8[2] = mdp::range_map(px.c2, settings_.uv_range);
     }
-    px = mdp::apply_csc(settings_.csc, px);
+    px = mdp::apply_csc_eighths(settings_.csc, px, x8);
     out.pix[p][0] = px.a;
     out.pix[p][1] = px.c0;
     out.pix[p][2] = px.c1;

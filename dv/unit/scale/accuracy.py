@@ -8,7 +8,7 @@ import numpy as np
 
 LIMIT = 1.0
 PHASES = 64
-V_MAX = 16383 / 4
+V_MAX = 65535 / 16
 
 
 def read_frames(path):
