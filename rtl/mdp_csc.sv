@@ -25,11 +25,15 @@ module mdp_csc
   localparam int unsigned OUT_DEPTH = LATENCY + 2;
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned SCALE_W = 5;
+  localparam int unsigned FRAC_W = 3;
+  localparam int unsigned EIGHTHS_W = COMP_W + FRAC_W;
   localparam int unsigned PRODUCT_W = COMP_W + SCALE_W;
-  localparam int unsigned MAPPED_W = PRODUCT_W - 3 + 1;
-  localparam logic signed [MAPPED_W-1:0] MAPPED_MAX = MAPPED_W'(COMP_MAX);
+  localparam int unsigned MAPPED_W = PRODUCT_W + 1;
+  localparam logic signed [MAPPED_W-1:0] MID = MAPPED_W'(1 << (EIGHTHS_W - 1));
+  localparam logic signed [MAPPED_W-1:0] MAPPED_MAX = MAPPED_W'(COMP_MAX << FRAC_W);
 
   typedef logic [PPC-1:0][COMPS-1:0][COMP_W-1:0] pixels_t;
+  typedef logic [PPC-1:0][COMPS-1:0][EIGHTHS_W-1:0] eighths_t;
 
   typedef struct packed {
     logic [PPC-1:0][COMP_W-1:0] alpha;
@@ -58,7 +62,7 @@ module mdp_csc
   logic signed [  PRODUCT_W-1:0] r1_product_r     [PPC][COMPS];
   pixels_t                       r1_pix_r;
   logic signed [   MAPPED_W-1:0] mapped           [PPC][COMPS];
-  pixels_t                       r2_pix_r;
+  eighths_t                      r2_pix_r;
   pixels_t                       matrix_pix;
 
   beat_t                         out_in;
@@ -67,8 +71,6 @@ module mdp_csc
   logic        [OUT_LEVEL_W-1:0] out_level_unused;
 
   // Sample the settings of the frame
-  // Range mapping uses the scale Y_RANGE + 9 (or UV_RANGE + 9) and applies
-  // only with the matrix on and a YUV source.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       enable_r       <= i_enable;
@@ -137,13 +139,12 @@ module mdp_csc
     r1_pix_r <= in_pix;
   end
 
-  // Round, re-centre and clamp
+  // Re-centre and clamp, keeping eighths for the matrix
   always_comb begin
     for (int p = 0; p < PPC; p++) begin
       for (int c = 0; c < COMPS; c++) begin
         map_on[p][c] = (c == 1) ? luma_map_r : chroma_map_r;
-        mapped[p][c] = MAPPED_W'((r1_product_r[p][c] + PRODUCT_W'(signed'(4))) >>> 3)
-            + MAPPED_W'(signed'(2048));
+        mapped[p][c] = MAPPED_W'(r1_product_r[p][c]) + MID;
       end
     end
   end
@@ -152,20 +153,22 @@ module mdp_csc
     for (int p = 0; p < PPC; p++) begin
       for (int c = 0; c < COMPS; c++) begin
         if (!map_on[p][c]) begin
-          r2_pix_r[p][c] <= r1_pix_r[p][c];
+          r2_pix_r[p][c] <= {r1_pix_r[p][c], FRAC_W'(0)};
         end else if (mapped[p][c] < 0) begin
           r2_pix_r[p][c] <= '0;
         end else if (mapped[p][c] > MAPPED_MAX) begin
-          r2_pix_r[p][c] <= COMP_W'(COMP_MAX);
+          r2_pix_r[p][c] <= EIGHTHS_W'(MAPPED_MAX);
         end else begin
-          r2_pix_r[p][c] <= mapped[p][c][COMP_W-1:0];
+          r2_pix_r[p][c] <= mapped[p][c][EIGHTHS_W-1:0];
         end
       end
     end
   end
 
   // Apply the matrix
-  mdp_post_matrix u_matrix (
+  mdp_post_matrix #(
+      .IN_FRAC_W(FRAC_W)
+  ) u_matrix (
       .i_clk   (i_clk),
       .i_enable(enable_r),
       .i_csc   (csc_r),

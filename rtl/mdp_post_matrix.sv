@@ -2,23 +2,28 @@
 
 module mdp_post_matrix
   import mdp_pkg::*;
-(
+#(
+    parameter  int unsigned IN_FRAC_W = 0,
+    localparam int unsigned IN_W      = COMP_W + IN_FRAC_W
+) (
     input  logic                                i_clk,
     input  logic                                i_enable,
     input  csc_cfg_t                            i_csc,
-    input  logic     [PPC-1:0][2:0][COMP_W-1:0] i_pix,
+    input  logic     [PPC-1:0][2:0][  IN_W-1:0] i_pix,
     output logic     [PPC-1:0][2:0][COMP_W-1:0] o_pix
 );
 
   localparam int unsigned COMPS = 3;
-  localparam int unsigned INPUT_W = COMP_W + 2;
+  localparam int unsigned FRAC_W = CSC_COEF_FRAC_W + IN_FRAC_W;
+  localparam int unsigned INPUT_W = IN_W + 2;
   localparam int unsigned PRODUCT_W = CSC_COEF_W + INPUT_W;
   localparam int unsigned SUM_W = PRODUCT_W + 2;
-  localparam int unsigned SHIFTED_W = SUM_W - CSC_COEF_FRAC_W;
+  localparam int unsigned SHIFTED_W = SUM_W - FRAC_W;
   localparam int unsigned BYPASS_DELAY = 3;
-  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1 << (CSC_COEF_FRAC_W - 1));
+  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1 << (FRAC_W - 1));
   localparam logic signed [SHIFTED_W-1:0] SHIFTED_MAX = SHIFTED_W'(COMP_MAX);
 
+  typedef logic [PPC-1:0][COMPS-1:0][IN_W-1:0] inputs_t;
   typedef logic [PPC-1:0][COMPS-1:0][COMP_W-1:0] pixels_t;
 
   logic signed [  CSC_COEF_W-1:0] coef        [COMPS] [COMPS];
@@ -28,7 +33,7 @@ module mdp_post_matrix
   logic signed [   PRODUCT_W-1:0] m2_product_r[  PPC] [COMPS] [COMPS];
   logic signed [       SUM_W-1:0] m3_sum_r    [  PPC] [COMPS];
   logic signed [   SHIFTED_W-1:0] shifted     [  PPC] [COMPS];
-  pixels_t     [BYPASS_DELAY-1:0] bypass_r;
+  inputs_t     [BYPASS_DELAY-1:0] bypass_r;
   pixels_t                        clamp_r;
 
   // Unpack the matrix
@@ -45,10 +50,12 @@ module mdp_post_matrix
   end
 
   // Add the input offsets
+  // Inputs with fraction bits take the offsets scaled to match.
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PPC; p++) begin
       for (int j = 0; j < COMPS; j++) begin
-        m1_input_r[p][j] <= $signed({2'b00, i_pix[p][COMPS-1-j]}) + INPUT_W'(in_offset[j]);
+        m1_input_r[p][j] <= $signed({2'b00, i_pix[p][COMPS-1-j]}) +
+            (INPUT_W'(in_offset[j]) <<< IN_FRAC_W);
       end
     end
   end
@@ -72,7 +79,7 @@ module mdp_post_matrix
       for (int i = 0; i < COMPS; i++) begin
         m3_sum_r[p][i] <= SUM_W'(m2_product_r[p][i][0]) + SUM_W'(m2_product_r[p][i][1])
             + SUM_W'(m2_product_r[p][i][2])
-            + $signed({(SUM_W - CSC_COEF_FRAC_W)'(out_offset[i]), CSC_COEF_FRAC_W'(0)}) + ROUND;
+            + $signed({(SUM_W - FRAC_W)'(out_offset[i]), FRAC_W'(0)}) + ROUND;
       end
     end
   end
@@ -81,7 +88,7 @@ module mdp_post_matrix
   always_comb begin
     for (int p = 0; p < PPC; p++) begin
       for (int i = 0; i < COMPS; i++) begin
-        shifted[p][i] = SHIFTED_W'(m3_sum_r[p][i] >>> CSC_COEF_FRAC_W);
+        shifted[p][i] = SHIFTED_W'(m3_sum_r[p][i] >>> FRAC_W);
       end
     end
   end
@@ -97,7 +104,7 @@ module mdp_post_matrix
     for (int p = 0; p < PPC; p++) begin
       for (int i = 0; i < COMPS; i++) begin
         if (!i_enable) begin
-          clamp_r[p][COMPS-1-i] <= bypass_r[BYPASS_DELAY-1][p][COMPS-1-i];
+          clamp_r[p][COMPS-1-i] <= bypass_r[BYPASS_DELAY-1][p][COMPS-1-i][IN_W-1:IN_FRAC_W];
         end else if (shifted[p][i] < 0) begin
           clamp_r[p][COMPS-1-i] <= '0;
         end else if (shifted[p][i] > SHIFTED_MAX) begin
