@@ -88,10 +88,12 @@ layer picks one of the two paths at the layer start from ``SCALE_EN`` and marks 
 For field 1 of an interlaced output it adds floor(``VSTEP`` / 2) to the scaler's vertical start.
 
 ``mdp_csc`` samples ``CSC_EN``, the range mapping and the matrix at the layer start. Range mapping takes
-two stages (a multiply by ``Y_RANGE`` + 9 or ``UV_RANGE`` + 9, then the rounding, shift and clamp) and is
-applied only to YUV formats. The matrix is ``mdp_post_matrix``, four stages. The beats enter against
-credits of an eight-beat output FIFO, so ``o_ready`` depends only on registers and a beat leaves seven
-cycles after it was taken. Alpha, the valid bits, the flags and the premultiplied flag pass beside the
+two stages (a multiply by ``Y_RANGE`` + 9 or ``UV_RANGE`` + 9, then the offset and clamp) and is applied
+only to YUV formats. Its results stay in eighths (15 bits), and a component that is not mapped is
+shifted up by three bits. The matrix is ``mdp_post_matrix`` with ``IN_FRAC_W`` = 3, four stages, which
+scales the input offsets to match and shifts the sums by 15 bits; post-processing uses it with
+``IN_FRAC_W`` = 0. The beats enter against credits of an eight-beat output FIFO, so ``o_ready`` depends
+only on registers and a beat leaves seven cycles after it was taken. Alpha, the valid bits, the flags and the premultiplied flag pass beside the
 pixels unchanged, and invalid pixels leave as zero.
 
 The output stage (``mdp_layer_out``) then aligns the pairs to the screen and fills after a hit, as in a
