@@ -32,9 +32,6 @@ Cases for units not built yet
      - A scaled layer ending exactly at the right and bottom screen edges, and partly off screen on each side
      - derived source rectangle and phases, bit-exact output
    * - Video layers
-     - Scaler and matrix over all 64 phases and ratios from 1/4 to 16
-     - within 1 LSB at 12 bits of a double-precision NumPy model with the same quantized coefficients
-   * - Video layers
      - Format unpacking and BT.709 conversion of the same surfaces
      - within 2 LSB at 8 bits of ffmpeg's rawvideo conversions
    * - Write-back
