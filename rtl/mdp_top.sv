@@ -99,6 +99,11 @@ module mdp_top
   logic       [      NUM_LAYERS-1:0]                 bus_error;
   logic       [      NUM_LAYERS-1:0]                 layer_hit;
   logic       [      NUM_PLANES-1:0]                 starved;
+  logic       [      NUM_LAYERS-1:0]                 layer_starved;
+  logic       [     NUM_OUTPUTS-1:0]                 crc_valid;
+  logic       [     NUM_OUTPUTS-1:0][     CRC_W-1:0] crc_result;
+  logic       [     NUM_OUTPUTS-1:0]                 crc_mismatch;
+  logic       [     NUM_OUTPUTS-1:0]                 frozen;
 
   // Buffer to layer push ports
   logic       [      NUM_PLANES-1:0]                 pb_valid;
@@ -127,13 +132,13 @@ module mdp_top
   logic       [     NUM_OUTPUTS-1:0][   COORD_W-1:0] tap_line;
   logic       [     NUM_OUTPUTS-1:0][   COORD_W-1:0] tap_pair;
 
-  // Hold what only the monitor and write-back will use
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                              unused;
-  assign unused = ^{i_awready, i_wready, i_bid, i_bresp, i_bvalid, wb_cfg, scoef_wr[NUM_SCALERS-1],
-                    starved, tap_port_cfg, tap_frame_pulse,
-                    tap_active, tap_line, tap_pair};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Write-back
+  logic       [      NUM_LAYERS-1:0]                 wb_layer_ready;
+  logic                                              wb_busy;
+  logic                                              wb_done;
+  logic                                              wb_overflow;
+  logic                                              wb_error;
+  logic                                              wb_skip;
 
   // Register file and commit engine
   mdp_regs u_regs (
@@ -166,15 +171,16 @@ module mdp_top
       .i_underflow_valid (underflow_valid),
       .i_underflow_pixels(underflow_pixels),
       .i_bus_error       (bus_error),
-      .i_wb_busy         (1'b0),
-      .i_wb_done         (1'b0),
-      .i_wb_overflow     (1'b0),
-      .i_wb_error        (1'b0),
-      .i_wb_skip         (1'b0),
-      .i_crc_valid       ('0),
-      .i_crc_result      ('0),
-      .i_crc_mismatch    ('0),
-      .i_frozen          ('0),
+      .i_starved         (layer_starved),
+      .i_wb_busy         (wb_busy),
+      .i_wb_done         (wb_done),
+      .i_wb_overflow     (wb_overflow),
+      .i_wb_error        (wb_error),
+      .i_wb_skip         (wb_skip),
+      .i_crc_valid       (crc_valid),
+      .i_crc_result      (crc_result),
+      .i_crc_mismatch    (crc_mismatch),
+      .i_frozen          (frozen),
       .o_qos_normal      (qos_normal),
       .o_qos_urgent      (qos_urgent),
       .o_qos_write       (qos_write),
@@ -271,6 +277,14 @@ module mdp_top
       .o_urgent       (o_urgent)
   );
 
+  // A layer is starved while any of its planes is
+  assign layer_starved = {
+    starved[PLANE_V1_LUMA] | starved[PLANE_V1_CHROMA],
+    starved[PLANE_V0_LUMA] | starved[PLANE_V0_CHROMA],
+    starved[PLANE_G1],
+    starved[PLANE_G0]
+  };
+
   // Graphics layers
   for (genvar g = 0; g < NUM_GFX; g++) begin : g_gfx
     mdp_layer #(
@@ -321,9 +335,9 @@ module mdp_top
     );
   end
 
-  // Route each layer's ready from the blender that owns it
+  // Route each layer's ready from the blender or write-back that owns it
   always_comb begin
-    layer_ready = '0;
+    layer_ready = wb_layer_ready;
     for (int k = 0; k < NUM_OUTPUTS; k++) begin
       layer_ready = layer_ready | blend_layer_ready[k];
     end
@@ -393,21 +407,73 @@ module mdp_top
     );
   end
 
-  // Write channel stays idle until write-back is built
-  assign o_awid    = AXI_ID_W'(AXI_WB_ID);
-  assign o_awaddr  = '0;
-  assign o_awlen   = '0;
-  assign o_awsize  = 3'd5;
-  assign o_awburst = 2'b01;
-  assign o_awlock  = 1'b0;
-  assign o_awcache = 4'b0011;
-  assign o_awprot  = 3'b000;
-  assign o_awqos   = qos_write;
-  assign o_awvalid = 1'b0;
-  assign o_wdata   = '0;
-  assign o_wstrb   = '0;
-  assign o_wlast   = 1'b0;
-  assign o_wvalid  = 1'b0;
-  assign o_bready  = 1'b0;
+  // Output monitors
+  for (genvar k = 0; k < NUM_OUTPUTS; k++) begin : g_mon
+    mdp_mon u_mon (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .o_crc_valid   (crc_valid[k]),
+        .o_crc_result  (crc_result[k]),
+        .o_crc_mismatch(crc_mismatch[k]),
+        .o_frozen      (frozen[k]),
+        .i_vp_clk      (i_vp_clk[k]),
+        .i_vp_rst_n    (i_vp_rst_n[k]),
+        .i_port_cfg    (tap_port_cfg[k]),
+        .i_frame_pulse (tap_frame_pulse[k]),
+        .i_active      (tap_active[k]),
+        .i_line        (tap_line[k]),
+        .i_pair        (tap_pair[k]),
+        .i_field       (o_vp_field[k]),
+        .i_data        (o_vp_data[k])
+    );
+  end
+
+  // Write-back
+  // mdp_regs does not bring out write-back's table copy yet, so write-back
+  // follows the copy from the coefficient writes alone.
+  mdp_wb u_wb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (wb_cfg),
+      .i_out_cfg    (out_cfg),
+      .i_layer_cfg  (layer_cfg),
+      .i_scoef_wr   (scoef_wr[NUM_SCALERS-1]),
+      .i_copy_busy  (1'b0),
+      .i_frame_start(frame_start),
+      .i_frame_field(frame_field),
+      .i_start      (wb_start),
+      .i_blend_valid(blend_valid),
+      .i_blend_ready(blend_ready),
+      .i_blend_beat (blend_beat),
+      .i_layer_valid(layer_valid),
+      .o_layer_ready(wb_layer_ready),
+      .i_layer_beat (layer_beat),
+      .i_qos_write  (qos_write),
+      .o_awid       (o_awid),
+      .o_awaddr     (o_awaddr),
+      .o_awlen      (o_awlen),
+      .o_awsize     (o_awsize),
+      .o_awburst    (o_awburst),
+      .o_awlock     (o_awlock),
+      .o_awcache    (o_awcache),
+      .o_awprot     (o_awprot),
+      .o_awqos      (o_awqos),
+      .o_awvalid    (o_awvalid),
+      .i_awready    (i_awready),
+      .o_wdata      (o_wdata),
+      .o_wstrb      (o_wstrb),
+      .o_wlast      (o_wlast),
+      .o_wvalid     (o_wvalid),
+      .i_wready     (i_wready),
+      .i_bid        (i_bid),
+      .i_bresp      (i_bresp),
+      .i_bvalid     (i_bvalid),
+      .o_bready     (o_bready),
+      .o_busy       (wb_busy),
+      .o_done       (wb_done),
+      .o_overflow   (wb_overflow),
+      .o_error      (wb_error),
+      .o_skip       (wb_skip)
+  );
 
 endmodule
