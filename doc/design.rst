@@ -140,8 +140,9 @@ of a shown line, and crosses to the core in gray code.
 Write-back
 ==========
 
-``mdp_wb`` is built but not yet placed in ``mdp_top``. Its ports use the top's existing signals, and the
-top ORs ``o_layer_ready`` into ``layer_ready`` for the layers that write-back owns.
+``mdp_top`` connects ``mdp_wb`` to the active banks, the frame starts, both blender streams, the four
+layer streams and the AXI write channels. The top ORs ``o_layer_ready`` into ``layer_ready``, which only
+a layer owned by write-back receives from it.
 
 .. list-table::
    :header-rows: 1
@@ -160,7 +161,8 @@ top ORs ``o_layer_ready`` into ``layer_ready`` for the layers that write-back ow
      - ``scoef_wr[2]``, write-back's coefficient writes with the copy in ``bank``
    * - ``i_copy_busy``
      - in
-     - write-back's table copy running (``COMMIT_STATUS`` bit 10); ``mdp_regs`` does not bring it out yet
+     - write-back's table copy running (``COMMIT_STATUS`` bit 10); tied low, as ``mdp_regs`` does not
+       bring it out yet
    * - ``i_frame_start``, ``i_frame_field``
      - in
      - ``frame_start``, ``frame_field`` of both outputs
@@ -204,6 +206,10 @@ top ORs ``o_layer_ready`` into ``layer_ready`` for the layers that write-back ow
      - the write FIFO: 256 x 289 words (data, strobes, last) and 256 x 29 burst records, both ``mdp_ram_1r1w``
    * - ``mdp_wb_axi.sv``
      - AW, W and B, the 64-write limit, the idle gap and the protocol assertions
+
+Without ``i_copy_busy``, write-back sees a table copy only from its first phase write to its last, so a
+frame start in the dozen cycles between a write-back commit and the copy's first write is still taken,
+with the new bank and the previous coefficient copy.
 
 A frame starts in the cycle after the accepted frame start. In that cycle the units are cleared and the
 source is already captured, because a blender may hand over a beat there. The scaler's own instance
