@@ -2,7 +2,6 @@
 
 module mdp_scale
   import mdp_pkg::*;
-  import mdp_scale_pkg::*;
 #(
     parameter int unsigned COPIES = 1
 ) (
@@ -27,9 +26,18 @@ module mdp_scale
     output beat_t                     o_beat
 );
 
+  localparam int unsigned POS_W = PHASE_W + 5;
+  localparam int unsigned INDEX_W = POS_W - STEP_FRAC_W;
+  localparam int unsigned WORD_AW = $clog2(MAX_LINE_PIXELS / VIDEO_PPC);
+  localparam int unsigned COMPS = 4;
+  localparam int unsigned VALUE_W = COMP_W + 2;
   localparam int unsigned COPY_W = (COPIES > 1) ? $clog2(COPIES) : 1;
   localparam int unsigned SETUP_CYCLES = COORD_W + 2;
   localparam int unsigned SETUP_W = $clog2(SETUP_CYCLES + 1);
+
+  typedef logic [VIDEO_PPC-1:0][COMPS-1:0][VALUE_W-1:0] value_word_t;
+  typedef logic signed [SCALE_VTAPS-1:0][SCALE_COEF_W-1:0] vcoef_t;
+  typedef logic signed [SCALE_HTAPS-1:0][SCALE_COEF_W-1:0] hcoef_t;
 
   typedef struct packed {
     vcoef_t v;
@@ -37,13 +45,10 @@ module mdp_scale
   } phase_coef_t;
 
   // Frame settings
-  logic        [      COORD_W-1:0] src_w_r;
   logic        [      COORD_W-1:0] src_h_r;
-  logic        [      COORD_W-1:0] out_w_r;
+  logic                            odd_w_r;
   logic        [      COORD_W-1:0] out_h_r;
   logic signed [        POS_W-1:0] hphase_r;
-  logic signed [        POS_W-1:0] vphase_r;
-  logic        [       STEP_W-1:0] hstep_r;
   logic        [       STEP_W-1:0] vstep_r;
   logic        [       COPY_W-1:0] copy_r;
 
@@ -54,20 +59,22 @@ module mdp_scale
   logic        [      COORD_W-1:0] last_pair_r;
   logic signed [        POS_W-1:0] hphase_odd_r;
   logic        [         STEP_W:0] hstep2_r;
+  logic        [      COORD_W-1:0] pass_first_col;
+  logic        [      COORD_W-1:0] pass_last_col;
   logic        [      WORD_AW-1:0] pass_first_r;
   logic        [      WORD_AW-1:0] pass_last_r;
   logic        [      SETUP_W-1:0] setup_r;
   logic        [      COORD_W-1:0] setup_count_r;
   logic signed [        POS_W-1:0] setup_step_r;
   logic signed [        POS_W-1:0] setup_pos_r;
-  logic                            go;
+  logic                            range_ready;
 
   // Coefficients
-  phase_coef_t                     coef_r        [COPIES] [SCALE_PHASES];
+  phase_coef_t                     coef_r         [COPIES] [SCALE_PHASES];
   logic        [       COPY_W-1:0] write_copy;
   logic        [SCALE_PHASE_W-1:0] vert_phase;
-  logic        [SCALE_PHASE_W-1:0] horiz_phase   [   PPC];
-  hcoef_t                          horiz_coef    [   PPC];
+  logic        [SCALE_PHASE_W-1:0] horiz_phase    [   PPC];
+  hcoef_t                          horiz_coef     [   PPC];
 
   // Row buffer writes
   logic                            write;
@@ -82,26 +89,19 @@ module mdp_scale
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      src_w_r  <= i_src_w;
-      src_h_r  <= i_src_h;
-      out_w_r  <= i_out_w;
-      out_h_r  <= i_out_h;
-      hphase_r <= POS_W'(i_hphase);
-      vphase_r <= POS_W'(i_vphase);
-      hstep_r  <= i_hstep;
-      vstep_r  <= i_vstep;
-      copy_r   <= (COPIES > 1) ? COPY_W'(i_copy) : '0;
+      src_h_r      <= i_src_h;
+      odd_w_r      <= i_out_w[0];
+      out_h_r      <= i_out_h;
+      hphase_r     <= POS_W'(i_hphase);
+      vstep_r      <= i_vstep;
+      copy_r       <= (COPIES > 1) ? COPY_W'(i_copy) : '0;
+      last_col_r   <= i_src_w - 1'b1;
+      last_row_r   <= i_src_h - 1'b1;
+      last_word_r  <= WORD_AW'((i_src_w - 1'b1) >> 3);
+      last_pair_r  <= (i_out_w - 1'b1) >> 1;
+      hphase_odd_r <= POS_W'(i_hphase) + POS_W'(i_hstep);
+      hstep2_r     <= {i_hstep, 1'b0};
     end
-  end
-
-  // Derive the line limits
-  always_ff @(posedge i_clk) begin
-    last_col_r   <= src_w_r - 1'b1;
-    last_row_r   <= src_h_r - 1'b1;
-    last_word_r  <= WORD_AW'((src_w_r - 1'b1) >> 3);
-    last_pair_r  <= (out_w_r - 1'b1) >> 1;
-    hphase_odd_r <= hphase_r + POS_W'(hstep_r);
-    hstep2_r     <= {hstep_r, 1'b0};
   end
 
   // ---------------------------------------------------------------------------
@@ -120,7 +120,7 @@ module mdp_scale
     end
   end
 
-  assign go = (setup_r == SETUP_W'(1));
+  assign range_ready = (setup_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -136,11 +136,25 @@ module mdp_scale
     end
   end
 
+  mdp_scale_clamp #(
+      .INDEX_W(INDEX_W)
+  ) u_first_col (
+      .i_index(INDEX_W'(hphase_r >>> STEP_FRAC_W) - INDEX_W'(2)),
+      .i_last (last_col_r),
+      .o_index(pass_first_col)
+  );
+
+  mdp_scale_clamp #(
+      .INDEX_W(INDEX_W)
+  ) u_last_col (
+      .i_index(INDEX_W'(setup_pos_r >>> STEP_FRAC_W) + INDEX_W'(SCALE_HTAPS - 3)),
+      .i_last (last_col_r),
+      .o_index(pass_last_col)
+  );
+
   always_ff @(posedge i_clk) begin
-    pass_first_r <= WORD_AW'(clamp_index(pos_index(hphase_r) - INDEX_W'(2), last_col_r) >> 3);
-    pass_last_r <= WORD_AW'(clamp_index(
-        pos_index(setup_pos_r) + INDEX_W'(SCALE_HTAPS - 3), last_col_r
-    ) >> 3);
+    pass_first_r <= WORD_AW'(pass_first_col >> 3);
+    pass_last_r  <= WORD_AW'(pass_last_col >> 3);
   end
 
   // ---------------------------------------------------------------------------
@@ -162,29 +176,29 @@ module mdp_scale
   // Vertical and horizontal sides
 
   mdp_scale_vert u_vert (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (i_start),
-      .i_go        (go),
-      .i_src_h     (src_h_r),
-      .i_out_h     (out_h_r),
-      .i_last_row  (last_row_r),
-      .i_last_word (last_word_r),
-      .i_pass_first(pass_first_r),
-      .i_pass_last (pass_last_r),
-      .i_vphase    (vphase_r),
-      .i_vstep     (vstep_r),
-      .o_phase     (vert_phase),
-      .i_coef      (coef_r[copy_r][vert_phase].v),
-      .i_valid     (i_valid),
-      .o_ready     (o_ready),
-      .i_beat      (i_beat),
-      .i_bank_full (bank_full),
-      .o_write     (write),
-      .o_write_bank(write_bank),
-      .o_write_last(write_last),
-      .o_write_addr(write_addr),
-      .o_write_data(write_data)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_start),
+      .i_range_ready(range_ready),
+      .i_src_h      (src_h_r),
+      .i_out_h      (out_h_r),
+      .i_last_row   (last_row_r),
+      .i_last_word  (last_word_r),
+      .i_pass_first (pass_first_r),
+      .i_pass_last  (pass_last_r),
+      .i_vphase     (i_vphase),
+      .i_vstep      (vstep_r),
+      .o_phase      (vert_phase),
+      .i_coef       (coef_r[copy_r][vert_phase].v),
+      .i_valid      (i_valid),
+      .o_ready      (o_ready),
+      .i_beat       (i_beat),
+      .i_bank_full  (bank_full),
+      .o_write      (write),
+      .o_write_bank (write_bank),
+      .o_write_last (write_last),
+      .o_write_addr (write_addr),
+      .o_write_data (write_data)
   );
 
   mdp_scale_horiz u_horiz (
@@ -193,7 +207,7 @@ module mdp_scale
       .i_start     (i_start),
       .i_out_h     (out_h_r),
       .i_last_pair (last_pair_r),
-      .i_odd_w     (out_w_r[0]),
+      .i_odd_w     (odd_w_r),
       .i_last_col  (last_col_r),
       .i_last_word (last_word_r),
       .i_hphase    (hphase_r),
@@ -253,9 +267,6 @@ module mdp_scale
 
   scale_output_pixels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> o_beat.pv == ((o_beat.eol && out_w_r[0]) ? 2'b01 : 2'b11) && !o_beat.premult);
-
-  scale_no_input_before_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_r != '0 |-> !o_ready);
+      o_valid |-> o_beat.pv == ((o_beat.eol && odd_w_r) ? 2'b01 : 2'b11) && !o_beat.premult);
 
 endmodule

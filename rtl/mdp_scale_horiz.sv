@@ -2,32 +2,40 @@
 
 module mdp_scale_horiz
   import mdp_pkg::*;
-  import mdp_scale_pkg::*;
-(
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_start,
-    input  logic        [      COORD_W-1:0] i_out_h,
-    input  logic        [      COORD_W-1:0] i_last_pair,
-    input  logic                            i_odd_w,
-    input  logic        [      COORD_W-1:0] i_last_col,
-    input  logic        [      WORD_AW-1:0] i_last_word,
-    input  logic signed [        POS_W-1:0] i_hphase,
-    input  logic signed [        POS_W-1:0] i_hphase_odd,
-    input  logic        [         STEP_W:0] i_hstep2,
-    output logic        [SCALE_PHASE_W-1:0] o_phase     [PPC],
-    input  hcoef_t                          i_coef      [PPC],
-    input  logic                            i_write,
-    input  logic                            i_write_bank,
-    input  logic                            i_write_last,
-    input  logic        [      WORD_AW-1:0] i_write_addr,
-    input  value_word_t                     i_write_data,
-    output logic        [              1:0] o_bank_full,
-    output logic                            o_valid,
-    input  logic                            i_ready,
-    output beat_t                           o_beat
+#(
+    localparam int unsigned POS_W   = PHASE_W + 5,
+    localparam int unsigned WORD_AW = $clog2(MAX_LINE_PIXELS / VIDEO_PPC),
+    localparam int unsigned COMPS   = 4,
+    localparam int unsigned VALUE_W = COMP_W + 2
+) (
+    input  logic                                                           i_clk,
+    input  logic                                                           i_rst_n,
+    input  logic                                                           i_start,
+    input  logic        [      COORD_W-1:0]                                i_out_h,
+    input  logic        [      COORD_W-1:0]                                i_last_pair,
+    input  logic                                                           i_odd_w,
+    input  logic        [      COORD_W-1:0]                                i_last_col,
+    input  logic        [      WORD_AW-1:0]                                i_last_word,
+    input  logic signed [        POS_W-1:0]                                i_hphase,
+    input  logic signed [        POS_W-1:0]                                i_hphase_odd,
+    input  logic        [         STEP_W:0]                                i_hstep2,
+    output logic        [SCALE_PHASE_W-1:0]                                o_phase     [PPC],
+    input  logic signed [  SCALE_HTAPS-1:0][SCALE_COEF_W-1:0]              i_coef      [PPC],
+    input  logic                                                           i_write,
+    input  logic                                                           i_write_bank,
+    input  logic                                                           i_write_last,
+    input  logic        [      WORD_AW-1:0]                                i_write_addr,
+    input  logic        [    VIDEO_PPC-1:0][       COMPS-1:0][VALUE_W-1:0] i_write_data,
+    output logic        [              1:0]                                o_bank_full,
+    output logic                                                           o_valid,
+    input  logic                                                           i_ready,
+    output beat_t                                                          o_beat
 );
 
+  localparam int unsigned LINE_WORDS = MAX_LINE_PIXELS / VIDEO_PPC;
+  localparam int unsigned INDEX_W = POS_W - STEP_FRAC_W;
+  localparam int unsigned PHASE_LSB = STEP_FRAC_W - SCALE_PHASE_W;
+  localparam int unsigned SHIFT = 10;
   localparam int unsigned BANKS = 2;
   localparam int unsigned WINDOW_WORDS = 3;
   localparam int unsigned WINDOW_COLS = WINDOW_WORDS * VIDEO_PPC;
@@ -47,11 +55,12 @@ module mdp_scale_horiz
     logic [PPC-1:0] pv;
   } tag_t;
 
+  typedef logic [VIDEO_PPC-1:0][COMPS-1:0][VALUE_W-1:0] value_word_t;
+  typedef logic signed [SCALE_HTAPS-1:0][SCALE_COEF_W-1:0] hcoef_t;
   typedef logic [SCALE_HTAPS-1:0][COORD_W-1:0] cols_t;
   typedef logic [SCALE_HTAPS-1:0][OFFSET_W-1:0] offsets_t;
   typedef logic [WINDOW_COLS-1:0][COMPS-1:0][VALUE_W-1:0] window_t;
 
-  logic                                         active_r;
   logic        [      COORD_W-1:0]              row_r;
   logic        [      COORD_W-1:0]              pair_r;
   logic                                         bank_r;
@@ -69,6 +78,7 @@ module mdp_scale_horiz
   // Stage 2: clamped tap columns
   logic                                         s2_valid_r;
   tag_t                                         s2_tag_r;
+  cols_t                                        s2_cols        [        PPC];
   cols_t                                        s2_cols_r      [        PPC];
   logic        [SCALE_PHASE_W-1:0]              s2_phase_r     [        PPC];
 
@@ -83,6 +93,8 @@ module mdp_scale_horiz
   logic        [      FETCH_W-1:0]              fetch_end;
   logic        [      COORD_W-1:0]              base_col;
   logic                                         push;
+  logic                                         frame_r;
+  logic                                         waiting;
   logic                                         stall;
   logic                                         bank_read      [      BANKS];
   logic                                         bank_write     [      BANKS];
@@ -125,26 +137,22 @@ module mdp_scale_horiz
   // A pair holds a credit from issue until it leaves the output queue, so the
   // queue never overflows and the pipeline after the fetch stage never stalls.
 
-  assign issue = active_r && advance && (inflight_r != CREDIT_W'(FIFO_DEPTH));
+  assign issue = frame_r && (row_r != i_out_h) && advance && (inflight_r != CREDIT_W'(FIFO_DEPTH));
   assign pop   = o_valid && i_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      active_r   <= 1'b0;
+      frame_r    <= i_rst_n && i_start;
       row_r      <= '0;
       pair_r     <= '0;
       bank_r     <= 1'b0;
       inflight_r <= '0;
     end else begin
-      if (!active_r && row_r != i_out_h && full_r[bank_r]) begin
-        active_r <= 1'b1;
-      end
       if (issue) begin
         if (pair_r == i_last_pair) begin
-          active_r <= 1'b0;
-          pair_r   <= '0;
-          row_r    <= row_r + 1'b1;
-          bank_r   <= !bank_r;
+          pair_r <= '0;
+          row_r  <= row_r + 1'b1;
+          bank_r <= !bank_r;
         end else begin
           pair_r <= pair_r + 1'b1;
         end
@@ -167,7 +175,7 @@ module mdp_scale_horiz
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
       s3_first_r <= s2_valid_r && s2_tag_r.first;
-    end else begin
+    end else if (push) begin
       s3_first_r <= 1'b0;
     end
   end
@@ -194,13 +202,23 @@ module mdp_scale_horiz
   end
 
   // Clamp the tap columns
+  for (genvar p = 0; p < PPC; p++) begin : g_pixel
+    for (genvar t = 0; t < SCALE_HTAPS; t++) begin : g_tap
+      mdp_scale_clamp #(
+          .INDEX_W(INDEX_W)
+      ) u_clamp (
+          .i_index(INDEX_W'(s1_pos_r[p] >>> STEP_FRAC_W) + INDEX_W'(t - 2)),
+          .i_last (i_last_col),
+          .o_index(s2_cols[p][t])
+      );
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      s2_tag_r <= s1_tag_r;
+      s2_tag_r  <= s1_tag_r;
+      s2_cols_r <= s2_cols;
       for (int p = 0; p < PPC; p++) begin
-        for (int t = 0; t < SCALE_HTAPS; t++) begin
-          s2_cols_r[p][t] <= clamp_index(pos_index(s1_pos_r[p]) + INDEX_W'(t - 2), i_last_col);
-        end
         s2_phase_r[p] <= s1_pos_r[p][PHASE_LSB+:SCALE_PHASE_W];
       end
       s3_tag_r   <= s2_tag_r;
@@ -215,8 +233,9 @@ module mdp_scale_horiz
   assign base_col = s3_cols_r[0][0];
   assign fetch = s3_first_r ? FETCH_W'(base_col >> 3) : fetch_r;
   assign fetch_end = FETCH_W'(base_col >> 3) + FETCH_W'(WINDOW_WORDS - 1);
-  assign push = s3_valid_r && (fetch <= fetch_end);
-  assign stall = push && (fetch != fetch_end);
+  assign waiting = s3_valid_r && !full_r[s3_tag_r.bank];
+  assign push = s3_valid_r && !waiting && (fetch <= fetch_end);
+  assign stall = waiting || (push && (fetch != fetch_end));
   assign advance = !stall;
 
   always_ff @(posedge i_clk) begin
@@ -334,7 +353,7 @@ module mdp_scale_horiz
     mdp_scale_fir #(
         .TAPS    (SCALE_HTAPS),
         .SAMPLE_W(VALUE_W),
-        .SHIFT   (HSHIFT),
+        .SHIFT   (SHIFT),
         .OUT_W   (COMP_W)
     ) u_fir (
         .i_clk   (i_clk),

@@ -2,33 +2,41 @@
 
 module mdp_scale_vert
   import mdp_pkg::*;
-  import mdp_scale_pkg::*;
-(
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_start,
-    input  logic                            i_go,
-    input  logic        [      COORD_W-1:0] i_src_h,
-    input  logic        [      COORD_W-1:0] i_out_h,
-    input  logic        [      COORD_W-1:0] i_last_row,
-    input  logic        [      WORD_AW-1:0] i_last_word,
-    input  logic        [      WORD_AW-1:0] i_pass_first,
-    input  logic        [      WORD_AW-1:0] i_pass_last,
-    input  logic signed [        POS_W-1:0] i_vphase,
-    input  logic        [       STEP_W-1:0] i_vstep,
-    output logic        [SCALE_PHASE_W-1:0] o_phase,
-    input  vcoef_t                          i_coef,
-    input  logic                            i_valid,
-    output logic                            o_ready,
-    input  vbeat_t                          i_beat,
-    input  logic        [              1:0] i_bank_full,
-    output logic                            o_write,
-    output logic                            o_write_bank,
-    output logic                            o_write_last,
-    output logic        [      WORD_AW-1:0] o_write_addr,
-    output value_word_t                     o_write_data
+#(
+    localparam int unsigned POS_W   = PHASE_W + 5,
+    localparam int unsigned WORD_AW = $clog2(MAX_LINE_PIXELS / VIDEO_PPC),
+    localparam int unsigned COMPS   = 4,
+    localparam int unsigned VALUE_W = COMP_W + 2
+) (
+    input  logic                                                           i_clk,
+    input  logic                                                           i_rst_n,
+    input  logic                                                           i_start,
+    input  logic                                                           i_range_ready,
+    input  logic        [      COORD_W-1:0]                                i_src_h,
+    input  logic        [      COORD_W-1:0]                                i_out_h,
+    input  logic        [      COORD_W-1:0]                                i_last_row,
+    input  logic        [      WORD_AW-1:0]                                i_last_word,
+    input  logic        [      WORD_AW-1:0]                                i_pass_first,
+    input  logic        [      WORD_AW-1:0]                                i_pass_last,
+    input  logic signed [      PHASE_W-1:0]                                i_vphase,
+    input  logic        [       STEP_W-1:0]                                i_vstep,
+    output logic        [SCALE_PHASE_W-1:0]                                o_phase,
+    input  logic signed [  SCALE_VTAPS-1:0][SCALE_COEF_W-1:0]              i_coef,
+    input  logic                                                           i_valid,
+    output logic                                                           o_ready,
+    input  vbeat_t                                                         i_beat,
+    input  logic        [              1:0]                                i_bank_full,
+    output logic                                                           o_write,
+    output logic                                                           o_write_bank,
+    output logic                                                           o_write_last,
+    output logic        [      WORD_AW-1:0]                                o_write_addr,
+    output logic        [    VIDEO_PPC-1:0][       COMPS-1:0][VALUE_W-1:0] o_write_data
 );
 
+  localparam int unsigned LINE_WORDS = MAX_LINE_PIXELS / VIDEO_PPC;
+  localparam int unsigned INDEX_W = POS_W - STEP_FRAC_W;
+  localparam int unsigned PHASE_LSB = STEP_FRAC_W - SCALE_PHASE_W;
+  localparam int unsigned SHIFT = 6;
   localparam int unsigned SLOTS = SCALE_VTAPS;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned LANES = VIDEO_PPC * COMPS;
@@ -49,6 +57,10 @@ module mdp_scale_vert
     TAKE_DROP
   } take_e;
 
+  typedef logic [VIDEO_PPC-1:0][COMPS-1:0][COMP_W-1:0] line_word_t;
+  typedef logic [VIDEO_PPC-1:0][COMPS-1:0][VALUE_W-1:0] value_word_t;
+  typedef logic signed [SCALE_VTAPS-1:0][SCALE_COEF_W-1:0] vcoef_t;
+
   typedef struct packed {
     logic               bank;
     logic               last;
@@ -57,12 +69,16 @@ module mdp_scale_vert
 
   state_e                                      state_r;
   take_e                                       take_r;
-  logic                                        info_wait_r;
+  state_e                                      plan_state;
+  take_e                                       plan_take;
+  logic        [      COORD_W-1:0]             plan_rows;
+  logic        [              1:0]             pending_r;
   logic        [      COORD_W-1:0]             row_r;
   logic signed [        POS_W-1:0]             pos_r;
   logic        [      COORD_W-1:0]             rows_in_r;
   logic                                        bank_r;
   logic        [      WORD_AW-1:0]             word_r;
+  logic        [      COORD_W-1:0]             tap_row        [      SLOTS];
   logic        [      COORD_W-1:0]             tap_row_r      [      SLOTS];
   logic        [SCALE_PHASE_W-1:0]             phase_r;
   logic        [        SLOTS-1:0]             tap_new_r;
@@ -107,57 +123,55 @@ module mdp_scale_vert
   assign store = (state_r == ST_STORE);
   assign pass_end = (filter && word_last) || (store && pass_word_last);
 
+  // Plan the next input row or pass
+  // At the end of a kept or dropped row the plan looks at the row count after
+  // that row, so that rows follow each other without a gap.
+  assign plan_rows = (state_r == ST_TAKE) ? rows_in_r + 1'b1 : rows_in_r;
+
+  always_comb begin
+    plan_state = ST_DECIDE;
+    plan_take  = TAKE_KEEP;
+    if (row_r == i_out_h) begin
+      plan_state = (plan_rows == i_src_h) ? ST_DONE : ST_TAKE;
+      plan_take  = TAKE_DROP;
+    end else if (plan_rows < tap_row_r[SLOTS-1]) begin
+      plan_state = ST_TAKE;
+    end else if (i_bank_full[bank_r] || pending_r[bank_r]) begin
+      plan_state = ST_DECIDE;
+    end else if (plan_rows == tap_row_r[SLOTS-1]) begin
+      plan_state = ST_TAKE;
+      plan_take  = TAKE_FILTER;
+    end else if (i_range_ready) begin
+      plan_state = ST_STORE;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      state_r     <= ST_IDLE;
-      take_r      <= TAKE_KEEP;
-      info_wait_r <= 1'b0;
-      row_r       <= '0;
-      rows_in_r   <= '0;
-      bank_r      <= 1'b0;
-      word_r      <= '0;
+      state_r   <= (i_rst_n && i_start) ? ST_INFO : ST_IDLE;
+      take_r    <= TAKE_KEEP;
+      row_r     <= '0;
+      rows_in_r <= '0;
+      bank_r    <= 1'b0;
+      word_r    <= '0;
     end else begin
       unique case (state_r)
-        ST_IDLE: begin
-          if (i_go) begin
-            state_r     <= ST_INFO;
-            info_wait_r <= 1'b1;
-          end
-        end
         ST_INFO: begin
-          info_wait_r <= 1'b0;
-          if (!info_wait_r) begin
-            state_r <= ST_DECIDE;
-          end
+          state_r <= ST_DECIDE;
         end
         ST_DECIDE: begin
-          word_r <= '0;
-          if (row_r == i_out_h) begin
-            if (rows_in_r == i_src_h) begin
-              state_r <= ST_DONE;
-            end else begin
-              state_r <= ST_TAKE;
-              take_r  <= TAKE_DROP;
-            end
-          end else if (rows_in_r < tap_row_r[SLOTS-1]) begin
-            state_r <= ST_TAKE;
-            take_r  <= TAKE_KEEP;
-          end else if (!i_bank_full[bank_r]) begin
-            if (rows_in_r == tap_row_r[SLOTS-1]) begin
-              state_r <= ST_TAKE;
-              take_r  <= TAKE_FILTER;
-            end else begin
-              state_r <= ST_STORE;
-              word_r  <= i_pass_first;
-            end
-          end
+          state_r <= plan_state;
+          take_r  <= plan_take;
+          word_r  <= (plan_state == ST_STORE) ? i_pass_first : '0;
         end
         ST_TAKE: begin
           if (take) begin
             word_r <= word_r + 1'b1;
             if (word_last) begin
-              rows_in_r <= rows_in_r + 1'b1;
-              state_r   <= ST_DECIDE;
+              rows_in_r <= plan_rows;
+              state_r   <= plan_state;
+              take_r    <= plan_take;
+              word_r    <= (plan_state == ST_STORE) ? i_pass_first : '0;
             end
           end
         end
@@ -169,18 +183,32 @@ module mdp_scale_vert
 
       // Move to the next output row
       if (pass_end) begin
-        row_r       <= row_r + 1'b1;
-        bank_r      <= !bank_r;
-        state_r     <= ST_INFO;
-        info_wait_r <= 1'b1;
+        row_r   <= row_r + 1'b1;
+        bank_r  <= !bank_r;
+        state_r <= ST_INFO;
+      end
+    end
+  end
+
+  // Hold a bank from the end of its pass until its last word is written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      pending_r <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (pass_end && bank_r == 1'(b)) begin
+          pending_r[b] <= 1'b1;
+        end else if (o_write && o_write_last && o_write_bank == 1'(b)) begin
+          pending_r[b] <= 1'b0;
+        end
       end
     end
   end
 
   // Advance the row position
   always_ff @(posedge i_clk) begin
-    if (i_go) begin
-      pos_r <= i_vphase;
+    if (i_start) begin
+      pos_r <= POS_W'(i_vphase);
     end else if (pass_end) begin
       pos_r <= pos_r + POS_W'(i_vstep);
     end
@@ -188,11 +216,19 @@ module mdp_scale_vert
 
   // Find the taps of the row
   // The newest tap is the last input row that the output row needs.
+  for (genvar t = 0; t < SLOTS; t++) begin : g_tap
+    mdp_scale_clamp #(
+        .INDEX_W(INDEX_W)
+    ) u_clamp (
+        .i_index(INDEX_W'(pos_r >>> STEP_FRAC_W) + INDEX_W'(t - 1)),
+        .i_last (i_last_row),
+        .o_index(tap_row[t])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < SLOTS; t++) begin
-      tap_row_r[t] <= clamp_index(pos_index(pos_r) + INDEX_W'(t - 1), i_last_row);
-    end
-    phase_r <= pos_r[PHASE_LSB+:SCALE_PHASE_W];
+    tap_row_r <= tap_row;
+    phase_r   <= pos_r[PHASE_LSB+:SCALE_PHASE_W];
   end
 
   assign o_phase = phase_r;
@@ -272,7 +308,7 @@ module mdp_scale_vert
     mdp_scale_fir #(
         .TAPS    (SCALE_VTAPS),
         .SAMPLE_W(COMP_W),
-        .SHIFT   (VSHIFT),
+        .SHIFT   (SHIFT),
         .OUT_W   (VALUE_W)
     ) u_fir (
         .i_clk   (i_clk),
@@ -326,6 +362,9 @@ module mdp_scale_vert
   vert_store_holds_taps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       store |-> rows_in_r > tap_row_r[SLOTS-1] && rows_in_r <= tap_row_r[0] + COORD_W'(SLOTS));
+
+  vert_store_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> i_range_ready);
 
   vert_slot_single_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_read & slot_write) == '0);

@@ -23,7 +23,7 @@ rtl/mdp_unpack_rgb.sv
 rtl/mdp_unpack_align.sv
 rtl/mdp_upsample.sv
 rtl/mdp_unpack.sv
-rtl/mdp_scale_pkg.sv
+rtl/mdp_scale_clamp.sv
 rtl/mdp_scale_fir.sv
 rtl/mdp_scale_vert.sv
 rtl/mdp_scale_horiz.sv
