@@ -97,6 +97,98 @@ Read grants go round robin to planes whose consumer has room for two words. A pl
 after its room signal has seen the previous push, so a single plane gets at most 64 bytes per four cycles,
 and all planes together 32 bytes per cycle.
 
+Scaler
+======
+
+``mdp_scale`` filters vertically, then horizontally, and is instanced once per video layer and once in
+write-back. It samples its settings at ``i_start``, takes exactly ``src_h`` input rows at eight pixels per
+beat and emits exactly ``out_h`` rows at two pixels per beat. ``i_start`` clears every stage, so you can
+restart it at any cycle, including in the middle of a row on either side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``mdp_scale.sv``
+     - settings, coefficient copies, setup, the two sides
+   * - ``mdp_scale_vert.sv``
+     - row sequencer, line store, tap selection, 32 vertical filter lanes
+   * - ``mdp_scale_horiz.sv``
+     - row buffer banks, pair positions, word window, 8 horizontal filter lanes, output queue
+   * - ``mdp_scale_fir.sv``
+     - one filter lane: multiply, adder tree, round and clamp
+   * - ``mdp_scale_clamp.sv``
+     - index clamp to the input rectangle
+
+Vertical side
+-------------
+
+The line store has four slots, one ``mdp_ram_1p`` of 480 words of eight pixels (384 bits) each, and input
+row r is written to slot r mod 4. For each output row the sequencer computes the newest row it needs,
+m = clamp(n + 2, 0, ``src_h`` - 1), and compares it with the count of rows taken so far:
+
+- rows before m are taken and only written to the store;
+- row m itself is filtered while it is taken: the three other slots are read at the incoming word's
+  address, and taps on row m come straight from the beat;
+- when m has already been taken (upscaling, or taps clamped at the bottom), the pass reads all four slots
+  without taking input;
+- after the last output row, the remaining input rows are taken and dropped.
+
+A pass that reads only the store covers the words from the first tap column of output column 0 to the
+last tap column of the last output column, so its length follows the output width and not the source
+width. The last column's position is multiplied out by shift and add in the 18 cycles after
+``i_start``, and such a pass waits for it. Input rows follow each other without idle cycles, and each
+output row adds two cycles of sequencing.
+
+Each lane registers its four tap samples, multiplies them (12 bits by 10-bit signed coefficients), adds
+them in two stages and rounds and clamps in a fourth, so a word reaches the row buffer six cycles after its
+read. The vertical phase's coefficients are looked up once per row.
+
+Row buffer
+----------
+
+Vertical results (14 bits per component) go to one of two banks of 480 words of 448 bits
+(``mdp_ram_1p``), alternating by output row. A bank is full from its last write until the horizontal side
+has fetched the last word it needs. The vertical side starts a pass into a bank only when the bank is
+neither full nor still waiting for the last word of an earlier pass, so the horizontal side emits row j
+while the vertical side takes the input rows of row j + 1.
+
+Horizontal side
+---------------
+
+Pairs of output columns issue one per cycle. The positions of the even and odd column step by twice
+``HSTEP``, and their twelve tap columns are clamped to 0 to ``src_w`` - 1. The fetch stage keeps a
+window of the three row buffer words starting at the word of the pair's first tap. Since the first tap
+moves at most eight columns per pair, one word per pair keeps the window current, and every tap of the
+pair lies at most 16 columns past the window start. The first pair of a row waits at the fetch stage for
+its bank, then spends two extra cycles loading the window. Taps are selected from the window by
+multiplexers, and each lane multiplies (14 by 10 bits), adds in three stages and rounds and clamps.
+The two horizontal phases are looked up every cycle.
+
+A pair takes a credit from a 16-entry output queue at issue, so nothing after the fetch stage stalls and
+the queue never overflows. A missing last pixel of a row with odd ``out_w`` is sent as zero.
+
+Throughput and latency
+----------------------
+
+With both sides always ready, an output row in steady state costs max(ceil(``src_w``/8) x R,
+ceil(``out_w``/2)) cycles plus at most about ten, where R is the number of new input rows it needs. The
+first output row cannot overlap its own input, since its bank is handed over whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - ``i_start``
+     - first input beat taken
+     - 3
+   * - last input beat that an output row needs
+     - first output beat of that row valid
+     - 18
+
 Port
 ====
 

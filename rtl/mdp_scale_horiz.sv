@@ -310,7 +310,7 @@ module mdp_scale_horiz
   end
 
   // Tap offsets within the window and coefficients
-  // A tap lies at most 20 columns past the start of the first tap's word, so
+  // A tap lies at most 16 columns past the start of the first tap's word, so
   // the low five bits of the difference are exact.
   always_ff @(posedge i_clk) begin
     s4_tag_r       <= s3_tag_r;
