@@ -148,7 +148,8 @@ read. The vertical phase's coefficients are looked up once per row.
 Row buffer
 ----------
 
-Vertical results (14 bits per component) go to one of two banks of 480 words of 448 bits
+Vertical results (16 bits per component, four fraction bits) go to one of two banks of 480 words of 512
+bits
 (``mdp_ram_1p``), alternating by output row. A bank is full from its last write until the horizontal side
 has fetched the last word it needs. The vertical side starts a pass into a bank only when the bank is
 neither full nor still waiting for the last word of an earlier pass, so the horizontal side emits row j
@@ -163,7 +164,7 @@ window of the three row buffer words starting at the word of the pair's first ta
 moves at most eight columns per pair, one word per pair keeps the window current, and every tap of the
 pair lies at most 16 columns past the window start. The first pair of a row waits at the fetch stage for
 its bank, then spends two extra cycles loading the window. Taps are selected from the window by
-multiplexers, and each lane multiplies (14 by 10 bits), adds in three stages and rounds and clamps.
+multiplexers, and each lane multiplies (16 by 10 bits), adds in three stages and rounds and clamps.
 The two horizontal phases are looked up every cycle.
 
 A pair takes a credit from a 16-entry output queue at issue, so nothing after the fetch stage stalls and

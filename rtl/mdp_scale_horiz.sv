@@ -6,7 +6,7 @@ module mdp_scale_horiz
     localparam int unsigned POS_W   = PHASE_W + 5,
     localparam int unsigned WORD_AW = $clog2(MAX_LINE_PIXELS / VIDEO_PPC),
     localparam int unsigned COMPS   = 4,
-    localparam int unsigned VALUE_W = COMP_W + 2
+    localparam int unsigned VALUE_W = COMP_W + 4
 ) (
     input  logic                                                           i_clk,
     input  logic                                                           i_rst_n,
@@ -35,7 +35,7 @@ module mdp_scale_horiz
   localparam int unsigned LINE_WORDS = MAX_LINE_PIXELS / VIDEO_PPC;
   localparam int unsigned INDEX_W = POS_W - STEP_FRAC_W;
   localparam int unsigned PHASE_LSB = STEP_FRAC_W - SCALE_PHASE_W;
-  localparam int unsigned SHIFT = 10;
+  localparam int unsigned SHIFT = 12;
   localparam int unsigned BANKS = 2;
   localparam int unsigned WINDOW_WORDS = 3;
   localparam int unsigned WINDOW_COLS = WINDOW_WORDS * VIDEO_PPC;
