@@ -148,12 +148,11 @@ read. The vertical phase's coefficients are looked up once per row.
 Row buffer
 ----------
 
-Vertical results (16 bits per component, four fraction bits) go to one of two banks of 480 words of 512
-bits
-(``mdp_ram_1p``), alternating by output row. A bank is full from its last write until the horizontal side
-has fetched the last word it needs. The vertical side starts a pass into a bank only when the bank is
-neither full nor still waiting for the last word of an earlier pass, so the horizontal side emits row j
-while the vertical side takes the input rows of row j + 1.
+Vertical results (16 bits per component, four fraction bits) go to one of two banks of 480 words of
+512 bits (``mdp_ram_1p``), alternating by output row. A bank is full from its last write until the
+horizontal side has fetched the last word it needs. The vertical side starts a pass into a bank only when
+the bank is neither full nor still waiting for the last word of an earlier pass, so the horizontal side
+emits row j while the vertical side takes the input rows of row j + 1.
 
 Horizontal side
 ---------------
