@@ -45,44 +45,44 @@ module mdp_scale
   } phase_coef_t;
 
   // Frame settings
-  logic        [      COORD_W-1:0] src_h_r;
-  logic                            odd_w_r;
-  logic        [      COORD_W-1:0] out_h_r;
-  logic signed [        POS_W-1:0] hphase_r;
-  logic        [       STEP_W-1:0] vstep_r;
-  logic        [       COPY_W-1:0] copy_r;
+  logic        [      COORD_W-1:0]                   src_h_r;
+  logic                                              odd_w_r;
+  logic        [      COORD_W-1:0]                   out_h_r;
+  logic signed [        POS_W-1:0]                   hphase_r;
+  logic        [       STEP_W-1:0]                   vstep_r;
+  logic        [       COPY_W-1:0]                   copy_r;
 
   // Values derived during setup
-  logic        [      COORD_W-1:0] last_col_r;
-  logic        [      COORD_W-1:0] last_row_r;
-  logic        [      WORD_AW-1:0] last_word_r;
-  logic        [      COORD_W-1:0] last_pair_r;
-  logic signed [        POS_W-1:0] hphase_odd_r;
-  logic        [         STEP_W:0] hstep2_r;
-  logic        [      COORD_W-1:0] pass_first_col;
-  logic        [      COORD_W-1:0] pass_last_col;
-  logic        [      WORD_AW-1:0] pass_first_r;
-  logic        [      WORD_AW-1:0] pass_last_r;
-  logic        [      SETUP_W-1:0] setup_r;
-  logic        [      COORD_W-1:0] setup_count_r;
-  logic signed [        POS_W-1:0] setup_step_r;
-  logic signed [        POS_W-1:0] setup_pos_r;
-  logic                            range_ready;
+  logic        [      COORD_W-1:0]                   last_col_r;
+  logic        [      COORD_W-1:0]                   last_row_r;
+  logic        [      WORD_AW-1:0]                   last_word_r;
+  logic        [      COORD_W-1:0]                   last_pair_r;
+  logic signed [        POS_W-1:0]                   hphase_odd_r;
+  logic        [         STEP_W:0]                   hstep2_r;
+  logic        [      COORD_W-1:0]                   pass_first_col;
+  logic        [      COORD_W-1:0]                   pass_last_col;
+  logic        [      WORD_AW-1:0]                   pass_first_r;
+  logic        [      WORD_AW-1:0]                   pass_last_r;
+  logic        [      SETUP_W-1:0]                   setup_r;
+  logic        [      COORD_W-1:0]                   setup_count_r;
+  logic signed [        POS_W-1:0]                   setup_step_r;
+  logic signed [        POS_W-1:0]                   setup_pos_r;
+  logic                                              range_ready;
 
   // Coefficients
-  phase_coef_t                     coef_r         [COPIES] [SCALE_PHASES];
-  logic        [       COPY_W-1:0] write_copy;
-  logic        [SCALE_PHASE_W-1:0] vert_phase;
-  logic        [SCALE_PHASE_W-1:0] horiz_phase    [   PPC];
-  hcoef_t                          horiz_coef     [   PPC];
+  phase_coef_t [       COPIES-1:0][SCALE_PHASES-1:0] coef_r;
+  logic        [       COPY_W-1:0]                   write_copy;
+  logic        [SCALE_PHASE_W-1:0]                   vert_phase;
+  logic        [SCALE_PHASE_W-1:0]                   horiz_phase    [PPC];
+  hcoef_t                                            horiz_coef     [PPC];
 
   // Row buffer writes
-  logic                            write;
-  logic                            write_bank;
-  logic                            write_last;
-  logic        [      WORD_AW-1:0] write_addr;
-  value_word_t                     write_data;
-  logic        [              1:0] bank_full;
+  logic                                              write;
+  logic                                              write_bank;
+  logic                                              write_last;
+  logic        [      WORD_AW-1:0]                   write_addr;
+  value_word_t                                       write_data;
+  logic        [              1:0]                   bank_full;
 
   // ---------------------------------------------------------------------------
   // Frame settings, sampled at the start
@@ -159,6 +159,8 @@ module mdp_scale
 
   // ---------------------------------------------------------------------------
   // Coefficient copies
+  // The table is a packed array so that it maps to flops: three phases are read
+  // in every cycle.
 
   assign write_copy = (COPIES > 1) ? COPY_W'(i_coef_wr.bank) : '0;
 
