@@ -335,6 +335,13 @@ module mdp_scale_vert
   // ---------------------------------------------------------------------------
   // Assertions
 
+  vert_input_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_ready && !i_start && state_r != ST_IDLE && state_r != ST_DONE |=>
+      i_start || (i_valid && $stable(
+      i_beat
+  )));
+
   vert_rows_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> rows_in_r < i_src_h);
 
