@@ -20,14 +20,24 @@ module mdp_scale_fir
   localparam int unsigned SHIFTED_W = SUM_W - SHIFT + 1;
   localparam logic signed [SHIFTED_W-1:0] SHIFTED_MAX = SHIFTED_W'((1 << OUT_W) - 1);
 
+  logic [TAPS-1:0][SAMPLE_W-1:0] sample_r;
+  logic signed [TAPS-1:0][SCALE_COEF_W-1:0] coef_r;
   logic signed [SUM_W-1:0] sum_r[LEVELS+1][TAPS];
   logic signed [SHIFTED_W-1:0] rounded;
   logic [OUT_W-1:0] result_r;
 
+  // Register the inputs
+  // Every lane keeps its own coefficients, since one register for all lanes
+  // would drive hundreds of multiplier inputs.
+  always_ff @(posedge i_clk) begin
+    sample_r <= i_sample;
+    coef_r   <= i_coef;
+  end
+
   // Multiply, sample unsigned and coefficient signed
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < TAPS; t++) begin
-      sum_r[0][t] <= SUM_W'($signed({1'b0, i_sample[t]}) * $signed(i_coef[t]));
+      sum_r[0][t] <= SUM_W'($signed({1'b0, sample_r[t]}) * $signed(coef_r[t]));
     end
   end
 

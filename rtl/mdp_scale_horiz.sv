@@ -115,11 +115,10 @@ module mdp_scale_horiz
   offsets_t                                     s5_offset_r    [        PPC];
   hcoef_t                                       s5_coef_r      [        PPC];
 
-  // Stage 6: filter inputs
+  // Stage 6: filter inputs, registered in the lanes
   logic                                         s6_valid_r;
   tag_t                                         s6_tag_r;
-  logic        [  SCALE_HTAPS-1:0][VALUE_W-1:0] s6_sample_r    [      LANES];
-  hcoef_t                                       s6_coef_r      [        PPC];
+  logic        [  SCALE_HTAPS-1:0][VALUE_W-1:0] sample         [      LANES];
   logic        [  FIR_LATENCY-1:0]              fir_valid_r;
   tag_t                                         fir_tag_r      [FIR_LATENCY];
   logic        [       COMP_W-1:0]              result         [      LANES];
@@ -337,16 +336,19 @@ module mdp_scale_horiz
   end
 
   // Select the taps
-  always_ff @(posedge i_clk) begin
+  // The lanes register the samples and coefficients as stage 6.
+  always_comb begin
     for (int p = 0; p < PPC; p++) begin
       for (int c = 0; c < COMPS; c++) begin
         for (int t = 0; t < SCALE_HTAPS; t++) begin
-          s6_sample_r[p*COMPS+c][t] <= window_r[s5_offset_r[p][t]][c];
+          sample[p*COMPS+c][t] = window_r[s5_offset_r[p][t]][c];
         end
       end
     end
-    s6_tag_r  <= s5_tag_r;
-    s6_coef_r <= s5_coef_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    s6_tag_r <= s5_tag_r;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -357,8 +359,8 @@ module mdp_scale_horiz
         .OUT_W   (COMP_W)
     ) u_fir (
         .i_clk   (i_clk),
-        .i_sample(s6_sample_r[lane]),
-        .i_coef  (s6_coef_r[lane/COMPS]),
+        .i_sample(sample[lane]),
+        .i_coef  (s5_coef_r[lane/COMPS]),
         .o_result(result[lane])
     );
   end

@@ -103,11 +103,10 @@ module mdp_scale_vert
   vcoef_t                                      s1_coef_r;
   line_word_t                                  s1_beat_r;
 
-  // Stage 2: filter inputs
+  // Stage 2: filter inputs, registered in the lanes
   logic                                        s2_valid_r;
   tag_t                                        s2_tag_r;
-  logic        [  SCALE_VTAPS-1:0][COMP_W-1:0] s2_sample_r    [      LANES];
-  vcoef_t                                      s2_coef_r;
+  logic        [  SCALE_VTAPS-1:0][COMP_W-1:0] sample         [      LANES];
   logic        [  FIR_LATENCY-1:0]             fir_valid_r;
   tag_t                                        fir_tag_r      [FIR_LATENCY];
   value_word_t                                 result;
@@ -292,16 +291,19 @@ module mdp_scale_vert
   end
 
   // Select each tap from its slot or from the incoming row
-  always_ff @(posedge i_clk) begin
+  // The lanes register the samples and coefficients as stage 2.
+  always_comb begin
     for (int p = 0; p < VIDEO_PPC; p++) begin
       for (int c = 0; c < COMPS; c++) begin
         for (int t = 0; t < SCALE_VTAPS; t++) begin
-          s2_sample_r[p*COMPS+c][t] <= s1_new_r[t] ? s1_beat_r[p][c] : slot_data[s1_slot_r[t]][p][c];
+          sample[p*COMPS+c][t] = s1_new_r[t] ? s1_beat_r[p][c] : slot_data[s1_slot_r[t]][p][c];
         end
       end
     end
-    s2_tag_r  <= s1_tag_r;
-    s2_coef_r <= s1_coef_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_tag_r <= s1_tag_r;
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -312,8 +314,8 @@ module mdp_scale_vert
         .OUT_W   (VALUE_W)
     ) u_fir (
         .i_clk   (i_clk),
-        .i_sample(s2_sample_r[lane]),
-        .i_coef  (s2_coef_r),
+        .i_sample(sample[lane]),
+        .i_coef  (s1_coef_r),
         .o_result(result[lane/COMPS][lane%COMPS])
     );
   end
