@@ -21,11 +21,28 @@ rtl/mdp_ram_1p.sv
 rtl/mdp_ram_1r1w.sv
 rtl/mdp_unpack_rgb.sv
 rtl/mdp_unpack_align.sv
-rtl/mdp_upsample.sv
+rtl/mdp_csc_upsample.sv
 rtl/mdp_unpack.sv
+rtl/mdp_scale_clamp.sv
+rtl/mdp_scale_fir.sv
+rtl/mdp_scale_vert.sv
+rtl/mdp_scale_horiz.sv
+rtl/mdp_scale.sv
 rtl/mdp_layer_fifo.sv
 rtl/mdp_layer_out.sv
+rtl/mdp_layer_gearbox.sv
+rtl/mdp_csc.sv
 rtl/mdp_layer.sv
+rtl/mdp_wb_pkg.sv
+rtl/mdp_wb_ctrl.sv
+rtl/mdp_wb_source.sv
+rtl/mdp_wb_crop.sv
+rtl/mdp_wb_widen.sv
+rtl/mdp_wb_down.sv
+rtl/mdp_wb_pack.sv
+rtl/mdp_wb_fifo.sv
+rtl/mdp_wb_axi.sv
+rtl/mdp_wb.sv
 rtl/mdp_blend_walk.sv
 rtl/mdp_blend_source.sv
 rtl/mdp_blend_stage.sv

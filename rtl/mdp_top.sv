@@ -132,12 +132,13 @@ module mdp_top
   logic       [     NUM_OUTPUTS-1:0][   COORD_W-1:0] tap_line;
   logic       [     NUM_OUTPUTS-1:0][   COORD_W-1:0] tap_pair;
 
-  // Hold what only the monitor, write-back and video layers will use
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                              unused;
-  assign unused = ^{i_awready, i_wready, i_bid, i_bresp, i_bvalid, wb_cfg, scoef_wr,
-                    pb_valid[NUM_PLANES-1:NUM_GFX]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Write-back
+  logic       [      NUM_LAYERS-1:0]                 wb_layer_ready;
+  logic                                              wb_busy;
+  logic                                              wb_done;
+  logic                                              wb_overflow;
+  logic                                              wb_error;
+  logic                                              wb_skip;
 
   // Register file and commit engine
   mdp_regs u_regs (
@@ -171,11 +172,11 @@ module mdp_top
       .i_underflow_pixels(underflow_pixels),
       .i_bus_error       (bus_error),
       .i_starved         (layer_starved),
-      .i_wb_busy         (1'b0),
-      .i_wb_done         (1'b0),
-      .i_wb_overflow     (1'b0),
-      .i_wb_error        (1'b0),
-      .i_wb_skip         (1'b0),
+      .i_wb_busy         (wb_busy),
+      .i_wb_done         (wb_done),
+      .i_wb_overflow     (wb_overflow),
+      .i_wb_error        (wb_error),
+      .i_wb_skip         (wb_skip),
       .i_crc_valid       (crc_valid),
       .i_crc_result      (crc_result),
       .i_crc_mismatch    (crc_mismatch),
@@ -306,20 +307,42 @@ module mdp_top
         .i_pb_data  (pb_data),
         .o_pb_room  (pb_room[g]),
         .i_clut_wr  (clut_wr[g]),
+        .i_scoef_wr ('0),
         .o_valid    (layer_valid[g]),
         .i_ready    (layer_ready[g]),
         .o_beat     (layer_beat[g])
     );
   end
 
-  // Video layers are not built yet: their planes never take data and they emit nothing
-  assign pb_room[NUM_PLANES-1:NUM_GFX] = '0;
-  assign layer_valid[NUM_LAYERS-1:NUM_GFX] = '0;
-  assign layer_beat[NUM_LAYERS-1:NUM_GFX] = '0;
+  // Video layers, each with a luma and a chroma plane
+  for (genvar v = NUM_GFX; v < NUM_LAYERS; v++) begin : g_video
+    localparam int unsigned LUMA = PLANE_V0_LUMA + 2 * (v - LAYER_V0);
 
-  // Route each layer's ready from the blender that owns it
+    mdp_layer #(
+        .LAYER_INDEX(v),
+        .IS_VIDEO   (1'b1)
+    ) u_layer (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_cfg      (layer_cfg[v]),
+        .i_start    (layer_start[v]),
+        .i_field    (layer_field[v]),
+        .i_hit      (layer_hit[v]),
+        .i_pb_valid (pb_valid[LUMA+:2]),
+        .i_pb_wvalid(pb_wvalid),
+        .i_pb_data  (pb_data),
+        .o_pb_room  (pb_room[LUMA+:2]),
+        .i_clut_wr  ('0),
+        .i_scoef_wr (scoef_wr[v-LAYER_V0]),
+        .o_valid    (layer_valid[v]),
+        .i_ready    (layer_ready[v]),
+        .o_beat     (layer_beat[v])
+    );
+  end
+
+  // Route each layer's ready from the blender or write-back that owns it
   always_comb begin
-    layer_ready = '0;
+    layer_ready = wb_layer_ready;
     for (int k = 0; k < NUM_OUTPUTS; k++) begin
       layer_ready = layer_ready | blend_layer_ready[k];
     end
@@ -410,21 +433,52 @@ module mdp_top
     );
   end
 
-  // Write channel stays idle until write-back is built
-  assign o_awid    = AXI_ID_W'(AXI_WB_ID);
-  assign o_awaddr  = '0;
-  assign o_awlen   = '0;
-  assign o_awsize  = 3'd5;
-  assign o_awburst = 2'b01;
-  assign o_awlock  = 1'b0;
-  assign o_awcache = 4'b0011;
-  assign o_awprot  = 3'b000;
-  assign o_awqos   = qos_write;
-  assign o_awvalid = 1'b0;
-  assign o_wdata   = '0;
-  assign o_wstrb   = '0;
-  assign o_wlast   = 1'b0;
-  assign o_wvalid  = 1'b0;
-  assign o_bready  = 1'b0;
+  // Write-back
+  // mdp_regs does not bring out write-back's table copy yet, so write-back
+  // follows the copy from the coefficient writes alone.
+  mdp_wb u_wb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (wb_cfg),
+      .i_out_cfg    (out_cfg),
+      .i_layer_cfg  (layer_cfg),
+      .i_scoef_wr   (scoef_wr[NUM_SCALERS-1]),
+      .i_copy_busy  (1'b0),
+      .i_frame_start(frame_start),
+      .i_frame_field(frame_field),
+      .i_start      (wb_start),
+      .i_blend_valid(blend_valid),
+      .i_blend_ready(blend_ready),
+      .i_blend_beat (blend_beat),
+      .i_layer_valid(layer_valid),
+      .o_layer_ready(wb_layer_ready),
+      .i_layer_beat (layer_beat),
+      .i_qos_write  (qos_write),
+      .o_awid       (o_awid),
+      .o_awaddr     (o_awaddr),
+      .o_awlen      (o_awlen),
+      .o_awsize     (o_awsize),
+      .o_awburst    (o_awburst),
+      .o_awlock     (o_awlock),
+      .o_awcache    (o_awcache),
+      .o_awprot     (o_awprot),
+      .o_awqos      (o_awqos),
+      .o_awvalid    (o_awvalid),
+      .i_awready    (i_awready),
+      .o_wdata      (o_wdata),
+      .o_wstrb      (o_wstrb),
+      .o_wlast      (o_wlast),
+      .o_wvalid     (o_wvalid),
+      .i_wready     (i_wready),
+      .i_bid        (i_bid),
+      .i_bresp      (i_bresp),
+      .i_bvalid     (i_bvalid),
+      .o_bready     (o_bready),
+      .o_busy       (wb_busy),
+      .o_done       (wb_done),
+      .o_overflow   (wb_overflow),
+      .o_error      (wb_error),
+      .o_skip       (wb_skip)
+  );
 
 endmodule
