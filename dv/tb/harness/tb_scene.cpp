@@ -3,6 +3,7 @@
 #include "tb_scene.h"
 
 #include <algorithm>
+#include <cmath>
 
 #include "mdp_regs.h"
 
@@ -192,6 +193,317 @@ std::string describe(const OutputSetup& s) {
               s.hact, s.vact, s.htotal, s.vtotal0, s.interlaced ? strf("+%d interlaced", s.vtotal1).c_str() : "",
               s.hsync_start, s.hsync_end, s.vsync_start, s.vsync_end, s.hsync_pol, s.vsync_pol, s.de_pol,
               s.commit_line, s.enable ? "" : " disabled", s.csc_en, s.gamma_en, s.dither);
+}
+
+// Video surfaces and layers
+
+VideoSurface video_surface(Bench& bench, int fmt, int width, int height, Pattern pattern) {
+  Rng& rng = bench.rng;
+  VideoSurface v;
+  v.fmt = fmt;
+  v.width = width;
+  v.height = height;
+  bool two_plane = mdp::format_two_plane(fmt);
+  v.pitch0 = video_pitch_for(fmt, 0, width) + 32u * uint32_t(rng.range(0, 1));
+  v.pitch1 = two_plane ? video_pitch_for(fmt, 1, width) + 32u * uint32_t(rng.range(0, 1)) : 0u;
+  uint32_t chroma_rows = uint32_t(height + 1) / 2u;
+  v.base0 = bench.alloc(v.pitch0 * uint32_t(height) + 4096u) + 32u * uint32_t(rng.range(0, 32));
+  if (two_plane) v.base1 = bench.alloc(v.pitch1 * chroma_rows + 4096u) + 32u * uint32_t(rng.range(0, 32));
+
+  if (pattern == Pattern::kNoise || !mdp::format_is_yuv(fmt)) {
+    for (int y = 0; y < height; ++y)
+      bench.axi.mem.fill_random(v.base0 + uint32_t(y) * v.pitch0, video_row_bytes(fmt, 0, width), rng);
+    for (uint32_t r = 0; two_plane && r < chroma_rows; ++r)
+      bench.axi.mem.fill_random(v.base1 + r * v.pitch1, video_row_bytes(fmt, 1, width), rng);
+    return v;
+  }
+
+  // Ramps over the whole 8-bit range with a little noise, scaled for P010
+  const double kPi = 3.14159265358979323846;
+  auto luma = [&](int x, int y) {
+    double value = 8.0 + 240.0 * double(x) / double(std::max(1, width - 1)) + 14.0 * std::sin(double(y) * 0.7) +
+                   double(rng.range(-6, 6));
+    return int(std::clamp(value, 0.0, 255.0) * 4.0 + double(rng.range(0, 3)));
+  };
+  auto chroma = [&](int s, int r, bool red) {
+    double u = double(2 * s) / double(std::max(1, width - 1));
+    double w = double(2 * r) / double(std::max(1, height - 1));
+    double value = red ? 128.0 + 110.0 * std::sin(kPi * (u + 0.5 * w)) : 128.0 + 110.0 * std::cos(kPi * (1.3 * u - w));
+    value += double(rng.range(-5, 5));
+    return int(std::clamp(value, 0.0, 255.0) * 4.0 + double(rng.range(0, 3)));
+  };
+  auto put8 = [&](uint32_t addr, int value10) { bench.axi.mem.write8(addr, uint8_t(value10 >> 2)); };
+  auto put16 = [&](uint32_t addr, int value10) {
+    bench.axi.mem.write8(addr, uint8_t((value10 << 6) & 0xC0));
+    bench.axi.mem.write8(addr + 1, uint8_t(value10 >> 2));
+  };
+  for (int y = 0; y < height; ++y) {
+    uint32_t row = v.base0 + uint32_t(y) * v.pitch0;
+    for (int x = 0; x < width; x += 2) {
+      int y0 = luma(x, y);
+      int y1 = luma(x + 1, y);
+      if (fmt == MDP_FMT_UYVY || fmt == MDP_FMT_YUY2) {
+        int cb = chroma(x / 2, y / 2, false);
+        int cr = chroma(x / 2, y / 2, true);
+        uint32_t at = row + 2u * uint32_t(x);
+        bool uyvy = fmt == MDP_FMT_UYVY;
+        put8(at, uyvy ? cb : y0);
+        put8(at + 1, uyvy ? y0 : cb);
+        put8(at + 2, uyvy ? cr : y1);
+        put8(at + 3, uyvy ? y1 : cr);
+      } else if (fmt == MDP_FMT_P010) {
+        put16(row + 2u * uint32_t(x), y0);
+        if (x + 1 < width) put16(row + 2u * uint32_t(x) + 2u, y1);
+      } else {
+        put8(row + uint32_t(x), y0);
+        if (x + 1 < width) put8(row + uint32_t(x) + 1u, y1);
+      }
+    }
+  }
+  for (uint32_t r = 0; two_plane && r < chroma_rows; ++r) {
+    uint32_t row = v.base1 + r * v.pitch1;
+    for (int s = 0; 2 * s < width; ++s) {
+      int cb = chroma(s, int(r), false);
+      int cr = chroma(s, int(r), true);
+      if (fmt == MDP_FMT_P010) {
+        put16(row + 4u * uint32_t(s), cb);
+        put16(row + 4u * uint32_t(s) + 2u, cr);
+      } else {
+        bool nv21 = fmt == MDP_FMT_NV21;
+        put8(row + 2u * uint32_t(s), nv21 ? cr : cb);
+        put8(row + 2u * uint32_t(s) + 1u, nv21 ? cb : cr);
+      }
+    }
+  }
+  return v;
+}
+
+int video_luma(const Bench& bench, const VideoSurface& v, int x, int y) {
+  uint32_t row = v.base0 + uint32_t(y) * v.pitch0;
+  switch (v.fmt) {
+    case MDP_FMT_UYVY:
+      return bench.axi.mem.read8(row + 4u * uint32_t(x / 2) + 1u + 2u * uint32_t(x & 1));
+    case MDP_FMT_YUY2:
+      return bench.axi.mem.read8(row + 4u * uint32_t(x / 2) + 2u * uint32_t(x & 1));
+    case MDP_FMT_P010:
+      return (bench.axi.mem.read8(row + 2u * uint32_t(x)) | (bench.axi.mem.read8(row + 2u * uint32_t(x) + 1u) << 8)) >> 6;
+    default:
+      return bench.axi.mem.read8(row + uint32_t(x));
+  }
+}
+
+std::pair<int, int> video_chroma(const Bench& bench, const VideoSurface& v, int r, int s) {
+  const SparseMemory& mem = bench.axi.mem;
+  if (v.fmt == MDP_FMT_UYVY || v.fmt == MDP_FMT_YUY2) {
+    uint32_t at = v.base0 + uint32_t(r) * v.pitch0 + 4u * uint32_t(s) + (v.fmt == MDP_FMT_UYVY ? 0u : 1u);
+    return {mem.read8(at), mem.read8(at + 2u)};
+  }
+  uint32_t row = v.base1 + uint32_t(r) * v.pitch1;
+  if (v.fmt == MDP_FMT_P010) {
+    uint32_t at = row + 4u * uint32_t(s);
+    return {(mem.read8(at) | (mem.read8(at + 1u) << 8)) >> 6, (mem.read8(at + 2u) | (mem.read8(at + 3u) << 8)) >> 6};
+  }
+  int first = mem.read8(row + 2u * uint32_t(s));
+  int second = mem.read8(row + 2u * uint32_t(s) + 1u);
+  return v.fmt == MDP_FMT_NV21 ? std::make_pair(second, first) : std::make_pair(first, second);
+}
+
+void write_scaler(Bench& bench, int scaler, const mdp::ScalerTable& table) {
+  uint32_t s = uint32_t(scaler);
+  for (uint32_t p = 0; p < uint32_t(mdp::kScalePhases); ++p) {
+    for (uint32_t t = 0; t < uint32_t(mdp::kScaleHTaps); ++t) bench.write(MDP_SCOEF_H(s, p, t), uint32_t(table.h[p][t]) & 0x3FFu);
+    for (uint32_t t = 0; t < uint32_t(mdp::kScaleVTaps); ++t) bench.write(MDP_SCOEF_V(s, p, t), uint32_t(table.v[p][t]) & 0x3FFu);
+  }
+}
+
+mdp::ScalerTable random_scaler(Rng& rng, std::string* name) {
+  int pick = int(rng.range(0, 9));
+  if (pick < 5) {
+    if (name) *name = "lanczos";
+    return scaler_lanczos();
+  }
+  if (pick < 7) {
+    if (name) *name = "linear";
+    return scaler_linear();
+  }
+  if (pick < 8) {
+    if (name) *name = "identity";
+    return scaler_identity();
+  }
+  // Coefficients over the whole 10-bit range push sums past both clamps
+  if (name) *name = "random";
+  mdp::ScalerTable table{};
+  for (auto& phase : table.h) {
+    for (auto& tap : phase) tap = int16_t(rng.range(-512, 511));
+  }
+  for (auto& phase : table.v) {
+    for (auto& tap : phase) tap = int16_t(rng.range(-512, 511));
+  }
+  if (pick == 8) {
+    for (auto& phase : table.h) phase[2] = int16_t(rng.range(128, 511));
+    for (auto& phase : table.v) phase[1] = int16_t(rng.range(128, 511));
+  }
+  return table;
+}
+
+RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, int first, int span,
+                               Placement placement) {
+  Rng& rng = bench.rng;
+  RandomLayer result;
+  LayerSetup& s = result.setup;
+  static const std::vector<int> formats = {MDP_FMT_NV12, MDP_FMT_NV12, MDP_FMT_NV21,     MDP_FMT_NV21,
+                                           MDP_FMT_P010, MDP_FMT_P010, MDP_FMT_UYVY,     MDP_FMT_UYVY,
+                                           MDP_FMT_YUY2, MDP_FMT_YUY2, MDP_FMT_ARGB8888, MDP_FMT_RGB565,
+                                           MDP_FMT_RGB888, MDP_FMT_ARGB2101010};
+  s.owner = owner;
+  s.zorder = zorder;
+  s.fmt = rng.pick(formats);
+  bool two_plane = mdp::format_two_plane(s.fmt);
+  bool scaled = rng.chance(0.6);
+
+  // Window, steps and crop
+  int win_w = int(rng.range(1, std::min(out.hact + 32, 640)));
+  int win_h = int(rng.range(1, out.vact + 2));
+  if (rng.chance(0.5)) win_w = int(rng.range(std::max(1, out.hact / 2), out.hact));
+  uint32_t hstep = 0x10000;
+  uint32_t vstep = 0x10000;
+  if (scaled) {
+    auto step = [&]() {
+      int pick = int(rng.range(0, 5));
+      if (pick == 0) return uint32_t(rng.range(0x1000, 0x8000));
+      if (pick == 1) return uint32_t(rng.range(0x20000, 0x40000));
+      if (pick == 2) return uint32_t(rng.pick(std::vector<int64_t>{0x1000, 0x8000, 0x10000, 0x20000, 0x40000}));
+      return uint32_t(rng.range(0x8000, 0x20000));
+    };
+    hstep = step();
+    vstep = step();
+  }
+  int64_t budget = out.line_budget;
+  int rows = int((vstep + 0xFFFF) >> 16);
+  int crop_w = std::max(1, int((int64_t(win_w) * hstep) >> 16) + int(rng.range(-2, 2)));
+  int crop_h = std::max(1, int((int64_t(win_h) * vstep) >> 16) + int(rng.range(-1, 1)));
+  if (!scaled) {
+    crop_w = win_w;
+    crop_h = win_h;
+  }
+  // Line work within the output's budget, rows within the ring
+  int64_t max_src = std::min<int64_t>(960, (budget / rows) * 8 - 8);
+  int ring_rows = scaled ? 4 + 2 * rows : 2;
+  int max_row_bytes = (span - (two_plane ? 3 : 0)) * 2048 / ring_rows;
+  while (crop_w > 1 && (crop_w + 6 > max_src || int(video_row_bytes(s.fmt, 0, crop_w + 6)) > max_row_bytes)) {
+    crop_w = std::max(1, crop_w * 3 / 4);
+    if (!scaled) win_w = crop_w;
+  }
+  int surface_w = crop_w + int(rng.range(0, 40));
+  int surface_h = crop_h + int(rng.range(0, 6));
+  s.crop_x = int(rng.range(0, surface_w - crop_w));
+  s.crop_y = int(rng.range(0, surface_h - crop_h));
+  s.crop_w = crop_w;
+  s.crop_h = crop_h;
+  s.win_w = scaled ? win_w : crop_w;
+  s.win_h = scaled ? win_h : crop_h;
+  s.scale_en = scaled;
+  s.hstep = hstep;
+  s.vstep = vstep;
+  if (scaled) {
+    s.hphase = int32_t(rng.range(-0x20000, 0x20000));
+    s.vphase = int32_t(rng.range(-0x20000, 0x20000));
+    if (rng.chance(0.4)) {
+      s.hphase = (int32_t(hstep) - 0x10000) / 2;
+      s.vphase = (int32_t(vstep) - 0x10000) / 2;
+    }
+  }
+
+  VideoSurface surface = video_surface(bench, s.fmt, surface_w, surface_h, rng.chance(0.5) ? Pattern::kNoise : Pattern::kSmooth);
+  s.base0 = surface.base0;
+  s.base1 = surface.base1;
+  s.pitch0 = surface.pitch0;
+  s.pitch1 = surface.pitch1;
+  result.surface_w = surface_w;
+  result.surface_h = surface_h;
+
+  // Rings sized for the rows in use
+  auto segments = [&](int plane, int count) {
+    int bytes = int(video_row_bytes(s.fmt, plane, crop_w + 6)) * count;
+    return std::max(1, (bytes + 2047) / 2048);
+  };
+  int size0 = segments(0, ring_rows);
+  int size1 = two_plane ? segments(1, (ring_rows + 1) / 2 + 1) : 0;
+  int spare = std::max(0, span - size0 - size1);
+  size0 += int(rng.range(0, spare / 2));
+  s.ring[0] = ring_of(first, std::min(size0, span - size1));
+  s.ring[0].low = int(rng.range(s.ring[0].high * 3 / 4, s.ring[0].high));
+  if (two_plane) {
+    s.ring[1] = ring_of(first + s.ring[0].size, std::max(1, std::min(size1 + int(rng.range(0, spare / 2)), span - s.ring[0].size)));
+    s.ring[1].low = int(rng.range(s.ring[1].high * 3 / 4, s.ring[1].high));
+  }
+
+  // Screen position
+  Placement where = placement;
+  if (where == Placement::kAny) {
+    int pick = int(rng.range(0, 9));
+    where = pick < 5 ? Placement::kInside : pick < 9 ? Placement::kPartly : Placement::kOutside;
+  }
+  switch (where) {
+    case Placement::kInside:
+    case Placement::kAny:
+      s.win_x = int(rng.range(0, std::max(0, out.hact - s.win_w)));
+      s.win_y = int(rng.range(0, std::max(0, out.vact - s.win_h)));
+      break;
+    case Placement::kPartly:
+      s.win_x = int(rng.range(-s.win_w + 1, out.hact - 1));
+      s.win_y = int(rng.range(-s.win_h + 1, out.vact - 1));
+      break;
+    case Placement::kOutside:
+      if (rng.chance(0.5)) {
+        s.win_x = rng.chance(0.5) ? int(rng.range(-s.win_w - 64, -s.win_w)) : int(rng.range(out.hact, out.hact + 64));
+        s.win_y = int(rng.range(-s.win_h, out.vact));
+      } else {
+        s.win_x = int(rng.range(-s.win_w, out.hact));
+        s.win_y = rng.chance(0.5) ? int(rng.range(-s.win_h - 8, -s.win_h)) : int(rng.range(out.vact, out.vact + 8));
+      }
+      break;
+  }
+
+  // Chroma, range mapping and matrix
+  s.chroma_interp = rng.chance(0.5);
+  s.csc_en = rng.chance(0.7);
+  if (s.csc_en) {
+    if (mdp::format_is_yuv(s.fmt) && rng.chance(0.6)) {
+      s.csc = csc_bt709_limited(s.fmt == MDP_FMT_P010 ? 10 : 8);
+    } else {
+      for (int i = 0; i < 9; ++i) s.csc.coef[i] = int16_t((i % 4 == 0 ? 0x1000 : 0) + rng.range(-0x900, 0x900));
+      for (auto& offset : s.csc.offset) offset = int16_t(rng.range(-2048, 2047));
+    }
+    if (rng.chance(0.4)) s.range_map = uint32_t(rng.range(0, 255));
+  } else if (rng.chance(0.2)) {
+    s.range_map = uint32_t(rng.range(0, 255));
+  }
+
+  // Alpha and keys
+  s.alpha_mode = int(rng.range(0, 3));
+  s.premult = rng.chance(0.2);
+  s.global_alpha = rng.chance(0.4) ? 0xFF : int(rng.range(0, 255));
+  s.fill_color = MDP_COLOR(rng.range(0, 1023), rng.range(0, 1023), rng.range(0, 1023));
+  if (rng.chance(0.15)) {
+    s.dst_key_en = true;
+    s.dst_key = MDP_KEY((out.bg_color >> 22) & 0xFF, (out.bg_color >> 12) & 0xFF, (out.bg_color >> 2) & 0xFF);
+  }
+  if (rng.chance(0.1)) {
+    s.src_key_en = true;
+    s.src_key = uint32_t(rng.next()) & 0xFFFFFF;
+  }
+  result.text = describe_video(s);
+  return result;
+}
+
+std::string describe_video(const LayerSetup& s) {
+  return strf("owner %d z %d fmt %d%s%s%s crop %d,%d %dx%d win %d,%d %dx%d step 0x%05x 0x%05x phase %d %d range 0x%02x "
+              "alpha %d%s ga %d rings %d+%d %d+%d",
+              s.owner, s.zorder, s.fmt, s.scale_en ? " scaled" : "", s.chroma_interp ? " linear" : " replicate",
+              s.csc_en ? " csc" : "", s.crop_x, s.crop_y, s.crop_w, s.crop_h, s.win_x, s.win_y, s.win_w, s.win_h,
+              s.hstep, s.vstep, s.hphase, s.vphase, s.range_map, s.alpha_mode, s.premult ? " premult" : "",
+              s.global_alpha, s.ring[0].base, s.ring[0].size, s.ring[1].base, s.ring[1].size);
 }
 
 }  // namespace tb

@@ -43,6 +43,25 @@ std::vector<uint32_t> random_clut(Rng& rng);
 std::string describe(const LayerSetup& setup);
 std::string describe(const OutputSetup& setup);
 
+// Video surfaces: noise in every byte, or smooth ramps with a little noise
+enum class Pattern { kNoise, kSmooth };
+VideoSurface video_surface(Bench& bench, int fmt, int width, int height, Pattern pattern = Pattern::kNoise);
+// Sample of a surface: luma at (x, y), or the chroma pair of chroma row r and
+// sample s (Cb in first, Cr in second), at the format's own depth
+int video_luma(const Bench& bench, const VideoSurface& surface, int x, int y);
+std::pair<int, int> video_chroma(const Bench& bench, const VideoSurface& surface, int r, int s);
+
+void write_scaler(Bench& bench, int scaler, const mdp::ScalerTable& table);
+// Lanczos, linear, identity or random coefficients (which may overflow)
+mdp::ScalerTable random_scaler(Rng& rng, std::string* name = nullptr);
+
+// A video-layer program over a fresh surface: every video format and a few
+// packed RGB ones, scaled or not, both chroma modes, range mapping and
+// matrices; the rings come from segments [first, first + span)
+RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, int first, int span,
+                               Placement placement);
+std::string describe_video(const LayerSetup& setup);
+
 }  // namespace tb
 
 #endif

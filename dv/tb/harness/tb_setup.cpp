@@ -3,6 +3,7 @@
 #include "tb_setup.h"
 
 #include <algorithm>
+#include <cmath>
 
 #include "mdp_model.h"
 #include "mdp_regs.h"
@@ -165,6 +166,144 @@ LayerSetup packed_layer(int owner, int fmt, uint32_t base, int width, int height
   s.win_h = height;
   s.ring[0] = ring;
   return s;
+}
+
+// Video surfaces and programs
+
+uint32_t video_row_bytes(int fmt, int plane, int width) {
+  uint32_t pairs = uint32_t(width + 1) / 2u;
+  uint32_t sample = fmt == MDP_FMT_P010 ? 2u : 1u;
+  if (plane == 1) return mdp::format_two_plane(fmt) ? pairs * 2u * sample : 0u;
+  if (fmt == MDP_FMT_UYVY || fmt == MDP_FMT_YUY2) return pairs * 4u;
+  return uint32_t(width) * uint32_t(mdp::format_bytes(fmt));
+}
+
+uint32_t video_pitch_for(int fmt, int plane, int width) { return (video_row_bytes(fmt, plane, width) + 31u) & ~31u; }
+
+void scale_to_window(LayerSetup& s) {
+  s.scale_en = true;
+  s.hstep = uint32_t((int64_t(s.crop_w) * 65536 + s.win_w / 2) / s.win_w);
+  s.vstep = uint32_t((int64_t(s.crop_h) * 65536 + s.win_h / 2) / s.win_h);
+  s.hstep = std::clamp<uint32_t>(s.hstep, 0x1000, 0x40000);
+  s.vstep = std::clamp<uint32_t>(s.vstep, 0x1000, 0x40000);
+  // Pixel centres line up: P(j) = (j + 1/2) step - 1/2
+  s.hphase = (int32_t(s.hstep) - 0x10000) / 2;
+  s.vphase = (int32_t(s.vstep) - 0x10000) / 2;
+}
+
+LayerSetup video_layer(int owner, const VideoSurface& surface, int crop_x, int crop_y, int crop_w, int crop_h,
+                       int win_x, int win_y, int win_w, int win_h, RingSetup ring0, RingSetup ring1) {
+  LayerSetup s;
+  s.owner = owner;
+  s.fmt = surface.fmt;
+  s.base0 = surface.base0;
+  s.base1 = surface.base1;
+  s.pitch0 = surface.pitch0;
+  s.pitch1 = surface.pitch1;
+  s.crop_x = crop_x;
+  s.crop_y = crop_y;
+  s.crop_w = crop_w;
+  s.crop_h = crop_h;
+  s.win_x = win_x;
+  s.win_y = win_y;
+  s.win_w = win_w;
+  s.win_h = win_h;
+  s.ring[0] = ring0;
+  if (mdp::format_two_plane(surface.fmt)) s.ring[1] = ring1;
+  if (win_w != crop_w || win_h != crop_h) scale_to_window(s);
+  return s;
+}
+
+CscSetup csc_bt709_limited(int bits) {
+  const double kr = 0.2126;
+  const double kb = 0.0722;
+  const double kg = 1.0 - kr - kb;
+  const double top = double((1 << bits) - 1);
+  const double unit = double(1 << (bits - 8));
+  // Samples reach 12 bits by replication, close to v * 4095 / top
+  const double to12 = 4095.0 / top;
+  const double luma_gain = top / (219.0 * unit);
+  const double chroma_gain = top / (224.0 * unit);
+  auto fixed = [](double value) { return int16_t(std::lround(value * 4096.0)); };
+  CscSetup csc;
+  // c0 = Cr, c1 = Y, c2 = Cb in; R, G, B out
+  const double matrix[9] = {2.0 * (1.0 - kr) * chroma_gain,
+                            luma_gain,
+                            0.0,
+                            -2.0 * kr * (1.0 - kr) / kg * chroma_gain,
+                            luma_gain,
+                            -2.0 * kb * (1.0 - kb) / kg * chroma_gain,
+                            0.0,
+                            luma_gain,
+                            2.0 * (1.0 - kb) * chroma_gain};
+  for (int i = 0; i < 9; ++i) csc.coef[i] = fixed(matrix[i]);
+  const int16_t chroma_offset = int16_t(-std::lround(128.0 * unit * to12));
+  const int16_t luma_offset = int16_t(-std::lround(16.0 * unit * to12));
+  csc.offset[0] = chroma_offset;
+  csc.offset[1] = luma_offset;
+  csc.offset[2] = chroma_offset;
+  csc.offset[3] = csc.offset[4] = csc.offset[5] = 0;
+  return csc;
+}
+
+mdp::ScalerTable scaler_identity() {
+  mdp::ScalerTable table{};
+  for (int p = 0; p < mdp::kScalePhases; ++p) {
+    table.h[p][2] = 256;
+    table.v[p][1] = 256;
+  }
+  return table;
+}
+
+mdp::ScalerTable scaler_linear() {
+  mdp::ScalerTable table{};
+  for (int p = 0; p < mdp::kScalePhases; ++p) {
+    table.h[p][2] = int16_t(256 - 4 * p);
+    table.h[p][3] = int16_t(4 * p);
+    table.v[p][1] = int16_t(256 - 4 * p);
+    table.v[p][2] = int16_t(4 * p);
+  }
+  return table;
+}
+
+namespace {
+
+double lanczos(double x, double lobes) {
+  const double pi = 3.14159265358979323846;
+  if (std::fabs(x) < 1e-9) return 1.0;
+  if (std::fabs(x) >= lobes) return 0.0;
+  return lobes * std::sin(pi * x) * std::sin(pi * x / lobes) / (pi * pi * x * x);
+}
+
+// Taps at offsets first, first + 1, ... from the position, rounded to sum to 256
+template <int N>
+void lanczos_phase(int16_t (&taps)[N], int first, double fraction, double lobes) {
+  double weight[N];
+  double sum = 0.0;
+  for (int t = 0; t < N; ++t) {
+    weight[t] = lanczos(double(first + t) - fraction, lobes);
+    sum += weight[t];
+  }
+  int total = 0;
+  int largest = 0;
+  for (int t = 0; t < N; ++t) {
+    taps[t] = int16_t(std::lround(256.0 * weight[t] / sum));
+    total += taps[t];
+    if (taps[t] > taps[largest]) largest = t;
+  }
+  taps[largest] = int16_t(taps[largest] + 256 - total);
+}
+
+}  // namespace
+
+mdp::ScalerTable scaler_lanczos() {
+  mdp::ScalerTable table{};
+  for (int p = 0; p < mdp::kScalePhases; ++p) {
+    const double fraction = double(p) / double(mdp::kScalePhases);
+    lanczos_phase(table.h[p], -2, fraction, 3.0);
+    lanczos_phase(table.v[p], -1, fraction, 2.0);
+  }
+  return table;
 }
 
 }  // namespace tb

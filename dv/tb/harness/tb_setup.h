@@ -7,6 +7,8 @@
 #include <utility>
 #include <vector>
 
+#include "mdp_model.h"
+
 namespace tb {
 
 struct CscSetup {
@@ -111,6 +113,35 @@ RingSetup ring_of(int base, int size);
 // A packed layer showing a whole surface at a screen position
 LayerSetup packed_layer(int owner, int fmt, uint32_t base, int width, int height, int win_x, int win_y, RingSetup ring);
 uint32_t pitch_for(int fmt, int width);
+
+// Video surfaces: plane 1 is the chroma plane of NV12, NV21 and P010
+struct VideoSurface {
+  int fmt = 0;
+  int width = 0;
+  int height = 0;
+  uint32_t base0 = 0;
+  uint32_t base1 = 0;
+  uint32_t pitch0 = 0;
+  uint32_t pitch1 = 0;
+};
+uint32_t video_row_bytes(int fmt, int plane, int width);
+uint32_t video_pitch_for(int fmt, int plane, int width);
+
+// A video layer showing a crop of a surface; a window of another size than
+// the crop turns the scaler on with steps and phases that centre the crop
+LayerSetup video_layer(int owner, const VideoSurface& surface, int crop_x, int crop_y, int crop_w, int crop_h,
+                       int win_x, int win_y, int win_w, int win_h, RingSetup ring0, RingSetup ring1 = RingSetup());
+void scale_to_window(LayerSetup& setup);
+
+// BT.709 limited-range YUV to full-range RGB for samples of 8 or 10 bits
+CscSetup csc_bt709_limited(int bits);
+
+// Scaler coefficient tables
+mdp::ScalerTable scaler_identity();
+mdp::ScalerTable scaler_linear();
+// Windowed sinc, 3 lobes over the six horizontal taps and 2 over the four
+// vertical ones, each phase summing to 256
+mdp::ScalerTable scaler_lanczos();
 
 }  // namespace tb
 
