@@ -1316,6 +1316,7 @@ FaultPlan Bench::choose_fault(const ReadBurst& burst) {
   bool take = false;
   for (auto it = directed_.begin(); it != directed_.end(); ++it) {
     if (it->layer != layer || cycle_ < it->after) continue;
+    if (it->plane >= 0 && it->plane != tag_plane(burst.tag)) continue;
     if (it->plan.kind == Fault::kEarlyLast && burst.beats < 2) continue;
     plan = it->plan;
     directed_.erase(it);
@@ -1348,8 +1349,8 @@ FaultPlan Bench::choose_fault(const ReadBurst& burst) {
   return plan;
 }
 
-void Bench::inject_fault(int layer, FaultPlan plan, uint64_t after_cycle) {
-  directed_.push_back({layer, plan, after_cycle});
+void Bench::inject_fault(int layer, FaultPlan plan, uint64_t after_cycle, int plane) {
+  directed_.push_back({layer, plan, after_cycle, plane});
 }
 
 // Status registers

@@ -169,8 +169,9 @@ class Bench : public SinkListener {
     bool last_beat_only = false;
     std::array<bool, 4> layers{{true, true, true, true}};
   } faults;
-  // A fault on the next burst of a layer accepted after a cycle
-  void inject_fault(int layer, FaultPlan plan, uint64_t after_cycle = 0);
+  // A fault on the next burst of a layer accepted after a cycle, of one
+  // plane or of either
+  void inject_fault(int layer, FaultPlan plan, uint64_t after_cycle = 0, int plane = -1);
 
   int finish(const std::string& test_name);
 
@@ -319,6 +320,7 @@ class Bench : public SinkListener {
     int layer;
     FaultPlan plan;
     uint64_t after;
+    int plane;
   };
   std::deque<Directed> directed_;
   std::array<uint64_t, 4> last_fault_serial_{};
