@@ -1265,7 +1265,17 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
   }
 
   bool count_certain = true;
-  if (!seq) {
+  // A burst whose layer started its next frame well before the fault came
+  // back belongs to an older epoch: counted, but it hits no frame
+  FetchSeq* next = nullptr;
+  if (burst && seq) {
+    next = find_seq(layer, seq->serial + 1);
+    if (!next && pending_[layer].valid && pending_[layer].serial == seq->serial + 1) next = &pending_[layer];
+  }
+  if (next && cycle > next->start_cycle + next->start_slack + kCommitLatency + kUnsure) {
+    log().info("%s on layer %d for frame %" PRIu64 " came back after frame %" PRIu64 " started: counted, no hit",
+               fault_name(kind), layer, seq->serial, next->serial);
+  } else if (!seq) {
     log().info("%s hits layer %d, which fetches no frame now", fault_name(kind), layer);
   } else {
     int port = seq->owner;
