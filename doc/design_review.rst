@@ -66,13 +66,13 @@ yet, with the case kept in the test plan.
      - Serious
      - The scaler is input-bound, the port writer keeps two lines, and the checker rejects a layer whose
        work per output line exceeds ``LINE_BUDGET``.
-     - Checker part: ``regs_rules`` (line-work rule at and past its limit). Scaler part: not built yet; the case is in the test plan.
+     - Checker part: ``regs_rules`` (line-work rule at and past its limit). Scaler part: ``top_dr7_downscale_half``, ``top_uc1_video``
    * - DR-8
      - Chroma row c was kept for luma rows 2c and 2c+1, but linear interpolation of row 2c+1 needs row
        c+1.
      - Minor
      - Each chroma row is fetched once, one row ahead, and the upsampler keeps two chroma lines.
-     - ``unpack_v_nv12``, ``unpack_v_nv21`` (odd crop origins and widths, both chroma modes)
+     - ``unpack_v_nv12``, ``unpack_v_nv21`` (odd crop origins and widths, both chroma modes), ``top_dr8_nv12_odd``, ``top_dr8_nv21_odd``
    * - DR-9
      - A half-size capture still writes after the last active line, so a commit on the first blank line
        would overwrite write-back's bank mid-frame.
@@ -137,4 +137,4 @@ yet, with the case kept in the test plan.
      - Serious
      - The video layers' input side runs at eight pixels per clock (1,920 cycles for 1/4), and the checker's
        line-work rule counts it so.
-     - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: not built yet; the case is in the test plan.
+     - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: ``top_dr18_quarter_budget``
