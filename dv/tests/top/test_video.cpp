@@ -277,7 +277,8 @@ TOP_TEST(dr18_quarter_budget) {
 }
 
 // DR-8: NV12 or NV21 with odd crop origins, widths and heights, replicated
-// chroma on V0 and linear on V1, unscaled then scaled
+// chroma on V0 and linear on V1, the first half of the rounds unscaled and
+// the second half scaled
 TOP_TEST(dr8_odd) {
   Bench bench(args.options());
   const BenchOptions& opt = bench.opt;
@@ -292,7 +293,7 @@ TOP_TEST(dr8_odd) {
 
   int rounds = int(args.get("rounds", 8));
   for (int round = 0; round < rounds; ++round) {
-    bool scaled = round % 2 == 1;
+    bool scaled = round >= rounds / 2;
     VideoSurface surface = video_surface(bench, fmt, 160 + int(rng.range(0, 31)), 24, Pattern::kNoise);
     for (int layer = 2; layer < 4; ++layer) {
       int crop_x = 2 * int(rng.range(0, 14)) + 1;
@@ -477,7 +478,9 @@ TOP_TEST(video_bus_errors) {
   // Small rings keep reads going through the active lines
   VideoSurface nv12 = video_surface(bench, MDP_FMT_NV12, 240, 16, Pattern::kNoise);
   VideoSurface p010 = video_surface(bench, MDP_FMT_P010, 140, 10, Pattern::kNoise);
-  LayerSetup v0 = video_layer(MDP_OWNER_OUT0, nv12, 3, 1, 233, 13, 10, 0, 150, 10, ring_of(8, 1), ring_of(9, 1));
+  bool scaled = args.get("scaled", 1) != 0;
+  LayerSetup v0 = video_layer(MDP_OWNER_OUT0, nv12, 3, 1, 233, 13, 10, 0, scaled ? 150 : 233, scaled ? 10 : 13,
+                              ring_of(8, 1), ring_of(9, 1));
   v0.zorder = 2;
   v0.chroma_interp = true;
   v0.fill_color = MDP_COLOR(1023, 1, 1022);
@@ -553,16 +556,19 @@ TOP_TEST(video_realloc) {
   opt.allow_underflow = {{true, true}};
   opt.strict_fetch = false;
   Bench bench(opt);
-  OutputSetup out0 = timing_small(256, 400, 8, 14, 4, opt.core_period_ps, opt.port_period_ps[0]);
+  OutputSetup out0 = timing_small(256, 400, 16, 24, 4, opt.core_period_ps, opt.port_period_ps[0]);
   OutputSetup out1 = timing_small(320, 400, 6, 12, 4, opt.core_period_ps, opt.port_period_ps[1]);
   out0.underflow_color = MDP_COLOR(1023, 0, 1023);
   out1.underflow_color = MDP_COLOR(0, 1023, 0);
   uint32_t g1_base = bench.alloc(pitch_for(MDP_FMT_ARGB8888, 320) * 6);
   fill_surface(bench, g1_base, pitch_for(MDP_FMT_ARGB8888, 320), 320 * 4, 6, 4, 0);
   LayerSetup g1 = packed_layer(MDP_OWNER_OUT1, MDP_FMT_ARGB8888, g1_base, 320, 6, 0, 0, ring_of(16, 4));
-  VideoSurface nv12 = video_surface(bench, MDP_FMT_NV12, 256, 16, Pattern::kNoise);
+  // V0's rings hold less than its frame, so it reads through the frame
+  VideoSurface nv12 = video_surface(bench, MDP_FMT_NV12, 256, 32, Pattern::kNoise);
   VideoSurface uyvy = video_surface(bench, MDP_FMT_UYVY, 200, 6, Pattern::kNoise);
-  LayerSetup v0 = video_layer(MDP_OWNER_OUT0, nv12, 1, 1, 250, 15, 3, 0, 240, 8, ring_of(0, 4), ring_of(4, 2));
+  bool scaled = args.get("scaled", 1) != 0;
+  LayerSetup v0 = video_layer(MDP_OWNER_OUT0, nv12, 1, 1, 250, scaled ? 30 : 16, 3, 0, scaled ? 240 : 250, 16,
+                              ring_of(0, 1), ring_of(4, 1));
   v0.chroma_interp = true;
   LayerSetup v1 = video_layer(MDP_OWNER_OUT1, uyvy, 0, 0, 200, 6, 60, 0, 200, 6, ring_of(24, 4));
   v1.zorder = 1;
@@ -586,21 +592,53 @@ TOP_TEST(video_realloc) {
     if (bench.frames_bad(port) != bad) log().error("%s: frames after the commit differ from the model", what);
   };
 
+  // A slow layer with a failing burst in each frame, released at the next
+  // commit line of its port with GO written early; returns the bursts in
+  // flight at the commit line. G1's bursts return after the end of their
+  // frame, so a failing burst of the last frame fails after the release.
+  // V0 reads through its longer frame and is hit by such a burst, so its
+  // failing burst is one issued in the last 4,000 cycles before the release.
+  const Fault kinds[] = {Fault::kSlverr, Fault::kDecerr, Fault::kEarlyLast, Fault::kLateLast};
+  auto slow = [&](int port, int layer) {
+    bench.axi.cfg.extra_latency_ns[size_t(layer)] = 10000;
+    bench.faults.layers = {{layer == 0, layer == 1, layer == 2, layer == 3}};
+    bench.faults.burst_probability = 1.0;
+    bench.run_frames(port, 1);
+    if (layer == 2) bench.faults.burst_probability = 0.0;
+  };
+  auto release = [&](int port, int layer, const LayerSetup& off) {
+    bench.run_to_line(port, 1);
+    bench.program_layer(layer, off);
+    bench.go(MDP_GO_OUT(uint32_t(port)));
+    bench.flush();
+    FaultPlan plan;
+    plan.kind = kinds[size_t(bench.rng.range(0, 3))];
+    plan.beat = int(bench.rng.range(0, 3));
+    plan.extra = 1;
+    int64_t point = bench.predicted_commit_cycle(port);
+    if (layer == 2)
+      bench.inject_fault(layer, plan, uint64_t(std::max<int64_t>(point - 4000, int64_t(bench.cycle()))),
+                         int(bench.rng.range(-1, 1)));
+    int in_flight = -1;
+    bench.on_event = [&](int event_port, bool commit_line, int) {
+      if (event_port == port && commit_line && in_flight < 0) in_flight = bench.axi.in_flight();
+    };
+    bench.wait_go_done(port);
+    bench.on_event = nullptr;
+    bench.faults.burst_probability = 0.0;
+    bench.axi.cfg.extra_latency_ns[size_t(layer)] = 0;
+    return in_flight;
+  };
+
   for (int round = 0; round < int(args.get("rounds", 2)); ++round) {
-    // G1 falls behind with failing bursts, then output 1 releases it
-    bench.axi.cfg.extra_latency_ns[1] = 10000;
-    bench.faults.layers = {{false, true, false, false}};
-    bench.faults.burst_probability = 0.5;
-    bench.run_frames(1, 1);
+    // G1 falls behind, then output 1 releases it
+    uint64_t faults = bench.faults_injected();
+    slow(1, 1);
     LayerSetup off = g1;
     off.owner = MDP_OWNER_NONE;
-    bench.program_layer(1, off);
-    bench.go(MDP_GO_OUT(1));
-    bench.wait_go_done(1);
-    log().info("round %d: G1 released with %d bursts in flight", round, bench.axi.in_flight());
-    if (bench.axi.in_flight() == 0) log().error("round %d: no burst in flight at G1's release", round);
-    bench.axi.cfg.extra_latency_ns[1] = 0;
-    bench.faults.burst_probability = 0.0;
+    int in_flight = release(1, 1, off);
+    log().info("round %d: G1 released with %d bursts in flight", round, in_flight);
+    if (in_flight <= 0) log().error("round %d: no burst in flight at G1's release", round);
 
     // V0's chroma takes G1's ring at once
     LayerSetup moved = v0;
@@ -610,21 +648,14 @@ TOP_TEST(video_realloc) {
     bench.wait_go_done(0);
     receiving_frames(0, "V0 chroma in G1's ring");
 
-    // V0 falls behind with failing bursts and is released; G1 takes V0's
-    // luma ring and V1 its old chroma ring
-    bench.axi.cfg.extra_latency_ns[2] = 10000;
-    bench.faults.layers = {{false, false, true, false}};
-    bench.faults.burst_probability = 0.5;
-    bench.run_frames(0, 1);
+    // V0 falls behind and is released; G1 takes V0's luma ring and V1 its
+    // chroma ring
+    slow(0, 2);
     LayerSetup v0_off = moved;
     v0_off.owner = MDP_OWNER_NONE;
-    bench.program_layer(2, v0_off);
-    bench.go(MDP_GO_OUT(0));
-    bench.wait_go_done(0);
-    log().info("round %d: V0 released with %d bursts in flight", round, bench.axi.in_flight());
-    if (bench.axi.in_flight() == 0) log().error("round %d: no burst in flight at V0's release", round);
-    bench.axi.cfg.extra_latency_ns[2] = 0;
-    bench.faults.burst_probability = 0.0;
+    in_flight = release(0, 2, v0_off);
+    log().info("round %d: V0 released with %d bursts in flight", round, in_flight);
+    if (in_flight <= 0) log().error("round %d: no burst in flight at V0's release", round);
     LayerSetup g1_moved = g1;
     g1_moved.ring[0] = ring_of(0, 4);
     LayerSetup v1_moved = v1;
@@ -634,6 +665,8 @@ TOP_TEST(video_realloc) {
     bench.go(MDP_GO_OUT(1));
     bench.wait_go_done(1);
     receiving_frames(1, "G1 in V0's luma ring, V1 in G1's old ring");
+    log().info("round %d: %" PRIu64 " faults of the released layers", round, bench.faults_injected() - faults);
+    if (bench.faults_injected() - faults < 2) log().error("round %d: fewer than two faults on the released layers", round);
 
     // Back to the first rings
     bench.program_layer(1, off);
