@@ -67,9 +67,6 @@ Cases for units not built yet
    * - Unit
      - Case
      - Check
-   * - Video layers
-     - Scaler and matrix over all 64 phases and ratios from 1/4 to 16
-     - within 1 LSB at 12 bits of a double-precision NumPy model with the same quantized coefficients
    * - Write-back
      - Port 0 captured as half-size NV12 in use case 1, with the commit line on the first blank line (DR-9)
        and a 4 us stall every 8 lines (DR-17)
