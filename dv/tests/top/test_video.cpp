@@ -685,3 +685,73 @@ TOP_TEST(video_realloc) {
   bench.check_status();
   return bench.finish(args.name);
 }
+
+// Programs that break a video-layer rule are rejected with the model's
+// REJECT_CAUSE, and the running video layers stay bit-exact
+TOP_TEST(video_reject) {
+  Bench bench(args.options());
+  const BenchOptions& opt = bench.opt;
+  OutputSetup out = timing_small(320, 480, 10, 18, 4, opt.core_period_ps, opt.port_period_ps[0]);
+  out.bg_color = MDP_COLOR(100, 300, 500);
+  out.underflow_color = MDP_COLOR(1023, 0, 1023);
+  VideoSurface nv21 = video_surface(bench, MDP_FMT_NV21, 200, 12, Pattern::kNoise);
+  VideoSurface uyvy = video_surface(bench, MDP_FMT_UYVY, 100, 10, Pattern::kNoise);
+  LayerSetup v0 = video_layer(MDP_OWNER_OUT0, nv21, 5, 1, 190, 10, 2, 0, 190, 10, ring_of(24, 2), ring_of(26, 6));
+  v0.chroma_interp = true;
+  v0.csc_en = true;
+  v0.csc = csc_bt709_limited(8);
+  LayerSetup v1 = video_layer(MDP_OWNER_OUT0, uyvy, 0, 0, 100, 10, 210, 0, 100, 10, ring_of(36, 4));
+  v1.zorder = 1;
+  write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
+  bench.program_output(0, out);
+  bench.program_layer(2, v0);
+  bench.program_layer(3, v1);
+  bench.bring_up(MDP_GO_OUT(0));
+  bench.run_frames(0, 1);
+
+  struct Bad {
+    const char* what;
+    std::function<void(LayerSetup&)> change;
+  };
+  const Bad cases[] = {
+      {"FIELD_FETCH with NV21", [](LayerSetup& s) { s.field_fetch = true; }},
+      {"FIELD_FETCH with SCALE_EN", [](LayerSetup& s) {
+         s.fmt = MDP_FMT_UYVY;
+         s.field_fetch = true;
+         s.scale_en = true;
+       }},
+      {"HSTEP below 0x1000", [](LayerSetup& s) {
+         s.scale_en = true;
+         s.hstep = 0xFFF;
+       }},
+      {"VSTEP above 0x40000", [](LayerSetup& s) {
+         s.scale_en = true;
+         s.vstep = 0x40001;
+       }},
+      {"INDEX8", [](LayerSetup& s) { s.fmt = MDP_FMT_INDEX8; }},
+      {"window other than the crop without scaling", [](LayerSetup& s) { s.win_h = s.crop_h - 1; }},
+      {"chroma pitch below the row", [](LayerSetup& s) { s.pitch1 = 64; }},
+      {"chroma base off the 32-byte grid", [](LayerSetup& s) { s.base1 += 8; }},
+      {"chroma ring over the luma ring", [](LayerSetup& s) { s.ring[1] = ring_of(25, 2); }},
+      {"chroma ring past the buffer", [](LayerSetup& s) { s.ring[1] = ring_of(44, 5); }},
+      {"chroma thresholds above the ring", [](LayerSetup& s) { s.ring[1].high = 4 * s.ring[1].size + 1; }},
+      {"fetch budget", [](LayerSetup& s) { s.fetch_budget = 100; }},
+  };
+  for (const Bad& c : cases) {
+    LayerSetup bad = v0;
+    c.change(bad);
+    bench.program_layer(2, bad);
+    bench.go(MDP_GO_OUT(0));
+    bench.wait_go_done(0);
+    bench.run_cycles(200);
+    uint32_t cause = bench.read(MDP_REJECT_CAUSE(0));
+    log().info("%s: %s, REJECT_CAUSE0 0x%05x, the model 0x%05x", c.what,
+               bench.last_outcome(0) == mdp::Model::Outcome::kRejected ? "rejected" : "taken", cause,
+               bench.model().apb_read(MDP_REJECT_CAUSE(0)).data);
+    if (bench.last_outcome(0) != mdp::Model::Outcome::kRejected) log().error("%s: the model took the program", c.what);
+    bench.program_layer(2, v0);
+    bench.run_frames(0, 2);
+  }
+  bench.check_status();
+  return bench.finish(args.name);
+}
