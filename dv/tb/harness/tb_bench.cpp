@@ -1298,7 +1298,17 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
   }
 
   bool count_certain = true;
-  if (!seq) {
+  // A burst whose layer started its next frame well before the fault came
+  // back belongs to an older epoch: counted, but it hits no frame
+  FetchSeq* next = nullptr;
+  if (burst && seq) {
+    next = find_seq(layer, seq->serial + 1);
+    if (!next && pending_[layer].valid && pending_[layer].serial == seq->serial + 1) next = &pending_[layer];
+  }
+  if (next && cycle > next->start_cycle + next->start_slack + kCommitLatency + kUnsure) {
+    log().info("%s on layer %d for frame %" PRIu64 " came back after frame %" PRIu64 " started: counted, no hit",
+               fault_name(kind), layer, seq->serial, next->serial);
+  } else if (!seq) {
     log().info("%s hits layer %d, which fetches no frame now", fault_name(kind), layer);
   } else {
     int port = seq->owner;
@@ -1349,6 +1359,7 @@ FaultPlan Bench::choose_fault(const ReadBurst& burst) {
   bool take = false;
   for (auto it = directed_.begin(); it != directed_.end(); ++it) {
     if (it->layer != layer || cycle_ < it->after) continue;
+    if (it->plane >= 0 && it->plane != tag_plane(burst.tag)) continue;
     if (it->plan.kind == Fault::kEarlyLast && burst.beats < 2) continue;
     plan = it->plan;
     directed_.erase(it);
@@ -1381,8 +1392,8 @@ FaultPlan Bench::choose_fault(const ReadBurst& burst) {
   return plan;
 }
 
-void Bench::inject_fault(int layer, FaultPlan plan, uint64_t after_cycle) {
-  directed_.push_back({layer, plan, after_cycle});
+void Bench::inject_fault(int layer, FaultPlan plan, uint64_t after_cycle, int plane) {
+  directed_.push_back({layer, plan, after_cycle, plane});
 }
 
 // Status registers
