@@ -13,7 +13,10 @@ Video layers at the top level
 =============================
 
 These tests run the video layers through ``mdp_top`` and check every frame of both ports against the
-model.
+model. The random and error seeds (``top_random_*``, ``top_errors_*``) also place video layers of every
+video format and a few RGB formats, scaled and unscaled, with both chroma modes, range mapping, layer
+matrices and random coefficient tables, partly or wholly off screen, and the error seeds add rejected
+video-layer programs and read errors on video planes.
 
 .. list-table::
    :header-rows: 1
@@ -41,12 +44,15 @@ model.
    * - ``top_video_corner_interlaced``
      - Scaled layers on an interlaced output whose two fields have an odd line total
      - bit-exact fields, field 1 half a step lower
-   * - ``top_video_bus_errors``
+   * - ``top_video_bus_errors``, ``top_video_bus_errors_unscaled``
      - Read errors on the luma and chroma planes, on random beats and on a burst's last beat
      - fill to the end of the frame, the other layers bit-exact, the next frame whole
-   * - ``top_video_realloc``
+   * - ``top_video_realloc``, ``top_video_realloc_unscaled``
      - Rings moved between planes at commits while the old holder has failing bursts in flight (DR-3)
      - the receiving layer bit-exact and without underflow from the first frame after the commit
+   * - ``top_video_reject``
+     - Twelve programs that break a video-layer checker rule, committed over running video layers
+     - each rejected with the model's ``REJECT_CAUSE``, the shown frames unchanged
    * - ``uc3_ffmpeg``
      - NV12, NV21, UYVY, YUY2 and P010 surfaces converted with the BT.709 limited-range matrix
      - within 2 LSB at 8 bits of ffmpeg's conversion of the same surfaces

@@ -347,7 +347,7 @@ mdp::ScalerTable random_scaler(Rng& rng, std::string* name) {
 }
 
 RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, int first, int span,
-                               Placement placement) {
+                               Placement placement, double scale_chance) {
   Rng& rng = bench.rng;
   RandomLayer result;
   LayerSetup& s = result.setup;
@@ -359,7 +359,7 @@ RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const Output
   s.zorder = zorder;
   s.fmt = rng.pick(formats);
   bool two_plane = mdp::format_two_plane(s.fmt);
-  bool scaled = rng.chance(0.6);
+  bool scaled = rng.chance(scale_chance);
 
   // Window, steps and crop
   int win_w = int(rng.range(1, std::min(out.hact + 32, 640)));

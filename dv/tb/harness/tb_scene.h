@@ -59,7 +59,7 @@ mdp::ScalerTable random_scaler(Rng& rng, std::string* name = nullptr);
 // packed RGB ones, scaled or not, both chroma modes, range mapping and
 // matrices; the rings come from segments [first, first + span)
 RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, int first, int span,
-                               Placement placement);
+                               Placement placement, double scale_chance = 0.6);
 std::string describe_video(const LayerSetup& setup);
 
 }  // namespace tb

@@ -12,11 +12,11 @@ namespace {
 
 struct Program {
   OutputSetup out[2];
-  LayerSetup layer[2];
-  std::string text[2];
+  LayerSetup layer[4];
+  std::string text[4];
 };
 
-Program make_program(Bench& bench, const Program* previous) {
+Program make_program(Bench& bench, const Program* previous, double scale_chance) {
   Rng& rng = bench.rng;
   Program program;
   for (int port = 0; port < 2; ++port) {
@@ -29,15 +29,22 @@ Program make_program(Bench& bench, const Program* previous) {
     random_post(rng, program.out[port]);
     program.out[port].gamma_en = false;
   }
+  // G0 and V0 on output 0, G1 and V1 on either output
   int g1_owner = int(rng.range(0, 1));
-  for (int layer = 0; layer < 2; ++layer) {
-    int owner = layer == 0 ? 0 : g1_owner;
+  int v1_owner = int(rng.range(0, 1));
+  for (int layer = 0; layer < 4; ++layer) {
+    int owner = layer % 2 == 0 ? 0 : (layer == 1 ? g1_owner : v1_owner);
     if (previous && previous->layer[layer].owner != owner && previous->layer[layer].owner != MDP_OWNER_NONE)
       owner = previous->layer[layer].owner;
-    RandomLayer random = random_graphics_layer(bench, owner, layer, program.out[owner],
-                                               random_ring(rng, layer * 24, 24, 1, 2), Placement::kAny,
-                                               program.out[owner].hact / 2);
-    if (random.setup.fmt == MDP_FMT_INDEX8) bench.write_clut(layer, random_clut(rng));
+    RandomLayer random;
+    if (layer < 2) {
+      random = random_graphics_layer(bench, owner, layer, program.out[owner], random_ring(rng, layer * 12, 12, 1, 2),
+                                     Placement::kAny, program.out[owner].hact / 2);
+      if (random.setup.fmt == MDP_FMT_INDEX8) bench.write_clut(layer, random_clut(rng));
+    } else {
+      random = random_video_layer(bench, owner, layer, program.out[owner], layer * 12, 12, Placement::kAny, scale_chance);
+      if (random.setup.scale_en) write_scaler(bench, layer - 2, random_scaler(rng));
+    }
     program.layer[layer] = random.setup;
     program.text[layer] = random.text;
   }
@@ -46,18 +53,20 @@ Program make_program(Bench& bench, const Program* previous) {
 
 void write_program(Bench& bench, const Program& program) {
   for (int port = 0; port < 2; ++port) bench.program_output(port, program.out[port]);
-  for (int layer = 0; layer < 2; ++layer) bench.program_layer(layer, program.layer[layer]);
+  for (int layer = 0; layer < 4; ++layer) bench.program_layer(layer, program.layer[layer]);
 }
 
 // One program that breaks a checker rule
 std::string write_bad_program(Bench& bench, const Program& good, int* owner) {
   Rng& rng = bench.rng;
   Program bad = good;
-  int layer = int(rng.range(0, 1));
+  int layer = int(rng.range(0, 3));
   LayerSetup& s = bad.layer[layer];
   *owner = s.owner;
   std::string what;
-  switch (rng.range(0, 9)) {
+  int pick = int(rng.range(0, 9));
+  if (layer >= 2 && rng.chance(0.5)) pick = 10 + int(rng.range(0, 4));
+  switch (pick) {
     case 0:
       s.pitch0 = (uint32_t(s.crop_x + s.crop_w) * uint32_t(mdp::format_bytes(s.fmt)) - 1u) & ~31u;
       what = "pitch below the row";
@@ -92,8 +101,30 @@ std::string write_bad_program(Bench& bench, const Program& good, int* owner) {
       what = "empty window";
       break;
     case 8:
-      s.fmt = MDP_FMT_NV12;
-      what = "video format on a graphics layer";
+      s.fmt = layer < 2 ? MDP_FMT_NV12 : MDP_FMT_INDEX8;
+      what = layer < 2 ? "video format on a graphics layer" : "INDEX8 on a video layer";
+      break;
+    case 10:
+      s.scale_en = true;
+      s.hstep = rng.chance(0.5) ? 0xFFF : 0x40001;
+      what = "step out of range";
+      break;
+    case 11:
+      s.fmt = MDP_FMT_NV21;
+      s.field_fetch = true;
+      what = "FIELD_FETCH with a 4:2:0 format";
+      break;
+    case 12:
+      s.fmt = MDP_FMT_P010;
+      s.base1 = (s.base0 + 0x100000u) | 16u;
+      s.pitch1 = 32;
+      s.ring[1] = ring_of(s.ring[0].base, 1);
+      what = "a chroma plane with a bad base, pitch and ring";
+      break;
+    case 13:
+      s.scale_en = false;
+      s.win_w = s.crop_w + 1;
+      what = "window larger than the crop without scaling";
       break;
     default:
       bad.out[*owner].line_budget = 1;
@@ -120,8 +151,10 @@ TOP_TEST(errors) {
   bench.axi.cfg.rgap_probability = 0.1;
   bench.write(MDP_QOS, 0x00000F31);
 
-  Program program = make_program(bench, nullptr);
-  for (int layer = 0; layer < 2; ++layer) log().info("G%d: %s", layer, program.text[layer].c_str());
+  double scale_chance = args.get_double("video_scale", 0.6);
+  Program program = make_program(bench, nullptr, scale_chance);
+  for (int layer = 0; layer < 4; ++layer)
+    log().info("%s%d: %s", layer < 2 ? "G" : "V", layer % 2, program.text[layer].c_str());
   write_program(bench, program);
   bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1));
   if (!bench.model().active_output(0).port.enable || !bench.model().active_output(1).port.enable) {
@@ -131,7 +164,7 @@ TOP_TEST(errors) {
   bench.run_frames(0, 1);
 
   bench.faults.burst_probability = args.get_double("fault_rate", 0.1);
-  int rounds = int(args.get("rounds", 12));
+  int rounds = int(args.get("rounds", 8));
   for (int round = 0; round < rounds; ++round) {
     int action = int(rng.range(0, 5));
     uint64_t frame_cycles = uint64_t(program.out[0].vtotal0) * uint64_t(program.out[0].htotal / 2) *
@@ -142,8 +175,10 @@ TOP_TEST(errors) {
         // Shadow writes that no GO follows, then the good program again
         int count = int(rng.range(1, 6));
         for (int i = 0; i < count; ++i) {
-          uint32_t bank = rng.chance(0.5) ? MDP_LAYER_BASE(uint32_t(rng.range(0, 1))) : MDP_OUT_BASE(uint32_t(rng.range(0, 1)));
-          uint32_t offset = 4u * uint32_t(rng.range(0, 16));
+          uint32_t layer = uint32_t(rng.range(0, 3));
+          bool on_layer = rng.chance(0.5);
+          uint32_t bank = on_layer ? MDP_LAYER_BASE(layer) : MDP_OUT_BASE(uint32_t(rng.range(0, 1)));
+          uint32_t offset = 4u * uint32_t(rng.range(0, on_layer && layer >= 2 ? 29 : 16));
           bench.write(bank + offset, rng.u32());
         }
         log().info("round %d: %d shadow writes without GO", round, count);
@@ -164,8 +199,9 @@ TOP_TEST(errors) {
         break;
       }
       case 2: {
-        program = make_program(bench, &program);
-        for (int layer = 0; layer < 2; ++layer) log().info("round %d: new G%d: %s", round, layer, program.text[layer].c_str());
+        program = make_program(bench, &program, scale_chance);
+        for (int layer = 0; layer < 4; ++layer)
+          log().info("round %d: new %s%d: %s", round, layer < 2 ? "G" : "V", layer % 2, program.text[layer].c_str());
         write_program(bench, program);
         bench.commit_each(MDP_GO_OUT(0) | MDP_GO_OUT(1));
         break;

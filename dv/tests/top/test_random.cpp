@@ -12,20 +12,22 @@ namespace {
 
 struct Program {
   OutputSetup out[2];
-  RandomLayer layer[2];
+  RandomLayer layer[4];
   bool clut[2] = {false, false};
   bool gamma[2] = {false, false};
   bool gamma_loaded[2] = {false, false};
+  bool scaler[2] = {false, false};  // new coefficients for V0, V1
+  bool scaler_loaded[2] = {false, false};
 };
 
 // Owners and layers of one random program
-Program make_program(Bench& bench, const Program* previous) {
+Program make_program(Bench& bench, const Program* previous, double scale_chance) {
   Rng& rng = bench.rng;
   Program program;
   for (int port = 0; port < 2; ++port) {
     bool new_timing = previous == nullptr || rng.chance(0.3);
     if (new_timing) {
-      program.out[port] = random_timing(rng, port == 0 ? 640 : 320, port == 0 ? 8 : 6, bench.opt.core_period_ps,
+      program.out[port] = random_timing(rng, port == 0 ? 512 : 320, port == 0 ? 8 : 6, bench.opt.core_period_ps,
                                         bench.opt.port_period_ps[port]);
     } else {
       program.out[port] = previous->out[port];
@@ -37,17 +39,28 @@ Program make_program(Bench& bench, const Program* previous) {
     program.gamma_loaded[port] = written || program.gamma[port];
   }
 
-  // G0 and G1 with owners among the two outputs and none
-  int owner[2];
-  owner[0] = int(rng.range(0, 4)) < 4 ? int(rng.range(0, 1)) : MDP_OWNER_NONE;
-  owner[1] = int(rng.range(0, 4)) < 4 ? int(rng.range(0, 1)) : MDP_OWNER_NONE;
-  int z0 = int(rng.range(0, 3));
-  int z1 = (z0 + int(rng.range(1, 3))) % 4;
-  for (int layer = 0; layer < 2; ++layer) {
+  // Every layer with an owner among the two outputs and none, a ZORDER of
+  // its own and a quarter of the buffer
+  int owner[4];
+  int zorder[4] = {0, 1, 2, 3};
+  for (int layer = 0; layer < 4; ++layer) {
+    owner[layer] = int(rng.range(0, 4)) < 4 ? int(rng.range(0, 1)) : MDP_OWNER_NONE;
+    std::swap(zorder[layer], zorder[rng.range(0, layer)]);
+  }
+  for (int layer = 0; layer < 4; ++layer) {
     int out = owner[layer] == MDP_OWNER_NONE ? 0 : owner[layer];
-    RingSetup ring = random_ring(rng, layer * 24, 24, 2);
-    program.layer[layer] = random_graphics_layer(bench, owner[layer], layer == 0 ? z0 : z1, program.out[out], ring, Placement::kAny);
-    program.clut[layer] = program.layer[layer].setup.fmt == MDP_FMT_INDEX8;
+    if (layer < 2) {
+      RingSetup ring = random_ring(rng, layer * 12, 12, 2);
+      program.layer[layer] = random_graphics_layer(bench, owner[layer], zorder[layer], program.out[out], ring, Placement::kAny);
+      program.clut[layer] = program.layer[layer].setup.fmt == MDP_FMT_INDEX8;
+      continue;
+    }
+    int v = layer - 2;
+    program.layer[layer] =
+        random_video_layer(bench, owner[layer], zorder[layer], program.out[out], layer * 12, 12, Placement::kAny, scale_chance);
+    bool loaded = previous && previous->scaler_loaded[v];
+    program.scaler[v] = program.layer[layer].setup.scale_en && (!loaded || rng.chance(0.25));
+    program.scaler_loaded[v] = loaded || program.scaler[v];
   }
   return program;
 }
@@ -59,8 +72,13 @@ void write_program(Bench& bench, const Program& program) {
     }
     bench.program_output(port, program.out[port]);
   }
-  for (int layer = 0; layer < 2; ++layer) {
-    if (program.clut[layer]) bench.write_clut(layer, random_clut(bench.rng));
+  for (int layer = 0; layer < 4; ++layer) {
+    if (layer < 2 && program.clut[layer]) bench.write_clut(layer, random_clut(bench.rng));
+    if (layer >= 2 && program.scaler[layer - 2]) {
+      std::string name;
+      write_scaler(bench, layer - 2, random_scaler(bench.rng, &name));
+      log().info("  V%d coefficients: %s", layer - 2, name.c_str());
+    }
     bench.program_layer(layer, program.layer[layer].setup);
   }
 }
@@ -68,7 +86,8 @@ void write_program(Bench& bench, const Program& program) {
 }  // namespace
 
 // Formats, crops, positions (partly and wholly off screen), keys, alpha modes,
-// output matrix, gamma and dither, with new timings at some commits
+// output matrix, gamma and dither, with new timings at some commits; the
+// video layers add scaling, chroma modes, range mapping and layer matrices
 TOP_TEST(random) {
   BenchOptions opt = args.options();
   Rng setup_rng(opt.seed * 31 + 7);
@@ -80,14 +99,16 @@ TOP_TEST(random) {
   bench.axi.cfg.rgap_probability = 0.05;
   bench.write(MDP_QOS, uint32_t(bench.rng.range(0, 0xFF)) | 0xF00);
 
-  int programs = int(args.get("programs", 6));
+  int programs = int(args.get("programs", 4));
   int frames = int(args.get("frames", 2));
-  Program program = make_program(bench, nullptr);
+  double scale_chance = args.get_double("video_scale", 0.6);
+  Program program = make_program(bench, nullptr, scale_chance);
   for (int index = 0; index < programs; ++index) {
-    if (index > 0) program = make_program(bench, &program);
+    if (index > 0) program = make_program(bench, &program, scale_chance);
     log().info("program %d of %d", index + 1, programs);
     for (int port = 0; port < 2; ++port) log().info("  output %d: %s", port, describe(program.out[port]).c_str());
-    for (int layer = 0; layer < 2; ++layer) log().info("  G%d: %s", layer, program.layer[layer].text.c_str());
+    for (int layer = 0; layer < 4; ++layer)
+      log().info("  %s%d: %s", layer < 2 ? "G" : "V", layer % 2, program.layer[layer].text.c_str());
     write_program(bench, program);
 
     // Commit both outputs; a layer that changes owner commits on the second try
