@@ -38,12 +38,17 @@ Units
        eight-to-two gearbox, ``mdp_csc`` and the output stage
    * - ``mdp_csc``
      - ``mdp_csc.sv``, with the matrix of ``mdp_post_matrix.sv``
-     - 2
-     - range mapping and the color matrix of a video layer at two pixels per beat
+     - 3
+     - range mapping and the color matrix of a video layer at two pixels per beat, and write-back's matrix
    * - ``mdp_unpack``
      - ``mdp_unpack*.sv``, ``mdp_csc_upsample.sv``
-     - 2 (4 when the video layers exist)
+     - 4
      - byte alignment, format decoding, CLUT, chroma upsampling for the video layers at eight pixels per beat
+   * - ``mdp_scale``
+     - ``mdp_scale*.sv``
+     - 3
+     - line store, vertical filter lanes, double-buffered row of vertical results, horizontal filter lanes,
+       coefficient copies
    * - ``mdp_blend``
      - ``mdp_blend*.sv``
      - 2
@@ -56,9 +61,15 @@ Units
      - ``mdp_vp*.sv``
      - 2
      - line buffer writer, async FIFO, port-side timing generator and output stage, settings handshake
-
-The video layers' scaler (``mdp_scale``), write-back (``mdp_wb``) and the monitor (``mdp_mon``) are not
-built yet. ``mdp_top`` leaves their inputs idle.
+   * - ``mdp_mon``
+     - ``mdp_mon*.sv``
+     - 2
+     - CRC-32 over the region on the port clock, mismatch and freeze checks, result crossing, and the
+       starvation prefill of the buffer's flags
+   * - ``mdp_wb``
+     - ``mdp_wb*.sv``
+     - 1
+     - source select, its own scaler and matrix, chroma downsampling, packer, write FIFO and AXI write master
 
 Streams
 =======
