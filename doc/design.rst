@@ -253,8 +253,7 @@ a layer owned by write-back receives from it.
      - ``scoef_wr[2]``, write-back's coefficient writes with the copy in ``bank``
    * - ``i_copy_busy``
      - in
-     - write-back's table copy running (``COMMIT_STATUS`` bit 10); tied low, as ``mdp_regs`` does not
-       bring it out yet
+     - write-back's table copy running (``COMMIT_STATUS`` bit 10), ``o_wb_copy_busy`` of ``mdp_regs``
    * - ``i_frame_start``, ``i_frame_field``
      - in
      - ``frame_start``, ``frame_field`` of both outputs
@@ -299,9 +298,8 @@ a layer owned by write-back receives from it.
    * - ``mdp_wb_axi.sv``
      - AW, W and B, the 64-write limit, the idle gap and the protocol assertions
 
-Without ``i_copy_busy``, write-back sees a table copy only from its first phase write to its last, so a
-frame start in the dozen cycles between a write-back commit and the copy's first write is still taken,
-with the new bank and the previous coefficient copy.
+Write-back also tracks its copy from the phase writes themselves, from the first phase written to the
+last, so a frame start is refused while either source says that a copy runs.
 
 A frame starts in the cycle after the accepted frame start. In that cycle the units are cleared and the
 source is already captured, because a blender may hand over a beat there. The scaler's own instance

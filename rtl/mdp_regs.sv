@@ -50,6 +50,7 @@ module mdp_regs
     output logic       [  AXI_QOS_W-1:0]            o_qos_urgent,
     output logic       [  AXI_QOS_W-1:0]            o_qos_write,
     output logic                                    o_wb_start,
+    output logic                                    o_wb_copy_busy,
     output logic                                    o_irq
 );
 
@@ -202,6 +203,7 @@ module mdp_regs
   end
 
   assign o_wb_start = wb_start_r;
+  assign o_wb_copy_busy = copy_running[OWNER_WB_INDEX];
 
   mdp_regs_bank u_bank (
       .i_clk         (i_clk),

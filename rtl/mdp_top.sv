@@ -92,6 +92,7 @@ module mdp_top
   logic       [       AXI_QOS_W-1:0]                 qos_urgent;
   logic       [       AXI_QOS_W-1:0]                 qos_write;
   logic                                              wb_start;
+  logic                                              wb_copy_busy;
 
   // Events and counters
   logic       [     NUM_OUTPUTS-1:0]                 underflow_valid;
@@ -185,6 +186,7 @@ module mdp_top
       .o_qos_urgent      (qos_urgent),
       .o_qos_write       (qos_write),
       .o_wb_start        (wb_start),
+      .o_wb_copy_busy    (wb_copy_busy),
       .o_irq             (o_irq)
   );
 
@@ -438,7 +440,7 @@ module mdp_top
       .i_out_cfg    (out_cfg),
       .i_layer_cfg  (layer_cfg),
       .i_scoef_wr   (scoef_wr[NUM_SCALERS-1]),
-      .i_copy_busy  (1'b0),
+      .i_copy_busy  (wb_copy_busy),
       .i_frame_start(frame_start),
       .i_frame_field(frame_field),
       .i_start      (wb_start),
