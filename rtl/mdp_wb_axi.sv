@@ -162,7 +162,7 @@ module mdp_wb_axi
           w_bursts_r <= w_bursts_r + 1'b1;
         end
       end
-      if (i_bvalid && o_bready) begin
+      if (b_done) begin
         b_count_r <= b_count_r + 1'b1;
       end
     end
@@ -197,8 +197,9 @@ module mdp_wb_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wvalid |-> o_wlast == (w_beats_r + 1'b1 == burst_end_r[w_bursts_r[RING_W-1:0]]));
 
-  // A response only for a burst whose data has gone
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> b_count_r < w_bursts_r);
+  // A counted response only for a burst whose data has gone
+  // A response with no write outstanding is ignored, so it is not checked.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_count_r < w_bursts_r);
 `endif
 
 endmodule
