@@ -187,12 +187,26 @@ int64_t crop_row_end(const LayerCfg& c, int plane) {
   return (c.crop_x + c.crop_w) * format_bytes(c.fmt);
 }
 
+}  // namespace
+
 bool wb_format_valid(int fmt) {
   return fmt == kArgb8888 || fmt == kRgb565 || fmt == kUyvy || fmt == kYuy2 || fmt == kNv12 || fmt == kNv21 ||
          fmt == kP010;
 }
 
-}  // namespace
+int64_t wb_row_bytes(int fmt, int plane, int64_t width) {
+  const int64_t pairs = (width + 1) / 2;
+  switch (fmt) {
+    case kArgb8888: return plane == 0 ? 4 * width : 0;
+    case kRgb565: return plane == 0 ? 2 * width : 0;
+    case kUyvy:
+    case kYuy2: return plane == 0 ? 4 * pairs : 0;
+    case kNv12:
+    case kNv21: return plane == 0 ? width : 2 * pairs;
+    case kP010: return plane == 0 ? 2 * width : 4 * pairs;
+    default: return 0;
+  }
+}
 
 // Formats
 
@@ -441,6 +455,7 @@ void Model::reset(uint64_t cycle) {
   for (int k = 0; k < kOutputs; ++k) active_out_[k] = decode_output(shadow_.out[k].data());
   for (int l = 0; l < kLayers; ++l) active_layer_[l] = decode_layer(shadow_.layer[l].data(), l);
   active_wb_ = decode_wb(shadow_.wb.data());
+  wb_running_ = wb_filled_;
 }
 
 OutputCfg Model::shadow_output(int k) const { return decode_output(shadow_.out[k].data()); }
@@ -864,7 +879,8 @@ Verdict Model::check_wb_owner() const {
   int64_t source_h = -1;
   bool source_ok = false;
   if (wb.source <= 1) {
-    const OutputCfg& out = active_out_[wb.source];
+    // An output with GO pending is judged on its shadow bank
+    const OutputCfg out = go_pending(wb.source) ? shadow_output(wb.source) : active_out_[wb.source];
     source_ok = out.port.enable;
     source_w = out.port.hact;
     source_h = out.port.vact;
@@ -889,29 +905,8 @@ Verdict Model::check_wb_owner() const {
   // Check the row against the pitch. A format that write-back does not take
   // has no write-back row, so only the alignment is checked for it.
   if (wb_format_valid(wb.fmt)) {
-    const int64_t w = wb.out_w;
-    const int64_t pairs = ceil_div(w, 2);
-    int64_t row[2] = {0, 0};
-    switch (wb.fmt) {
-      case kUyvy:
-      case kYuy2:
-        row[0] = 4 * pairs;
-        break;
-      case kNv12:
-      case kNv21:
-        row[0] = w;
-        row[1] = 2 * pairs;
-        break;
-      case kP010:
-        row[0] = 2 * w;
-        row[1] = 4 * pairs;
-        break;
-      default:
-        row[0] = format_bytes(wb.fmt) * w;
-        break;
-    }
     for (int n = 0; n < 2; ++n) {
-      if (row[n] > int64_t(wb.pitch[n])) v.rules |= 1u << 4;
+      if (wb_row_bytes(wb.fmt, n, wb.out_w) > int64_t(wb.pitch[n])) v.rules |= 1u << 4;
     }
   }
   const int planes = format_two_plane(wb.fmt) ? 2 : 1;
@@ -939,6 +934,8 @@ void Model::commit(int owner) {
   } else {
     active_wb_ = shadow_wb();
     active_scaler_[2] = staging_scaler_[2];
+    wb_filled_ = 1 - wb_running_;
+    wb_copy_[size_t(wb_filled_)] = staging_scaler_[2];
   }
   for (int l = 0; l < kLayers; ++l) {
     if (v.in_set[l]) {

@@ -385,12 +385,37 @@ struct WbByte {
   uint32_t addr;
   uint8_t value;
 };
-struct WbResult {
-  bool valid = false;
-  int width = 0;
-  int height = 0;
-  std::vector<WbByte> bytes;
+// One write burst: 32-byte beats from addr, strobes all ones except on the
+// last beat of a row, whose strobes are last_strobe
+struct WbBurst {
+  uint32_t addr = 0;
+  int beats = 0;
+  uint32_t last_strobe = 0xFFFFFFFFu;
+  int row = 0;  // surface row of the plane
 };
+// One plane of the surface: its bursts in issue order and its window
+// (from BASE to the last row's last byte, end exclusive)
+struct WbPlane {
+  bool used = false;
+  uint32_t window_lo = 0;
+  uint32_t window_hi = 0;
+  int rows = 0;
+  int64_t row_bytes = 0;
+  std::vector<WbBurst> bursts;
+};
+struct WbResult {
+  bool valid = false;  // the frame writes at least one byte
+  int width = 0;       // W and H of a frame or field
+  int height = 0;
+  int fields = 1;      // 2 for an interlaced source
+  std::vector<WbByte> bytes;
+  std::array<WbPlane, 2> plane{};
+  // Expected value of a written byte; false for a byte the frame does not write
+  bool byte_at(uint32_t addr, uint8_t* value) const;
+};
+// Bytes of a plane row of a write-back format at width W (0 for no plane)
+int64_t wb_row_bytes(int fmt, int plane, int64_t width);
+bool wb_format_valid(int fmt);
 
 // Pixel index of a layer's visible window (raster order) from which it shows
 // its fill color, or -1 when the layer is not hit
@@ -456,8 +481,20 @@ class Model {
   // Memory side of an active layer
   FetchPlan fetch(int layer, int parity) const { return fetch_plan(active_layer_[layer], parity); }
 
-  // Write-back of one frame from the active write-back bank
-  WbResult writeback(int parity, const Memory& mem, const Hits& hits = Hits()) const;
+  // Write-back frame start accepted: the frame takes the scaler copy filled
+  // by the latest write-back commit
+  void wb_frame_start() { wb_running_ = wb_filled_; }
+  // Coefficients of the running write-back frame and of the next one
+  const ScalerTable& wb_running_scaler() const { return wb_copy_[wb_running_]; }
+  const ScalerTable& wb_next_scaler() const { return wb_copy_[wb_filled_]; }
+  // Source size that write-back latches at a frame start: false when the
+  // source is not valid
+  bool wb_source_size(int64_t* width, int64_t* height, bool* interlaced) const;
+  // One write-back frame (both fields of an interlaced source) from the active
+  // write-back bank and the running coefficient copy
+  WbResult writeback(const Memory& mem, const Hits& hits = Hits()) const;
+  // Pixels of one field after the scaler and matrix, W x H
+  Image writeback_pixels(int field, const Memory& mem, const Hits& hits = Hits()) const;
 
  private:
   struct Shadow {
@@ -484,6 +521,11 @@ class Model {
   std::array<std::array<uint32_t, kClutDepth>, 2> active_clut_{};
   std::array<ScalerTable, kScalers> staging_scaler_{};
   std::array<ScalerTable, kScalers> active_scaler_{};
+  // Write-back's two active copies: a commit fills the one the running frame
+  // does not use
+  std::array<ScalerTable, 2> wb_copy_{};
+  int wb_filled_ = 0;
+  int wb_running_ = 0;
   std::array<std::array<std::array<uint16_t, kGammaDepth>, 3>, kOutputs> staging_gamma_{};
   std::array<std::array<std::array<uint16_t, kGammaDepth>, 3>, kOutputs> active_gamma_{};
 

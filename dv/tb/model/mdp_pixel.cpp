@@ -497,130 +497,222 @@ Frame Model::compose(int out, int parity, const Memory& mem, const Hits& hits) c
 
 // Write-back
 
-WbResult Model::writeback(int parity, const Memory& mem, const Hits& hits) const {
-  WbResult result;
-  const WbCfg& w = active_wb_;
-  if (!w.enable) return result;
+bool WbResult::byte_at(uint32_t addr, uint8_t* value) const {
+  auto it = std::lower_bound(bytes.begin(), bytes.end(), addr,
+                             [](const WbByte& b, uint32_t a) { return b.addr < a; });
+  if (it == bytes.end() || it->addr != addr) return false;
+  *value = it->value;
+  return true;
+}
 
-  // Select the source
+bool Model::wb_source_size(int64_t* width, int64_t* height, bool* interlaced) const {
+  const WbCfg& w = active_wb_;
+  *width = 0;
+  *height = 0;
+  *interlaced = false;
+  if (w.source <= 1) {
+    const PortCfg& port = active_out_[w.source].port;
+    if (!port.enable) return false;
+    *width = port.hact;
+    *height = port.vact;
+    *interlaced = port.interlaced;
+    return true;
+  }
+  if (w.source <= 5) {
+    const LayerCfg& c = active_layer_[w.source - 2];
+    if (c.owner != kOwnerWb) return false;
+    // An empty scaled source gives no pixels at all
+    if (c.vis) {
+      *width = c.win_w;
+      *height = c.win_h;
+    }
+    return true;
+  }
+  return false;
+}
+
+Image Model::writeback_pixels(int field, const Memory& mem, const Hits& hits) const {
+  const WbCfg& w = active_wb_;
+  int64_t source_w = 0;
+  int64_t source_h = 0;
+  bool interlaced = false;
+  if (!w.enable || !wb_source_size(&source_w, &source_h, &interlaced)) return Image();
+  if (source_w <= 0 || source_h <= 0) return Image();
+
+  // Take the source pixels
   Image src;
   if (w.source <= 1) {
-    if (!active_out_[w.source].port.enable) return result;
-    src = blend(w.source, parity, mem, hits);
-  } else if (w.source <= 5) {
-    const int l = w.source - 2;
-    if (active_layer_[l].owner != kOwnerWb) return result;
-    src = layer_output(l, parity, mem, hits.from[l]);
+    src = blend(w.source, interlaced ? field : 0, mem, hits);
   } else {
-    return result;
+    const int l = w.source - 2;
+    src = layer_output(l, 0, mem, hits.from[l]);
   }
+  if (src.width <= 0 || src.height <= 0) return Image();
 
-  // Scale and convert
-  Image img = w.scale_en ? scale_image(src, w.out_w, w.out_h, w.hphase, w.vphase, w.hstep, w.vstep, active_scaler_[2])
-                         : std::move(src);
+  // Scale, or drop the columns and rows beyond OUT_SIZE
+  Image img;
+  if (w.scale_en) {
+    if (w.out_w <= 0 || w.out_h <= 0) return Image();
+    // Field 1 starts half a step lower, less half a source row
+    const int64_t vphase = w.vphase + (field ? int64_t(w.vstep / 2) - 32768 : 0);
+    img = scale_image(src, w.out_w, w.out_h, w.hphase, vphase, w.hstep, w.vstep, wb_copy_[size_t(wb_running_)]);
+  } else {
+    const int width = std::min(w.out_w, src.width);
+    const int height = std::min(w.out_h, src.height);
+    if (width <= 0 || height <= 0) return Image();
+    img = Image(width, height);
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) img.at(x, y) = src.at(x, y);
+    }
+  }
   if (w.csc_en) {
     for (Pixel& p : img.pixels) p = apply_csc(w.csc, p);
   }
-  if (img.width <= 0 || img.height <= 0) return result;
-  result.valid = true;
-  result.width = img.width;
-  result.height = img.height;
+  return img;
+}
 
-  // Pack the bytes
-  std::vector<WbByte>& bytes = result.bytes;
-  auto put = [&](int64_t addr, uint32_t value) { bytes.push_back({uint32_t(addr), uint8_t(value)}); };
-  auto put16 = [&](int64_t addr, uint32_t value) {
-    put(addr, value & 0xFF);
-    put(addr + 1, (value >> 8) & 0xFF);
+namespace {
+
+// Packed bytes of plane 0 row y of a field image
+std::vector<uint8_t> wb_luma_row(int fmt, const Image& img, int y) {
+  std::vector<uint8_t> row;
+  const int w = img.width;
+  auto to8 = [](uint32_t v) { return uint8_t(v >> 4); };
+  auto put16 = [&](uint32_t v) {
+    row.push_back(uint8_t(v));
+    row.push_back(uint8_t(v >> 8));
   };
-  const int W = img.width;
-  const int H = img.height;
-  const int64_t base0 = w.base[0];
-  const int64_t base1 = w.base[1];
-  const int64_t pitch0 = w.pitch[0];
-  const int64_t pitch1 = w.pitch[1];
-  auto to8 = [](uint32_t v) { return v >> 4; };
-  auto to10 = [](uint32_t v) { return v >> 2; };
-  switch (w.fmt) {
+  switch (fmt) {
     case kArgb8888:
-      for (int y = 0; y < H; ++y) {
-        for (int x = 0; x < W; ++x) {
-          const Pixel& p = img.at(x, y);
-          const int64_t at = base0 + y * pitch0 + 4 * x;
-          put(at, to8(p.c2));
-          put(at + 1, to8(p.c1));
-          put(at + 2, to8(p.c0));
-          put(at + 3, to8(p.a));
-        }
+      for (int x = 0; x < w; ++x) {
+        const Pixel& p = img.at(x, y);
+        row.push_back(to8(p.c2));
+        row.push_back(to8(p.c1));
+        row.push_back(to8(p.c0));
+        row.push_back(to8(p.a));
       }
       break;
     case kRgb565:
-      for (int y = 0; y < H; ++y) {
-        for (int x = 0; x < W; ++x) {
-          const Pixel& p = img.at(x, y);
-          put16(base0 + y * pitch0 + 2 * x, ((p.c0 >> 7) << 11) | ((p.c1 >> 6) << 5) | (p.c2 >> 7));
-        }
+      for (int x = 0; x < w; ++x) {
+        const Pixel& p = img.at(x, y);
+        put16((uint32_t(p.c0 >> 7) << 11) | (uint32_t(p.c1 >> 6) << 5) | uint32_t(p.c2 >> 7));
       }
       break;
     case kUyvy:
     case kYuy2:
-      for (int y = 0; y < H; ++y) {
-        for (int x = 0; x < W; x += 2) {
-          const Pixel& p0 = img.at(x, y);
-          const Pixel& p1 = img.at(std::min(x + 1, W - 1), y);
-          const uint32_t cb = to8((uint32_t(p0.c2) + p1.c2 + 1) >> 1);
-          const uint32_t cr = to8((uint32_t(p0.c0) + p1.c0 + 1) >> 1);
-          const int64_t at = base0 + y * pitch0 + 2 * x;
-          if (w.fmt == kUyvy) {
-            put(at, cb);
-            put(at + 1, to8(p0.c1));
-            put(at + 2, cr);
-            put(at + 3, to8(p1.c1));
-          } else {
-            put(at, to8(p0.c1));
-            put(at + 1, cb);
-            put(at + 2, to8(p1.c1));
-            put(at + 3, cr);
-          }
+      for (int x = 0; x < w; x += 2) {
+        const Pixel& p0 = img.at(x, y);
+        const Pixel& p1 = img.at(std::min(x + 1, w - 1), y);
+        const uint8_t cb = to8((uint32_t(p0.c2) + p1.c2 + 1) >> 1);
+        const uint8_t cr = to8((uint32_t(p0.c0) + p1.c0 + 1) >> 1);
+        if (fmt == kUyvy) {
+          row.insert(row.end(), {cb, to8(p0.c1), cr, to8(p1.c1)});
+        } else {
+          row.insert(row.end(), {to8(p0.c1), cb, to8(p1.c1), cr});
         }
       }
       break;
     case kNv12:
     case kNv21:
+      for (int x = 0; x < w; ++x) row.push_back(to8(img.at(x, y).c1));
+      break;
     case kP010:
-      for (int y = 0; y < H; ++y) {
-        for (int x = 0; x < W; ++x) {
-          const uint32_t luma = img.at(x, y).c1;
-          if (w.fmt == kP010) {
-            put16(base0 + y * pitch0 + 2 * x, to10(luma) << 6);
-          } else {
-            put(base0 + y * pitch0 + x, to8(luma));
-          }
-        }
-      }
-      for (int y = 0; y < H; y += 2) {
-        for (int x = 0; x < W; x += 2) {
-          const int x1 = std::min(x + 1, W - 1);
-          const int y1 = std::min(y + 1, H - 1);
-          const Pixel* q[4] = {&img.at(x, y), &img.at(x1, y), &img.at(x, y1), &img.at(x1, y1)};
-          const uint32_t cb = (uint32_t(q[0]->c2) + q[1]->c2 + q[2]->c2 + q[3]->c2 + 2) >> 2;
-          const uint32_t cr = (uint32_t(q[0]->c0) + q[1]->c0 + q[2]->c0 + q[3]->c0 + 2) >> 2;
-          const int64_t row = base1 + (y / 2) * pitch1;
-          if (w.fmt == kP010) {
-            put16(row + 2 * x, to10(cb) << 6);
-            put16(row + 2 * x + 2, to10(cr) << 6);
-          } else {
-            put(row + x, to8(w.fmt == kNv12 ? cb : cr));
-            put(row + x + 1, to8(w.fmt == kNv12 ? cr : cb));
-          }
-        }
-      }
+      for (int x = 0; x < w; ++x) put16(uint32_t(img.at(x, y).c1 >> 2) << 6);
       break;
     default:
-      result.valid = false;
       break;
   }
-  std::sort(bytes.begin(), bytes.end(), [](const WbByte& a, const WbByte& b) { return a.addr < b.addr; });
+  return row;
+}
+
+// Packed bytes of chroma row c of a field image (4:2:0 formats)
+std::vector<uint8_t> wb_chroma_row(int fmt, const Image& img, int c) {
+  std::vector<uint8_t> row;
+  const int w = img.width;
+  const int y0 = 2 * c;
+  const int y1 = std::min(y0 + 1, img.height - 1);
+  for (int x0 = 0; x0 < w; x0 += 2) {
+    const int x1 = std::min(x0 + 1, w - 1);
+    const Pixel* q[4] = {&img.at(x0, y0), &img.at(x1, y0), &img.at(x0, y1), &img.at(x1, y1)};
+    const uint32_t cb = (uint32_t(q[0]->c2) + q[1]->c2 + q[2]->c2 + q[3]->c2 + 2) >> 2;
+    const uint32_t cr = (uint32_t(q[0]->c0) + q[1]->c0 + q[2]->c0 + q[3]->c0 + 2) >> 2;
+    if (fmt == kP010) {
+      for (uint32_t v : {cb, cr}) {
+        const uint32_t word = (v >> 2) << 6;
+        row.push_back(uint8_t(word));
+        row.push_back(uint8_t(word >> 8));
+      }
+    } else {
+      row.push_back(uint8_t((fmt == kNv12 ? cb : cr) >> 4));
+      row.push_back(uint8_t((fmt == kNv12 ? cr : cb) >> 4));
+    }
+  }
+  return row;
+}
+
+// Beats of a row from its start, split at 128-byte blocks
+void wb_row_bursts(WbPlane& plane, uint32_t start, int64_t bytes, int row) {
+  const int64_t beats = (bytes + 31) / 32;
+  const int64_t tail = bytes - 32 * (beats - 1);
+  const uint32_t last_strobe = tail >= 32 ? 0xFFFFFFFFu : uint32_t((uint64_t(1) << tail) - 1);
+  int64_t beat = 0;
+  while (beat < beats) {
+    const uint32_t addr = start + uint32_t(32 * beat);
+    const int64_t room = (128 - (addr & 127u)) / 32;
+    const int64_t count = std::min(room, beats - beat);
+    WbBurst burst;
+    burst.addr = addr;
+    burst.beats = int(count);
+    burst.row = row;
+    burst.last_strobe = beat + count == beats ? last_strobe : 0xFFFFFFFFu;
+    plane.bursts.push_back(burst);
+    beat += count;
+  }
+}
+
+}  // namespace
+
+WbResult Model::writeback(const Memory& mem, const Hits& hits) const {
+  WbResult result;
+  const WbCfg& w = active_wb_;
+  int64_t source_w = 0;
+  int64_t source_h = 0;
+  bool interlaced = false;
+  if (!w.enable || !wb_format_valid(w.fmt) || !wb_source_size(&source_w, &source_h, &interlaced)) return result;
+  result.fields = interlaced ? 2 : 1;
+
+  // Convert every field
+  std::vector<Image> fields;
+  for (int f = 0; f < result.fields; ++f) fields.push_back(writeback_pixels(f, mem, hits));
+  const Image& first = fields.front();
+  if (first.width <= 0 || first.height <= 0) return result;
+  result.valid = true;
+  result.width = first.width;
+  result.height = first.height;
+
+  // Weave the fields and lay out each plane's rows and bursts
+  const int planes = format_two_plane(w.fmt) ? 2 : 1;
+  for (int n = 0; n < planes; ++n) {
+    WbPlane& plane = result.plane[size_t(n)];
+    const int field_rows = n == 0 ? result.height : (result.height + 1) / 2;
+    plane.used = true;
+    plane.rows = field_rows * result.fields;
+    plane.row_bytes = wb_row_bytes(w.fmt, n, result.width);
+    plane.window_lo = w.base[n];
+    const int64_t end = int64_t(w.base[n]) + int64_t(plane.rows - 1) * int64_t(w.pitch[n]) + plane.row_bytes;
+    plane.window_hi = uint32_t((end + 31) & ~int64_t(31));
+    for (int f = 0; f < result.fields; ++f) {
+      for (int r = 0; r < field_rows; ++r) {
+        const int row = result.fields == 2 ? 2 * r + f : r;
+        const uint32_t start = w.base[n] + uint32_t(int64_t(row) * int64_t(w.pitch[n]));
+        const std::vector<uint8_t> bytes =
+            n == 0 ? wb_luma_row(w.fmt, fields[size_t(f)], r) : wb_chroma_row(w.fmt, fields[size_t(f)], r);
+        for (size_t b = 0; b < bytes.size(); ++b) result.bytes.push_back({start + uint32_t(b), bytes[b]});
+        wb_row_bursts(plane, start, int64_t(bytes.size()), row);
+      }
+    }
+  }
+  std::sort(result.bytes.begin(), result.bytes.end(), [](const WbByte& a, const WbByte& b) { return a.addr < b.addr; });
   return result;
 }
 
