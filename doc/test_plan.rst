@@ -34,23 +34,6 @@ Cases for units not built yet
    * - Video layers
      - Format unpacking and BT.709 conversion of the same surfaces
      - within 2 LSB at 8 bits of ffmpeg's rawvideo conversions
-   * - Write-back
-     - Port 0 captured as half-size NV12 in use case 1, with the commit line on the first blank line (DR-9)
-       and a 4 us stall every 8 lines (DR-17)
-     - every frame written completely and bit-exact, no overflow
-   * - Write-back
-     - A commit during a running write-back frame that changes its scaler coefficients (DR-15)
-     - the running frame finishes with the coefficients it started with; the next frame uses the new ones
-   * - Write-back
-     - Strip 1 programmed and GO written while strip 0 of a memory-to-memory frame runs (DR-15)
-     - the commit waits for strip 0 to finish; both strips bit-exact
-   * - Write-back
-     - A 7680-wide surface downscaled to 3840 in four strips with overlapping fetch and programmed initial
-       phases
-     - equal bit for bit to the model's whole-frame result
-   * - Write-back
-     - A ``BRESP`` error and a FIFO overflow
-     - the frame is abandoned and reported, and the next frame is captured
    * - Monitor
      - CRC over a region with the expected value committed together with new content (DR-14)
      - no mismatch on the first frame of the new program; a changed pixel raises ``CRC_MISMATCH``

@@ -9,6 +9,7 @@ namespace tb {
 namespace {
 
 constexpr uint32_t kMaxReads = 128;
+constexpr int kMaxWrites = 64;
 constexpr uint32_t kBurstBytes = 128;
 constexpr uint32_t kBeatBytes = 32;
 
@@ -98,6 +99,29 @@ void AxiMemory::check_aw(const CoreOut& out) {
   if (out.awlock != 0 || out.awcache != 3 || out.awprot != 0)
     log().error("AW 0x%08x: AWLOCK %u AWCACHE %u AWPROT %u, expected 0, 3, 0", out.awaddr, out.awlock, out.awcache,
                 out.awprot);
+  if (int(aw_queue_.size() + b_queue_.size()) >= kMaxWrites)
+    log().error("AW 0x%08x: more than 64 write bursts outstanding", out.awaddr);
+}
+
+// AW and W hold their values until the handshake
+void AxiMemory::check_held(const CoreOut& out) {
+  if (aw_held_) {
+    if (!out.awvalid) {
+      log().error("AWVALID fell without a handshake (AW 0x%08x)", held_.awaddr);
+    } else if (out.awaddr != held_.awaddr || out.awlen != held_.awlen || out.awid != held_.awid ||
+               out.awsize != held_.awsize || out.awburst != held_.awburst || out.awqos != held_.awqos ||
+               out.awcache != held_.awcache || out.awprot != held_.awprot || out.awlock != held_.awlock) {
+      log().error("AW changed before its handshake: 0x%08x len %u qos %u, then 0x%08x len %u qos %u", held_.awaddr,
+                  held_.awlen, held_.awqos, out.awaddr, out.awlen, out.awqos);
+    }
+  }
+  if (w_held_) {
+    if (!out.wvalid) {
+      log().error("WVALID fell without a handshake");
+    } else if (out.wdata != held_.wdata || out.wstrb != held_.wstrb || out.wlast != held_.wlast) {
+      log().error("W beat changed before its handshake");
+    }
+  }
 }
 
 void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
@@ -154,15 +178,26 @@ void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
   }
 
   // Write channels
+  check_held(out);
+  if (out.awvalid && !aw_was_valid_) aw_valid_cycle_ = cycle;
+  aw_was_valid_ = out.awvalid;
   aw_taken_ = out.awvalid && drive_.awready;
+  bool w_first_ok = !aw_queue_.empty() || aw_taken_;
+  if (out.wvalid && !w_first_ok) log().error("WVALID before the AW handshake of its burst");
   if (aw_taken_) {
     check_aw(out);
     WriteBurst burst;
     burst.id = out.awid;
     burst.addr = out.awaddr;
     burst.beats = int(out.awlen) + 1;
+    burst.qos = out.awqos;
+    burst.valid_cycle = aw_valid_cycle_;
+    burst.accept_cycle = cycle;
+    burst.index = aw_count_;
+    if (on_aw) on_aw(burst);
     aw_queue_.push_back(burst);
     ++aw_count_;
+    aw_was_valid_ = false;
   }
   w_taken_ = out.wvalid && drive_.wready;
   if (w_taken_) {
@@ -172,6 +207,7 @@ void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
     } else {
       WriteBurst& burst = aw_queue_.front();
       uint32_t addr = burst.addr + uint32_t(burst.received) * kBeatBytes;
+      if (on_w) on_w(burst, burst.received, out.wdata, out.wstrb, cycle);
       for (int byte = 0; byte < 32; ++byte) {
         if ((out.wstrb >> byte) & 1u) mem.write8(addr + uint32_t(byte), uint8_t(out.wdata[byte / 4] >> (8 * (byte % 4))));
       }
@@ -179,14 +215,38 @@ void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
       bool last = burst.received == burst.beats;
       if (out.wlast != last) log().error("AW 0x%08x: WLAST %d on beat %d of %d", burst.addr, out.wlast, burst.received, burst.beats);
       if (last) {
-        b_queue_.push_back({now_ps + uint64_t(cfg.write_latency_ns * 1000.0), burst});
+        double latency = cfg.write_latency_ns;
+        if (cfg.write_latency_max_ns > latency) latency = rng_.uniform(latency, cfg.write_latency_max_ns);
+        b_queue_.push_back({now_ps + uint64_t(latency * 1000.0), burst});
         if (on_write) on_write(burst);
         aw_queue_.pop_front();
       }
     }
+    // Beat time under the cap
+    double gbps = cfg.shared_bandwidth ? cfg.bandwidth_gbps : cfg.write_bandwidth_gbps;
+    if (gbps > 0) {
+      uint64_t& next = cfg.shared_bandwidth ? next_beat_ps_ : next_w_ps_;
+      next = std::max(next, now_ps) + uint64_t(32000.0 / gbps);
+    }
   }
+  int outstanding = int(aw_queue_.size() + b_queue_.size());
+  if (outstanding > max_writes_) max_writes_ = outstanding;
   b_taken_ = drive_.bvalid && out.bready;
-  if (b_taken_ && !b_queue_.empty()) b_queue_.pop_front();
+  if (b_taken_) {
+    if (b_stray_presented_) {
+      b_stray_presented_ = false;
+    } else if (!b_queue_.empty()) {
+      ++b_count_;
+      WriteBurst done = b_queue_.front().second;
+      b_queue_.pop_front();
+      if (on_b) on_b(done, cycle);
+    }
+  }
+
+  // Held for the next cycle
+  aw_held_ = out.awvalid && !drive_.awready;
+  w_held_ = out.wvalid && !drive_.wready;
+  held_ = out;
 }
 
 bool AxiMemory::stalled(uint64_t now_ps) const {
@@ -284,12 +344,28 @@ void AxiMemory::post_edge(CoreIn& in, uint64_t now_ps, uint64_t /*cycle*/) {
   in.arready = !stalled(now_ps) && in_flight_ < cfg.max_outstanding && !presented_stray_ &&
                (cfg.arready_probability >= 1.0 || rng_.chance(cfg.arready_probability));
 
-  // Write channels
-  in.awready = cfg.awready_probability >= 1.0 || rng_.chance(cfg.awready_probability);
-  in.wready = !aw_queue_.empty() && (cfg.wready_probability >= 1.0 || rng_.chance(cfg.wready_probability));
-  in.bvalid = !b_queue_.empty() && b_queue_.front().first <= now_ps;
-  in.bid = in.bvalid ? b_queue_.front().second.id : 0;
-  in.bresp = 0;
+  // Write channels, held by a stall
+  bool write_stall = (cfg.stall_writes && stalled(now_ps)) || now_ps < write_stall_until_ps_;
+  double gbps = cfg.shared_bandwidth ? cfg.bandwidth_gbps : cfg.write_bandwidth_gbps;
+  uint64_t next_w = cfg.shared_bandwidth ? next_beat_ps_ : next_w_ps_;
+  in.awready = !write_stall && (cfg.awready_probability >= 1.0 || rng_.chance(cfg.awready_probability));
+  in.wready = !write_stall && !aw_queue_.empty() && (gbps <= 0 || now_ps >= next_w) &&
+              (cfg.wready_probability >= 1.0 || rng_.chance(cfg.wready_probability));
+  // A presented B stays until it is taken
+  if (!(drive_.bvalid && !b_taken_)) {
+    b_stray_presented_ = false;
+    if (stray_b_ && aw_queue_.empty() && b_queue_.empty()) {
+      stray_b_ = false;
+      b_stray_presented_ = true;
+      in.bvalid = true;
+      in.bid = 4;
+      in.bresp = 0;
+    } else {
+      in.bvalid = !write_stall && !b_queue_.empty() && b_queue_.front().first <= now_ps;
+      in.bid = in.bvalid ? b_queue_.front().second.id : 0;
+      in.bresp = in.bvalid ? b_queue_.front().second.bresp & 3 : 0;
+    }
+  }
 
   drive_ = in;
 }
@@ -303,6 +379,8 @@ void AxiMemory::hold_idle(CoreIn& in) {
   in.awready = false;
   in.wready = false;
   in.bvalid = false;
+  aw_held_ = false;
+  w_held_ = false;
   drive_ = in;
 }
 
@@ -315,6 +393,11 @@ void AxiMemory::reset(CoreIn& in) {
   stray_requests_.clear();
   aw_queue_.clear();
   b_queue_.clear();
+  aw_held_ = false;
+  w_held_ = false;
+  aw_was_valid_ = false;
+  stray_b_ = false;
+  b_stray_presented_ = false;
   in.arready = false;
   in.rvalid = false;
   in.rlast = false;

@@ -3,6 +3,7 @@
 #ifndef TB_AXI_H
 #define TB_AXI_H
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -71,9 +72,13 @@ struct AxiConfig {
   double rgap_probability = 0.0;  // random cycles without a new R beat
   bool interleave = true;         // beat-by-beat interleaving of IDs
   int max_outstanding = 1024;     // bursts the memory accepts before holding ARREADY low
-  double write_latency_ns = 200.0;
+  double write_latency_ns = 200.0;      // AW or last W beat to B, at least
+  double write_latency_max_ns = 0.0;    // above write_latency_ns: uniform between the two
+  double write_bandwidth_gbps = 0.0;    // own cap of W beats, 0: one beat per core cycle
+  bool shared_bandwidth = false;        // W beats take their time from the read cap instead
   double awready_probability = 1.0;
   double wready_probability = 1.0;
+  bool stall_writes = true;             // stalls hold AWREADY, WREADY and B too
 };
 
 struct WriteBurst {
@@ -82,6 +87,12 @@ struct WriteBurst {
   int beats = 0;
   int received = 0;
   bool bad = false;
+  uint32_t qos = 0;
+  uint32_t bresp = 0;          // response the memory will give
+  uint64_t valid_cycle = 0;    // cycle in which AWVALID rose for it
+  uint64_t accept_cycle = 0;
+  uint64_t index = 0;          // AW count at acceptance
+  uint64_t tag = 0;            // the bench's
 };
 
 class AxiMemory {
@@ -101,6 +112,12 @@ class AxiMemory {
   std::function<void(const ReadBurst*, Fault, uint32_t id, uint64_t cycle)> on_fault;
   // Every completed write burst, bytes with their strobes applied
   std::function<void(const WriteBurst&)> on_write;
+  // Every accepted AW (after the protocol checks); may set bresp and tag
+  std::function<void(WriteBurst&)> on_aw;
+  // Every accepted W beat, before memory is written; beat counts from 0
+  std::function<void(const WriteBurst&, int beat, const BeatData& data, uint32_t strobes, uint64_t cycle)> on_w;
+  // Every B response taken by the design
+  std::function<void(const WriteBurst&, uint64_t cycle)> on_b;
 
   void pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle);
   void post_edge(CoreIn& in, uint64_t now_ps, uint64_t cycle);
@@ -110,6 +127,10 @@ class AxiMemory {
   // A stall of R beats and AR acceptance, starting now
   void stall(uint64_t now_ps, uint64_t duration_ps);
   bool stalled(uint64_t now_ps) const;
+  // A stall of the write channels only (AWREADY, WREADY and B), starting now
+  void stall_writes(uint64_t now_ps, uint64_t duration_ps) {
+    write_stall_until_ps_ = std::max(write_stall_until_ps_, now_ps + duration_ps);
+  }
   // A beat with this ID once no burst of it is outstanding
   void request_stray(uint32_t id) { stray_requests_.push_back(id); }
 
@@ -120,11 +141,19 @@ class AxiMemory {
   int max_in_flight() const { return max_in_flight_; }
   uint64_t write_beats() const { return write_beats_; }
   uint64_t aw_count() const { return aw_count_; }
+  uint64_t b_count() const { return b_count_; }
+  int writes_outstanding() const { return int(aw_queue_.size() + b_queue_.size()); }
+  int max_writes_outstanding() const { return max_writes_; }
+  bool writes_quiet() const { return aw_queue_.empty() && b_queue_.empty(); }
+  bool mid_write_burst() const { return !aw_queue_.empty() && aw_queue_.front().received > 0; }
+  // A B response with no write outstanding, as soon as the channel is free
+  void request_stray_b() { stray_b_ = true; }
 
  private:
   bool pick_beat(uint64_t now_ps, CoreIn& in);
   void check_ar(const CoreOut& out);
   void check_aw(const CoreOut& out);
+  void check_held(const CoreOut& out);
 
   Rng& rng_;
   std::vector<std::deque<ReadBurst>> queues_ = std::vector<std::deque<ReadBurst>>(8);
@@ -149,6 +178,18 @@ class AxiMemory {
   bool w_taken_ = false;
   bool b_taken_ = false;
   CoreOut sampled_;
+  // AW and W held since an earlier cycle, for the stability checks
+  bool aw_held_ = false;
+  bool w_held_ = false;
+  CoreOut held_;
+  uint64_t aw_valid_cycle_ = 0;
+  bool aw_was_valid_ = false;
+  uint64_t next_w_ps_ = 0;
+  uint64_t write_stall_until_ps_ = 0;
+  bool stray_b_ = false;
+  bool b_stray_presented_ = false;
+  uint64_t b_count_ = 0;
+  int max_writes_ = 0;
 
   uint64_t beats_delivered_ = 0;
   uint64_t ars_accepted_ = 0;

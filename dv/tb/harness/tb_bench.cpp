@@ -105,6 +105,12 @@ Bench::Bench(const BenchOptions& options) : opt(options), rng(options.seed), axi
     on_fault(burst, kind, id, cycle);
   };
   axi.choose_fault = [this](const ReadBurst& burst) { return choose_fault(burst); };
+  // Write-back checks
+  axi.on_aw = [this](WriteBurst& burst) { wb_on_aw(burst); };
+  axi.on_w = [this](const WriteBurst& burst, int beat, const BeatData& data, uint32_t strobes, uint64_t cycle) {
+    wb_on_w(burst, beat, data, strobes, cycle);
+  };
+  axi.on_b = [this](const WriteBurst& burst, uint64_t cycle) { wb_on_b(burst, cycle); };
 
   // Every domain starts in reset
   log().info("seed %" PRIu64 ", core %" PRIu64 " ps, ports %" PRIu64 " and %" PRIu64 " ps", opt.seed,
@@ -223,13 +229,14 @@ void Bench::core_pre_edge() {
   }
   apb.pre_edge(out_, cycle_);
   if (!core_reset_driven_) axi.pre_edge(out_, now_ps_, cycle_);
+  if (!core_reset_driven_) wb_pre_edge();
   // No enabled layer, so no urgent plane
   if (out_.urgent && !core_reset_active_ && !urgent_reported_ && cycle_ > last_commit_cycle_ + kIrqLatency &&
       cycle_ > core_release_cycle_ + kIrqLatency && model().active_owners() == 0xFF) {
     urgent_reported_ = true;
     log().error("o_urgent high with no layer enabled");
   }
-  if (!core_reset_active_ && (out_.awvalid || out_.wvalid))
+  if (!core_reset_active_ && !wb_ever_enabled_ && (out_.awvalid || out_.wvalid))
     log().error("write channel active (AWVALID %d WVALID %d) with write-back never enabled", out_.awvalid,
                 out_.wvalid);
 }
@@ -260,6 +267,7 @@ void Bench::core_post_edge() {
     for (auto& bit : irq_) bit = IrqBit();
     for (auto& events : bus_errors_) events.clear();
     directed_.clear();
+    wb_reset();
     // A settings transfer cut by the reset may or may not reach the port
     for (int port = 0; port < kPorts; ++port) sink[port]->make_load_optional();
   } else if (!core_reset_driven_ && core_reset_active_) {
@@ -462,6 +470,8 @@ void Bench::apb_done(const ApbOp& op, const ApbResult& result) {
         }
         events = kept;
       }
+      if (op.addr == MDP_WB_STATUS) wb_cleared(op.data & (op.strb & 1u ? 0xFFu : 0u), result.cycle);
+      if (op.addr == MDP_WB_START && (op.data & op.strb & 1u)) wb_start_layers(result.cycle);
       if (op.addr == MDP_IRQ_STATUS) {
         for (int bit = 0; bit < 32; ++bit) {
           if (!((op.data >> bit) & 1u) || !(op.strb & (1u << (bit / 8)))) continue;
@@ -547,6 +557,8 @@ void Bench::idle_commits() {
   const mdp::Model& first = model();
   for (int owner = 0; owner < 3; ++owner) {
     if (commits_at_events(owner) || !first.go_pending(owner)) continue;
+    // A write-back commit waits until write-back is idle
+    if (owner == mdp::kOwnerWb && wb_busy()) continue;
     if (cycle_ >= first.verdict_ready_cycle() && cycle_ >= copy_end_[size_t(owner)]) mask |= 1u << owner;
   }
   if (!mask) return;
@@ -667,6 +679,7 @@ void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& 
   ++commits_seen_;
   copy_end_[size_t(owner)] = cycle_ + kTableCopyCycles;
   irq_event(owner, cycle_, kCommitIrqLatency, true);
+  if (owner == mdp::kOwnerWb && after.active_wb().enable) wb_ever_enabled_ = true;
   if (owner < kPorts) {
     const mdp::PortCfg& cfg = after.active_output(owner).port;
     crc_enabled_ever_[owner] = crc_enabled_ever_[owner] || cfg.crc_en;
@@ -854,6 +867,9 @@ void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bo
     pending_[layer] = seq;
     released_[layer] = false;
   }
+
+  // Write-back takes a blender's frame at its start with parity 0
+  if (certain && parity == 0) wb_source_start(port, cycle, slack);
 }
 
 void Bench::sink_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg) {
@@ -871,6 +887,7 @@ void Bench::sink_frame(int port, int parity, const mdp::Frame& frame, const mdp:
 
 void Bench::sink_line(int port, int frame_line, uint64_t time_ps) {
   ++lines_seen_[port];
+  wb_source_line(port, frame_line);
   if (port == 0 && opt.stall_every_lines > 0 && opt.stall_ns > 0 &&
       frame_line % opt.stall_every_lines == opt.stall_line % opt.stall_every_lines) {
     axi.stall(time_ps, uint64_t(opt.stall_ns * 1000.0));
@@ -1267,6 +1284,11 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
   bool count_certain = true;
   if (!seq) {
     log().info("%s hits layer %d, which fetches no frame now", fault_name(kind), layer);
+  } else if (seq->owner >= kPorts) {
+    // Write-back's layers are not shown on a port
+    log().info("%s hits layer %d, owned by write-back", fault_name(kind), layer);
+    seq->hit = true;
+    seq->hit_cycle = cycle;
   } else {
     int port = seq->owner;
     uint64_t newest = frame_serial_[port];
@@ -1311,6 +1333,7 @@ FaultPlan Bench::choose_fault(const ReadBurst& burst) {
   uint64_t serial = tag_serial(burst.tag);
   FetchSeq* seq = find_seq(layer, serial);
   if (!seq || seq->hit || last_fault_serial_[size_t(layer)] == serial + 1) return plan;
+  if (seq->owner >= kPorts) return plan;
   if (serial != frame_serial_[seq->owner]) return plan;
 
   bool take = false;
@@ -1415,7 +1438,7 @@ void Bench::check_read(uint32_t addr, const ApbResult& result) {
       log().error("BUS_ERROR_COUNT%d reads %u, expected %" PRIu64 " to %" PRIu64, layer, value, low, high);
     return;
   }
-  if (addr == MDP_WB_STATUS && value != 0) log().error("WB_STATUS reads 0x%08x with write-back never enabled", value);
+  if (addr == MDP_WB_STATUS) wb_check_read(addr, result);
   if (addr == MDP_COMMIT_STATUS) {
     for (int port = 0; port < kPorts; ++port) {
       bool bit = (value & MDP_COMMIT_STATUS_RUNNING(port)) != 0;
@@ -1424,7 +1447,7 @@ void Bench::check_read(uint32_t addr, const ApbResult& result) {
         log().error("COMMIT_STATUS port %d running bit %d, the port is %s", port, bit,
                     port_running_[port] ? "running" : "idle");
     }
-    if (value & MDP_COMMIT_STATUS_WB_BUSY) log().error("COMMIT_STATUS: write-back busy without write-back");
+    wb_check_read(addr, result);
   }
 }
 
@@ -1498,6 +1521,7 @@ bool Bench::bring_up(uint32_t go_mask, uint64_t max_cycles) {
 
 int Bench::finish(const std::string& test_name) {
   flush();
+  wb_finish();
   for (int port = 0; port < kPorts; ++port) {
     log().info("port %d: %" PRIu64 " frames checked, %" PRIu64 " bad, %" PRIu64 " underflow pixels, %" PRIu64
                " timing errors",

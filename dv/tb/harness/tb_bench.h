@@ -79,6 +79,35 @@ struct FetchSeq {
   }
 };
 
+// Write-back: one frame against the model's bursts
+struct WbFrame {
+  uint64_t serial = 0;
+  uint64_t start_cycle = 0;
+  mdp::WbCfg cfg;
+  mdp::WbResult want;
+  std::array<size_t, 2> issued{{0, 0}};   // AWs taken per plane
+  std::array<size_t, 2> written{{0, 0}};  // bursts whose last beat was taken
+  size_t responses = 0;
+  bool error = false;         // a B response other than OKAY
+  uint64_t error_cycle = 0;
+  bool source_done = false;   // the source has surely sent its last pixel
+  uint64_t source_done_cycle = 0;
+  bool seen_first_line = false;
+  bool may_cut = false;       // a source frame start met it while it might still receive pixels
+  bool may_overflow = false;  // the test let memory fall behind
+  bool overflowed = false;
+  bool writes_done = false;   // every burst written and answered OKAY
+  uint64_t writes_done_cycle = 0;
+  bool ended = false;
+  bool done = false;
+  uint64_t end_lo = 0;  // busy ends in [end_lo, end_hi]
+  uint64_t end_hi = 0;
+  uint64_t byte_errors = 0;
+  size_t bursts() const { return want.plane[0].bursts.size() + want.plane[1].bursts.size(); }
+  size_t issued_all() const { return issued[0] + issued[1]; }
+  bool abandoned() const { return ended && !done; }
+};
+
 class Bench : public SinkListener {
  public:
   explicit Bench(const BenchOptions& options);
@@ -189,6 +218,23 @@ class Bench : public SinkListener {
   // Core cycle of the next commit point of a running port, or -1
   int64_t predicted_commit_cycle(int port) const;
 
+  // Write-back
+  uint64_t wb_frames_started() const { return wb_serial_; }
+  uint64_t wb_frames_done() const { return wb_done_count_; }
+  uint64_t wb_frames_abandoned() const { return wb_abandoned_count_; }
+  uint64_t wb_skips() const { return wb_skip_count_; }
+  const WbFrame* wb_frame() const { return wb_frames_.empty() ? nullptr : &wb_frames_.back(); }
+  bool wb_busy() const;  // a frame runs, or its end is not surely past
+  // Run until count more write-back frames have ended
+  bool run_wb_frames(int count, uint64_t max_cycles = 0);
+  // Memory may fall behind for longer than the write FIFO covers: the running
+  // frame may end in overflow, which a read of WB_STATUS settles
+  void wb_expect_overflow();
+  // Answer a burst of the next frames (plane, index in the plane) with bresp
+  void wb_inject_bresp(int plane, size_t index, uint32_t bresp = 2);
+  // Called when a write-back frame has ended
+  std::function<void(const WbFrame&)> on_wb_frame;
+
  private:
   struct Clock {
     uint64_t period = 0;
@@ -249,6 +295,24 @@ class Bench : public SinkListener {
   FetchSeq* find_seq(int layer, uint64_t serial);
   int64_t first_missing_pixel(const FetchSeq& seq) const;
   void record_hit(int port, uint64_t serial, const HitRecord& hit);
+
+  // Write-back tracking
+  void wb_source_start(int source, uint64_t cycle, uint64_t slack);
+  void wb_start_layers(uint64_t cycle);
+  void wb_on_aw(WriteBurst& burst);
+  void wb_on_w(const WriteBurst& burst, int beat, const BeatData& data, uint32_t strobes, uint64_t cycle);
+  void wb_on_b(const WriteBurst& burst, uint64_t cycle);
+  void wb_try_end(WbFrame& frame, uint64_t cycle);
+  void wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done);
+  void wb_check_memory(WbFrame& frame, bool complete);
+  void wb_source_line(int port, int frame_line);
+  void wb_pre_edge();
+  void wb_status_event(int bit, uint64_t cycle, uint64_t latency, bool certain);
+  void wb_check_read(uint32_t addr, const ApbResult& result);
+  void wb_cleared(uint32_t data, uint64_t cycle);
+  void wb_reset();
+  void wb_finish();
+  WbFrame* wb_find(uint64_t serial);
 
   std::unique_ptr<Dut> dut_;
   std::array<Clock, kDomains> clock_;
@@ -327,6 +391,25 @@ class Bench : public SinkListener {
   // Status
   std::array<IrqBit, 32> irq_;
   std::array<std::vector<CountEvent>, 4> bus_errors_;
+
+  // Write-back
+  std::deque<WbFrame> wb_frames_;
+  uint64_t wb_serial_ = 0;
+  uint64_t wb_done_count_ = 0;
+  uint64_t wb_abandoned_count_ = 0;
+  uint64_t wb_skip_count_ = 0;
+  uint64_t wb_layer_serial_ = 0;
+  bool wb_ever_enabled_ = false;
+  std::array<IrqBit, 5> wb_status_;
+  bool wb_beat_seen_ = false;
+  uint64_t wb_last_beat_cycle_ = 0;
+  int wb_idle_after_ = 0;
+  struct BrespPlan {
+    int plane;
+    size_t index;
+    uint32_t bresp;
+  };
+  std::vector<BrespPlan> wb_bresp_plans_;
 
   bool urgent_reported_ = false;
   bool window_noted_ = false;

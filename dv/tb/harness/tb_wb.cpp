@@ -1,0 +1,482 @@
+// Top-level testbench: write-back
+
+#include <algorithm>
+#include <cinttypes>
+
+#include "mdp_regs.h"
+#include "tb_bench.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kWbTag = 1ull << 63;
+constexpr uint64_t kWbIrqLatency = 64;
+// A source frame start reaches write-back within the port event latency; a
+// frame end is seen at the last B, and busy clears a few cycles later
+constexpr uint64_t kWbEndMargin = 64;
+constexpr uint64_t kWbStartSlack = 16;
+// Bytes compared are reported in detail up to this count per frame
+constexpr uint64_t kWbByteReports = 4;
+
+uint64_t wb_tag(uint64_t serial, int plane, size_t index) {
+  return kWbTag | (uint64_t(plane & 1) << 55) | ((uint64_t(index) & 0xFFFFFF) << 31) | (serial & 0x7FFFFFFF);
+}
+int wb_tag_plane(uint64_t tag) { return int((tag >> 55) & 1); }
+size_t wb_tag_index(uint64_t tag) { return size_t((tag >> 31) & 0xFFFFFF); }
+uint64_t wb_tag_serial(uint64_t tag) { return tag & 0x7FFFFFFF; }
+
+const char* kStatusNames[5] = {"busy", "done", "overflow", "bus error", "skipped"};
+
+}  // namespace
+
+// State
+
+WbFrame* Bench::wb_find(uint64_t serial) {
+  for (auto& frame : wb_frames_) {
+    if (frame.serial == serial) return &frame;
+  }
+  return nullptr;
+}
+
+bool Bench::wb_busy() const {
+  if (wb_frames_.empty()) return false;
+  const WbFrame& frame = wb_frames_.back();
+  return !frame.ended || cycle_ <= frame.end_hi;
+}
+
+void Bench::wb_status_event(int bit, uint64_t cycle, uint64_t latency, bool certain) {
+  IrqBit& state = wb_status_[size_t(bit)];
+  state.any = true;
+  state.last_event = std::max(state.last_event, cycle);
+  if (certain) state.certain_at = std::min(state.certain_at, cycle + latency);
+  else state.possible = true;
+  irq_event(13 + bit, cycle, latency, certain);
+}
+
+// Frame starts
+
+void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
+  const mdp::WbCfg& cfg = model().active_wb();
+  if (!cfg.enable) return;
+  bool layer_start = source < 0;
+  if (layer_start ? cfg.source < 2 : cfg.source != source) return;
+
+  // Busy: not captured, and a frame still receiving its source is cut
+  if (!wb_frames_.empty()) {
+    WbFrame& run = wb_frames_.back();
+    bool busy = !run.ended || cycle <= run.end_hi;
+    if (busy && run.ended && cycle >= run.end_lo) {
+      log().error("write-back frame start at cycle %" PRIu64 " within the end of frame %" PRIu64
+                  " (cycles %" PRIu64 " to %" PRIu64 "): acceptance unpredictable",
+                  cycle, run.serial, run.end_lo, run.end_hi);
+      return;
+    }
+    if (busy) {
+      if (!run.ended && (run.may_overflow || run.may_cut) && !run.writes_done)
+        log().error("write-back frame start at cycle %" PRIu64 " while the end of frame %" PRIu64
+                    " is unknown: read WB_STATUS first",
+                    cycle, run.serial);
+      ++wb_skip_count_;
+      wb_status_event(4, cycle, slack + kWbIrqLatency, true);
+      bool receiving = layer_start ? run.issued_all() < run.bursts() : !run.source_done;
+      if (receiving && !run.writes_done) {
+        run.may_cut = true;
+        log().info("write-back: source frame start meets frame %" PRIu64 " while it may still receive pixels: skip, "
+                   "and the frame may be cut",
+                   run.serial);
+      } else {
+        log().info("write-back: source frame start while frame %" PRIu64 " drains: skipped", run.serial);
+      }
+      return;
+    }
+  }
+
+  // A write-back table copy still running refuses the frame
+  if (cycle < copy_end_[mdp::kOwnerWb]) {
+    log().error("write-back frame start at cycle %" PRIu64 " before its table copy surely ended (cycle %" PRIu64
+                "): acceptance unpredictable",
+                cycle, copy_end_[mdp::kOwnerWb]);
+    return;
+  }
+  int64_t width = 0;
+  int64_t height = 0;
+  bool interlaced = false;
+  if (!model().wb_source_size(&width, &height, &interlaced)) return;
+
+  // Accepted: every alternative latches its coefficient copy
+  for (auto& alt : alts_) alt.model.wb_frame_start();
+  WbFrame frame;
+  frame.serial = ++wb_serial_;
+  frame.start_cycle = cycle + slack;
+  frame.cfg = cfg;
+  frame.want = model().writeback(axi.mem);
+  log().info("write-back frame %" PRIu64 ": %dx%d%s of format %d from source %d, %zu + %zu bursts, %zu bytes",
+             frame.serial, frame.want.width, frame.want.height, interlaced ? " per field" : "", cfg.fmt, cfg.source,
+             frame.want.plane[0].bursts.size(), frame.want.plane[1].bursts.size(), frame.want.bytes.size());
+  wb_frames_.push_back(std::move(frame));
+  if (wb_frames_.size() > 4) wb_frames_.pop_front();
+  if (!wb_frames_.back().want.valid)
+    log().error("write-back frame %" PRIu64 " writes nothing: its end cannot be told", wb_frames_.back().serial);
+}
+
+void Bench::wb_start_layers(uint64_t cycle) {
+  for (int layer = 0; layer < 4; ++layer) {
+    const mdp::LayerCfg& cfg = model().active_layer(layer);
+    if (cfg.owner != mdp::kOwnerWb) continue;
+    FetchSeq seq;
+    seq.valid = true;
+    seq.layer = layer;
+    seq.owner = mdp::kOwnerWb;
+    seq.serial = ++wb_layer_serial_;
+    seq.start_cycle = cycle;
+    seq.start_slack = kWbStartSlack;
+    seq.plan = model().fetch(layer, 0);
+    seq.cfg = cfg;
+    // A START restarts the layer whatever remains of its frame
+    if (current_[layer].valid && current_[layer].owner == mdp::kOwnerWb) current_[layer].excused = true;
+    if (pending_[layer].valid && pending_[layer].owner == mdp::kOwnerWb) pending_[layer].excused = true;
+    pending_[layer] = seq;
+    released_[layer] = false;
+  }
+  wb_source_start(-1, cycle, kWbStartSlack);
+}
+
+// The source output passes the end of the active area of the frame's last field
+void Bench::wb_source_line(int port, int frame_line) {
+  if (wb_frames_.empty()) return;
+  WbFrame& frame = wb_frames_.back();
+  if (frame.source_done || frame.cfg.source != port) return;
+  const mdp::PortCfg& cfg = sink[port]->cfg();
+  if (frame_line == 0) frame.seen_first_line = true;
+  int end_line = cfg.interlaced ? cfg.vtotal0 + cfg.vact : cfg.vact;
+  if (!frame.seen_first_line || frame_line != end_line) return;
+  frame.source_done = true;
+  frame.source_done_cycle = cycle_;
+  if (frame.writes_done && !frame.ended) wb_end(frame, frame.writes_done_cycle, cycle_ + kWbEndMargin, true);
+}
+
+// Write channels
+
+void Bench::wb_on_aw(WriteBurst& burst) {
+  uint32_t qos = (model().apb_read(MDP_QOS).data >> 8) & 0xF;
+  if (burst.qos != qos) log().error("AW 0x%08x: AWQOS %u, QOS.WRITE is %u", burst.addr, burst.qos, qos);
+  if (!wb_ever_enabled_) log().error("AW 0x%08x with write-back never enabled", burst.addr);
+
+  WbFrame* frame = wb_frames_.empty() ? nullptr : &wb_frames_.back();
+  if (!frame || frame->ended) {
+    log().error("AW 0x%08x (%d beats) with no write-back frame running", burst.addr, burst.beats);
+    return;
+  }
+  int plane = -1;
+  for (int p = 0; p < 2 && plane < 0; ++p) {
+    const auto& list = frame->want.plane[size_t(p)].bursts;
+    size_t at = frame->issued[size_t(p)];
+    if (at < list.size() && list[at].addr == burst.addr && list[at].beats == burst.beats) plane = p;
+  }
+  if (plane < 0) {
+    std::string expected;
+    for (int p = 0; p < 2; ++p) {
+      const mdp::WbPlane& want = frame->want.plane[size_t(p)];
+      if (!want.used) continue;
+      size_t at = frame->issued[size_t(p)];
+      if (at < want.bursts.size())
+        expected += strf(" plane %d burst %zu at 0x%08x (%d beats);", p, at, want.bursts[at].addr, want.bursts[at].beats);
+      else
+        expected += strf(" plane %d complete;", p);
+      if (burst.addr < want.window_lo || burst.addr + 32u * uint32_t(burst.beats) > want.window_hi)
+        expected += strf(" outside the plane's window 0x%08x-0x%08x;", want.window_lo, want.window_hi);
+    }
+    log().error("AW 0x%08x (%d beats) of write-back frame %" PRIu64 " is not the next burst of a plane:%s", burst.addr,
+                burst.beats, frame->serial, expected.c_str());
+    return;
+  }
+  const mdp::WbPlane& want = frame->want.plane[size_t(plane)];
+  if (burst.addr < want.window_lo || burst.addr + 32u * uint32_t(burst.beats) > want.window_hi)
+    log().error("AW 0x%08x of plane %d outside its surface window 0x%08x-0x%08x", burst.addr, plane, want.window_lo,
+                want.window_hi);
+  if (frame->error && burst.valid_cycle > frame->error_cycle + 2)
+    log().error("AW 0x%08x presented at cycle %" PRIu64 ", after the bus error of cycle %" PRIu64
+                " abandoned write-back frame %" PRIu64,
+                burst.addr, burst.valid_cycle, frame->error_cycle, frame->serial);
+  if (frame->overflowed)
+    log().error("AW 0x%08x after write-back frame %" PRIu64 " was abandoned for overflow", burst.addr, frame->serial);
+
+  size_t index = frame->issued[size_t(plane)]++;
+  burst.tag = wb_tag(frame->serial, plane, index);
+  for (auto it = wb_bresp_plans_.begin(); it != wb_bresp_plans_.end(); ++it) {
+    if (it->plane == plane && it->index == index) {
+      burst.bresp = it->bresp;
+      log().info("write-back frame %" PRIu64 ": burst %zu of plane %d at 0x%08x will be answered with BRESP %u",
+                 frame->serial, index, plane, burst.addr, it->bresp);
+      wb_bresp_plans_.erase(it);
+      break;
+    }
+  }
+  log().debug("AW 0x%08x (%d beats) write-back frame %" PRIu64 " plane %d burst %zu", burst.addr, burst.beats,
+              frame->serial, plane, index);
+}
+
+void Bench::wb_on_w(const WriteBurst& burst, int beat, const BeatData& data, uint32_t strobes, uint64_t cycle) {
+  if (!(burst.tag & kWbTag)) return;
+  WbFrame* frame = wb_find(wb_tag_serial(burst.tag));
+  if (!frame) return;
+  int plane = wb_tag_plane(burst.tag);
+  const mdp::WbBurst& want = frame->want.plane[size_t(plane)].bursts[wb_tag_index(burst.tag)];
+
+  // Strobes: the row's bytes only
+  bool last = beat == burst.beats - 1;
+  uint32_t want_strobes = last ? want.last_strobe : 0xFFFFFFFFu;
+  uint32_t addr = burst.addr + 32u * uint32_t(beat);
+  if (strobes != want_strobes)
+    log().error("W beat at 0x%08x (row %d of plane %d): WSTRB 0x%08x, expected 0x%08x", addr, want.row, plane, strobes,
+                want_strobes);
+
+  // Data of every strobed byte
+  for (int byte = 0; byte < 32; ++byte) {
+    if (!((strobes >> byte) & 1u)) continue;
+    uint8_t value = uint8_t(data[size_t(byte / 4)] >> (8 * (byte % 4)));
+    uint8_t expected = 0;
+    if (!frame->want.byte_at(addr + uint32_t(byte), &expected)) continue;
+    if (value == expected) continue;
+    if (frame->byte_errors++ < kWbByteReports)
+      log().error("write-back frame %" PRIu64 " byte 0x%08x (plane %d row %d): 0x%02x, model 0x%02x", frame->serial,
+                  addr + uint32_t(byte), plane, want.row, value, expected);
+  }
+
+  if (last) {
+    ++frame->written[size_t(plane)];
+    wb_beat_seen_ = true;
+    wb_last_beat_cycle_ = cycle;
+    wb_idle_after_ = frame->cfg.idle_cycles;
+  }
+}
+
+void Bench::wb_on_b(const WriteBurst& burst, uint64_t cycle) {
+  if (!(burst.tag & kWbTag)) return;
+  WbFrame* frame = wb_find(wb_tag_serial(burst.tag));
+  if (!frame) return;
+  ++frame->responses;
+  if (burst.bresp != 0) {
+    log().info("write-back frame %" PRIu64 ": bus error on the burst at 0x%08x, the frame is abandoned",
+               frame->serial, burst.addr);
+    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, true);
+    frame->error = true;
+    frame->error_cycle = cycle;
+  }
+  wb_try_end(*frame, cycle);
+}
+
+void Bench::wb_try_end(WbFrame& frame, uint64_t cycle) {
+  if (frame.ended) return;
+  if (frame.error || frame.overflowed) {
+    bool settled = !frame.error || cycle > frame.error_cycle + 2;
+    if (settled && frame.responses == frame.issued_all() && !out_.awvalid)
+      wb_end(frame, cycle, cycle + kWbEndMargin, false);
+    return;
+  }
+  if (frame.issued_all() < frame.bursts() || frame.responses < frame.bursts()) return;
+
+  // Every byte written: done once the source has sent its last pixel
+  frame.writes_done = true;
+  frame.writes_done_cycle = cycle;
+  bool blender = frame.cfg.source < 2;
+  if (!blender) {
+    wb_end(frame, cycle, cycle + kWbEndMargin, true);
+  } else if (frame.source_done) {
+    wb_end(frame, cycle, std::max(cycle, frame.source_done_cycle) + kWbEndMargin, true);
+  }
+}
+
+void Bench::wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done) {
+  frame.ended = true;
+  frame.done = done;
+  frame.end_lo = lo;
+  frame.end_hi = hi;
+  wb_check_memory(frame, done);
+  if (done) {
+    ++wb_done_count_;
+    wb_status_event(1, lo, hi - lo + kWbIrqLatency, true);
+    log().info("write-back frame %" PRIu64 " done: %zu bursts, %zu bytes%s", frame.serial, frame.bursts(),
+               frame.want.bytes.size(), frame.byte_errors ? strf(", %" PRIu64 " bytes wrong", frame.byte_errors).c_str() : "");
+  } else {
+    ++wb_abandoned_count_;
+    log().info("write-back frame %" PRIu64 " abandoned after %zu of %zu bursts (%s)", frame.serial, frame.issued_all(),
+               frame.bursts(), frame.error ? "bus error" : frame.overflowed ? "overflow" : "cut");
+  }
+  // Layers that fed an abandoned frame may stop short
+  if (!done) {
+    for (int layer = 0; layer < 4; ++layer) {
+      if (current_[layer].valid && current_[layer].owner == mdp::kOwnerWb) current_[layer].excused = true;
+      if (pending_[layer].valid && pending_[layer].owner == mdp::kOwnerWb) pending_[layer].excused = true;
+    }
+  }
+  if (on_wb_frame) on_wb_frame(frame);
+}
+
+// Memory against the model: every byte of a done frame, the bursts written of an abandoned one
+void Bench::wb_check_memory(WbFrame& frame, bool complete) {
+  uint64_t wrong = 0;
+  uint64_t compared = 0;
+  std::string first;
+  auto compare = [&](uint32_t addr, uint8_t want) {
+    ++compared;
+    uint8_t got = axi.mem.read8(addr);
+    if (got == want) return;
+    if (wrong++ == 0) first = strf("byte 0x%08x is 0x%02x, model 0x%02x", addr, got, want);
+  };
+  if (complete) {
+    for (const auto& byte : frame.want.bytes) compare(byte.addr, byte.value);
+  } else {
+    for (int p = 0; p < 2; ++p) {
+      const auto& list = frame.want.plane[size_t(p)].bursts;
+      for (size_t n = 0; n < frame.written[size_t(p)] && n < list.size(); ++n) {
+        for (int beat = 0; beat < list[n].beats; ++beat) {
+          uint32_t addr = list[n].addr + 32u * uint32_t(beat);
+          uint32_t strobes = beat == list[n].beats - 1 ? list[n].last_strobe : 0xFFFFFFFFu;
+          for (int byte = 0; byte < 32; ++byte) {
+            uint8_t want = 0;
+            if (((strobes >> byte) & 1u) && frame.want.byte_at(addr + uint32_t(byte), &want))
+              compare(addr + uint32_t(byte), want);
+          }
+        }
+      }
+    }
+  }
+  if (wrong)
+    log().error("write-back frame %" PRIu64 ": %" PRIu64 " of %" PRIu64 " bytes in memory differ from the model, first %s",
+                frame.serial, wrong, compared, first.c_str());
+  else
+    log().info("write-back frame %" PRIu64 ": %" PRIu64 " bytes in memory match the model", frame.serial, compared);
+}
+
+// Each core cycle, after the memory has seen the edge
+void Bench::wb_pre_edge() {
+  // WVALID stays low for IDLE_CYCLES after each last beat
+  if (out_.wvalid && wb_beat_seen_ && cycle_ > wb_last_beat_cycle_ &&
+      cycle_ <= wb_last_beat_cycle_ + uint64_t(wb_idle_after_))
+    log().error("WVALID %" PRIu64 " cycles after the last beat of a burst, IDLE_CYCLES is %d",
+                cycle_ - wb_last_beat_cycle_, wb_idle_after_);
+
+  // An abandoned frame ends once its presented bursts are answered
+  if (!wb_frames_.empty()) {
+    WbFrame& frame = wb_frames_.back();
+    if (!frame.ended && (frame.error || frame.overflowed)) wb_try_end(frame, cycle_);
+  }
+}
+
+void Bench::wb_expect_overflow() {
+  if (wb_frames_.empty() || wb_frames_.back().ended) return;
+  wb_frames_.back().may_overflow = true;
+  wb_status_[2].possible = true;
+  wb_status_[2].any = true;
+  irq_[15].possible = true;
+  irq_[15].any = true;
+}
+
+void Bench::wb_inject_bresp(int plane, size_t index, uint32_t bresp) {
+  wb_bresp_plans_.push_back({plane, index, bresp});
+}
+
+bool Bench::run_wb_frames(int count, uint64_t max_cycles) {
+  uint64_t target = wb_done_count_ + wb_abandoned_count_ + uint64_t(count);
+  if (max_cycles == 0) max_cycles = 1500000ull * uint64_t(count);
+  return run_until([&] { return wb_done_count_ + wb_abandoned_count_ >= target || log().errors > 20000; }, max_cycles,
+                   strf("%d write-back frames", count).c_str());
+}
+
+// Status
+
+void Bench::wb_cleared(uint32_t data, uint64_t cycle) {
+  for (int bit = 1; bit < 5; ++bit) {
+    if (!((data >> bit) & 1u)) continue;
+    IrqBit& state = wb_status_[size_t(bit)];
+    bool recent = state.any && state.last_event + kWbIrqLatency + kWbEndMargin > cycle;
+    bool possible = state.possible && bit == 2;
+    state = IrqBit();
+    if (recent || possible) {
+      state.any = true;
+      state.possible = true;
+      state.last_event = cycle;
+    }
+  }
+}
+
+void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
+  uint64_t now = result.cycle;
+  uint32_t value = result.rdata;
+  bool busy_bit = addr == MDP_WB_STATUS ? (value & MDP_WB_STATUS_BUSY) != 0 : (value & MDP_COMMIT_STATUS_WB_BUSY) != 0;
+
+  // Busy against the frame's known span
+  if (!wb_frames_.empty()) {
+    WbFrame& frame = wb_frames_.back();
+    bool running = !frame.ended && now > frame.start_cycle + kWbIrqLatency && !frame.may_overflow && !frame.may_cut &&
+                   !frame.writes_done;
+    bool idle = frame.ended && now > frame.end_hi;
+    if (!frame.ended && (frame.may_overflow || frame.may_cut) && !busy_bit) {
+      // The frame ended without telling the traffic: settle it
+      if (addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW)) frame.overflowed = true;
+      if (frame.responses != frame.issued_all())
+        log().error("write-back idle with %zu of %zu bursts of frame %" PRIu64 " answered", frame.responses,
+                    frame.issued_all(), frame.serial);
+      bool complete = frame.issued_all() == frame.bursts() && frame.responses == frame.bursts() && !frame.error;
+      if (complete && frame.overflowed)
+        log().error("write-back frame %" PRIu64 " wrote every burst and reports overflow", frame.serial);
+      wb_end(frame, frame.start_cycle, now, complete && !frame.overflowed);
+      frame.end_lo = now > kWbEndMargin ? now - kWbEndMargin : 0;
+    } else if (running && !busy_bit) {
+      log().error("%s: write-back not busy while frame %" PRIu64 " runs (%zu of %zu bursts answered)",
+                  addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS", frame.serial, frame.responses, frame.bursts());
+    } else if (idle && busy_bit) {
+      log().error("%s: write-back busy after frame %" PRIu64 " ended at cycle %" PRIu64,
+                  addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS", frame.serial, frame.end_hi);
+    }
+    if (addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW) && frame.may_overflow && !frame.ended)
+      frame.overflowed = true;
+  } else if (busy_bit && now > core_release_cycle_ + 200) {
+    log().error("%s: write-back busy with no frame started", addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS");
+  }
+  if (addr != MDP_WB_STATUS) return;
+
+  // Event bits
+  for (int bit = 1; bit < 5; ++bit) {
+    bool set = (value >> bit) & 1u;
+    const IrqBit& state = wb_status_[size_t(bit)];
+    if (!set && state.certain_at <= now) log().error("WB_STATUS %s clear, its event happened", kStatusNames[bit]);
+    if (set && !state.any && !state.possible) log().error("WB_STATUS %s set without its event", kStatusNames[bit]);
+  }
+  if (value >> 5) log().error("WB_STATUS reserved bits set: 0x%08x", value);
+  if (!wb_ever_enabled_ && value != 0) log().error("WB_STATUS reads 0x%08x with write-back never enabled", value);
+}
+
+void Bench::wb_reset() {
+  for (auto& frame : wb_frames_) {
+    if (!frame.ended) {
+      frame.ended = true;
+      frame.end_lo = frame.end_hi = cycle_;
+      ++wb_abandoned_count_;
+      log().info("write-back frame %" PRIu64 " abandoned by the core reset after %zu bursts", frame.serial,
+                 frame.issued_all());
+    }
+  }
+  for (auto& bit : wb_status_) bit = IrqBit();
+  wb_beat_seen_ = false;
+  wb_bresp_plans_.clear();
+}
+
+void Bench::wb_finish() {
+  if (wb_serial_ == 0 && !wb_ever_enabled_) return;
+  log().info("write-back: %" PRIu64 " frames started, %" PRIu64 " done, %" PRIu64 " abandoned, %" PRIu64
+             " frame starts skipped; %" PRIu64 " AWs, %" PRIu64 " W beats, %" PRIu64 " B, at most %d writes outstanding",
+             wb_serial_, wb_done_count_, wb_abandoned_count_, wb_skip_count_, axi.aw_count(), axi.write_beats(),
+             axi.b_count(), axi.max_writes_outstanding());
+  if (!wb_frames_.empty()) {
+    const WbFrame& frame = wb_frames_.back();
+    if (!frame.ended && frame.issued_all() > 0 && frame.issued_all() < frame.bursts() && !frame.may_overflow &&
+        !frame.may_cut)
+      log().info("write-back frame %" PRIu64 " still running at the end: %zu of %zu bursts", frame.serial,
+                 frame.issued_all(), frame.bursts());
+  }
+}
+
+}  // namespace tb
