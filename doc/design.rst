@@ -88,10 +88,12 @@ layer picks one of the two paths at the layer start from ``SCALE_EN`` and marks 
 For field 1 of an interlaced output it adds floor(``VSTEP`` / 2) to the scaler's vertical start.
 
 ``mdp_csc`` samples ``CSC_EN``, the range mapping and the matrix at the layer start. Range mapping takes
-two stages (a multiply by ``Y_RANGE`` + 9 or ``UV_RANGE`` + 9, then the rounding, shift and clamp) and is
-applied only to YUV formats. The matrix is ``mdp_post_matrix``, four stages. The beats enter against
-credits of an eight-beat output FIFO, so ``o_ready`` depends only on registers and a beat leaves seven
-cycles after it was taken. Alpha, the valid bits, the flags and the premultiplied flag pass beside the
+two stages (a multiply by ``Y_RANGE`` + 9 or ``UV_RANGE`` + 9, then the offset and clamp) and is applied
+only to YUV formats. Its results stay in eighths (15 bits), and a component that is not mapped is
+shifted up by three bits. The matrix is ``mdp_post_matrix`` with ``IN_FRAC_W`` = 3, four stages, which
+scales the input offsets to match and shifts the sums by 15 bits; post-processing uses it with
+``IN_FRAC_W`` = 0. The beats enter against credits of an eight-beat output FIFO, so ``o_ready`` depends
+only on registers and a beat leaves seven cycles after it was taken. Alpha, the valid bits, the flags and the premultiplied flag pass beside the
 pixels unchanged, and invalid pixels leave as zero.
 
 The output stage (``mdp_layer_out``) then aligns the pairs to the screen and fills after a hit, as in a
@@ -134,6 +136,146 @@ The port writer keeps two lines of ``HACT/2`` words in single-port RAMs and send
 The port takes a line only if its header is at the FIFO head at the line's first active pair. The
 free-running active-line count steps once per line, at the first pair of a missed line or the last pair
 of a shown line, and crosses to the core in gray code.
+
+Write-back
+==========
+
+``mdp_top`` connects ``mdp_wb`` to the active banks, the frame starts, both blender streams, the four
+layer streams and the AXI write channels. The top ORs ``o_layer_ready`` into ``layer_ready``, which only
+a layer owned by write-back receives from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Connects to
+   * - ``i_cfg``
+     - in
+     - ``wb_cfg``, write-back's active bank
+   * - ``i_out_cfg``, ``i_layer_cfg``
+     - in
+     - the outputs' and layers' active banks (enable, interlace, size, owner, visible window)
+   * - ``i_scoef_wr``
+     - in
+     - ``scoef_wr[2]``, write-back's coefficient writes with the copy in ``bank``
+   * - ``i_copy_busy``
+     - in
+     - write-back's table copy running (``COMMIT_STATUS`` bit 10); tied low, as ``mdp_regs`` does not
+       bring it out yet
+   * - ``i_frame_start``, ``i_frame_field``
+     - in
+     - ``frame_start``, ``frame_field`` of both outputs
+   * - ``i_start``
+     - in
+     - ``wb_start``, the ``START`` pulse
+   * - ``i_blend_valid``, ``i_blend_ready``, ``i_blend_beat``
+     - in
+     - both blender streams, observed only
+   * - ``i_layer_valid``, ``i_layer_beat``, ``o_layer_ready``
+     - in, in, out
+     - the four layer streams, with one ready per layer
+   * - ``i_qos_write``
+     - in
+     - ``qos_write``
+   * - ``o_aw*``, ``i_awready``, ``o_w*``, ``i_wready``, ``i_b*``, ``o_bready``
+     - both
+     - the AXI write channels of ``mdp_top``
+   * - ``o_busy``, ``o_done``, ``o_overflow``, ``o_error``, ``o_skip``
+     - out
+     - ``i_wb_busy`` (level) and the event pulses of ``mdp_regs``
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``mdp_wb_ctrl.sv``
+     - frame states (idle, receiving, waiting for field 1, draining, abandoning), bank latch, sizes, events
+   * - ``mdp_wb_source.sv``
+     - source select, beat register, 24-beat input FIFO, overflow and field-end detection
+   * - ``mdp_wb_crop.sv``
+     - the direct path's crop to W x H
+   * - ``mdp_wb_widen.sv``
+     - two-pixel beats packed into the scaler's eight-pixel beats
+   * - ``mdp_wb_down.sv``
+     - 4:2:2 and 4:2:0 chroma downsampling, with the pair sums of an even row in a 1920 x 26 ``mdp_ram_1p``
+   * - ``mdp_wb_pack.sv``
+     - byte layout of every format, one 32-byte word per plane, row and field addresses, burst lengths
+   * - ``mdp_wb_fifo.sv``
+     - the write FIFO: 256 x 289 words (data, strobes, last) and 256 x 29 burst records, both ``mdp_ram_1r1w``
+   * - ``mdp_wb_axi.sv``
+     - AW, W and B, the 64-write limit, the idle gap and the protocol assertions
+
+Without ``i_copy_busy``, write-back sees a table copy only from its first phase write to its last, so a
+frame start in the dozen cycles between a write-back commit and the copy's first write is still taken,
+with the new bank and the previous coefficient copy.
+
+A frame starts in the cycle after the accepted frame start. In that cycle the units are cleared and the
+source is already captured, because a blender may hand over a beat there. The scaler's own instance
+restarts for field 1 once field 0 has been both read and delivered, and the rest of a field is dropped
+when the scaler delivers its last row before reading every source row. The input FIFO covers the
+scaler's setup at a frame or field start (about 18 cycles) at the blender's full rate.
+
+The packer builds one word per plane and hands it to the write FIFO through one write port, luma first.
+At the first word of a burst it reserves the burst's slots and writes a burst record, so the words of a
+burst lie together even when the luma and chroma bursts interleave. A record reaches AW only when none
+of its words is still to be written, and its words are released to W at the AW handshake. An abandoned
+frame stops both the reservations and AW. Once every burst that reached AW has its data sent and its
+response back, the FIFO is emptied.
+
+Monitor
+=======
+
+``mdp_mon`` runs on the port clock of its output and reads the port pins (``o_vp_data``, ``o_vp_field``)
+together with the taps of ``mdp_vp``: the settings in force (``o_port_cfg``), the frame pulse at line 0
+pair 0, the active flag, the line and the pair. All of them are registered in the output stage, so they
+line up with the pins in every cycle. The first pair of a frame latches the monitor settings and the last
+active line and pair. The frame stays open until that last pair, and a frame pulse or an idle port
+while it is open cuts it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port cycle after the pair
+     - Step
+   * - 1
+     - taps and pins registered, settings latched at the frame pulse
+   * - 2
+     - region test per pixel, start and last flags
+   * - 3
+     - data term of the CRC (``mdp_mon_crc``)
+   * - 4
+     - state update
+   * - 5
+     - final complement
+   * - 6
+     - compare with ``CRC_EXPECT`` and with the previous result of the parity
+   * - 7
+     - run count, frozen decision, request raised on ``mdp_pulse_sync``
+
+The core side registers the held result on the pulse, so ``CRC_RESULTk`` changes about 7 port clocks plus
+4 core clocks after the last active pair, well inside the specified bound. A result that finds the
+crossing busy is dropped, which happens only while the crossing is held in reset. One result per frame
+leaves the crossing idle long before the next one.
+
+The CRC takes zero, four or eight bytes per clock. The bit-serial reflected update is linear, so
+eight bytes advance the state as S' = A8 S xor B8 D, with D the 64 bits of the pair, left pixel first.
+Constant functions build A4, A8, B4 and B8 at elaboration by running the serial update on unit vectors.
+The data term B D has no feedback and takes its own stage. The loop keeps only A S xor the registered
+data term, at most 33 inputs per bit, with a multiplexer for the start value and the byte count.
+
+Starvation
+==========
+
+``mdp_pbuf`` flags a plane as starved when its ring is empty, its consumer has room, and the plane still
+has bursts to issue or outstanding. Two terms keep this to real shortfalls. A per-plane flag marks the end
+of the prefill. It is set once the reads released to the consumer since the last flush reach ``LOW``
+(and at least one word), and cleared by a flush. The count of released words stops at the flag, so it
+never exceeds ``LOW`` plus one grant.
+In the cycle after a read grant the granted words still count as used until their release, so that cycle
+is masked to avoid a false flag after the last words of a frame. ``mdp_top`` ORs the planes of each
+layer, and ``mdp_regs_status`` counts the rising edges.
 
 Crossings
 =========

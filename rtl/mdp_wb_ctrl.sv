@@ -54,12 +54,14 @@ module mdp_wb_ctrl
   } state_e;
 
   localparam logic [COORD_W-1:0] MAX_W = COORD_W'(WB_MAX_WIDTH);
+  localparam logic [SCALE_PHASE_W-1:0] LAST_PHASE = SCALE_PHASE_W'(SCALE_PHASES - 1);
 
   state_e                    state_r;
   state_e                    state_nxt;
   logic                      field_r;
   logic                      empty_r;
   logic                      latest_copy_r;
+  logic                      copy_run_r;
   wb_cfg_t                   cfg_r;
   logic                      copy_r;
   logic                      interlaced_r;
@@ -91,11 +93,16 @@ module mdp_wb_ctrl
   logic                      flush_nxt;
 
   // Follow the coefficient copies
+  // A copy writes its phases in order, so it runs from a write of any phase
+  // but the last until the last. This misses the cycles from the commit to
+  // the first write, which only i_copy_busy covers.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       latest_copy_r <= 1'b0;
+      copy_run_r    <= 1'b0;
     end else if (i_scoef_wr.we) begin
       latest_copy_r <= i_scoef_wr.bank;
+      copy_run_r    <= i_scoef_wr.addr != LAST_PHASE;
     end
   end
 
@@ -150,7 +157,8 @@ module mdp_wb_ctrl
 
   // Decide the frame's next step
   // The field end seen in a cycle counts before a start in the same cycle.
-  assign accept = (state_r == S_IDLE) && start0 && i_cfg.enable && source_ok && !i_copy_busy;
+  assign accept = (state_r == S_IDLE) && start0 && i_cfg.enable && source_ok && !i_copy_busy &&
+      !copy_run_r;
   assign field_ends = (state_r == S_RUN) && i_src_eof;
   assign frame_ends = field_ends && !(interlaced_r && !field_r);
   assign resume = start1 && from_blend && !start0 &&
@@ -259,23 +267,24 @@ module mdp_wb_ctrl
     end
   end
 
-  assign o_cfg        = cfg_r;
-  assign o_copy       = copy_r;
+  assign o_cfg = cfg_r;
+  assign o_copy = copy_r;
   assign o_interlaced = interlaced_r;
-  assign o_src_w      = src_w_r;
-  assign o_src_h      = src_h_r;
-  assign o_w          = w_r;
-  assign o_h          = h_r;
-  assign o_vphase1    = vphase1_r;
+  assign o_src_w = src_w_r;
+  assign o_src_h = src_h_r;
+  assign o_w = w_r;
+  assign o_h = h_r;
+  assign o_vphase1 = vphase1_r;
 
   // Steer the datapath
-  assign o_capture    = state_r == S_RUN;
-  assign o_drop       = empty_r;
+  assign o_capture = state_r == S_RUN;
+  assign o_drop = empty_r;
   // Nothing left from an abandoned frame may reach the FIFO before the clear
   assign o_alloc_en = ((state_r == S_RUN) || (state_r == S_WAIT_FIELD1) || (state_r == S_DRAIN)) &&
       !o_clear;
   assign o_issue_en = o_alloc_en;
-  assign o_busy       = state_r != S_IDLE;
+  // Busy falls with the done event, so a commit never comes ahead of it
+  assign o_busy = (state_r != S_IDLE) || o_done;
 
   // The frame starts only from idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |-> state_r == S_RUN ||

@@ -68,6 +68,8 @@ struct Knobs {
   bool skip = false;           // a frame start while the frame is written
   bool copy_busy = false;      // frame starts during a table copy
   int field_gap_max = 20;      // cycles from field 0's last beat to the field-1 start
+  bool fill_writes = false;  // responses slow enough to reach the write limit
+  bool reset = false;        // core resets in the middle of frames
   int frames = 40;
 };
 
@@ -144,6 +146,7 @@ class Bench {
   };
   std::deque<Resp> b_queue_;
   int outstanding_ = 0;
+  int max_outstanding_ = 0;
   int error_burst_ = -1;
   int bursts_seen_ = 0;
   uint64_t idle_until_ = 0;
@@ -199,6 +202,11 @@ void Bench::cycle() {
   t->eval();
   Verilated::threadContextp()->timeInc(1);
 
+  // Nothing moves in reset
+  if (!t->i_rst_n && (t->o_awvalid || t->o_wvalid || t->o_bready || t->o_layer_ready)) {
+    fail("a handshake signal is high in reset");
+  }
+
   // Protocol rules of every cycle
   if (t->o_wvalid && now_ < idle_until_) fail("WVALID inside the idle gap after a burst");
   if (t->o_awvalid) {
@@ -219,6 +227,7 @@ void Bench::cycle() {
   if (t->o_awvalid && t->i_awready) {
     aw_queue_.push_back({t->o_awaddr, int(t->o_awlen)});
     ++outstanding_;
+    max_outstanding_ = std::max(max_outstanding_, outstanding_);
     if (outstanding_ > kMaxWrites) fail("more than 64 writes outstanding");
   }
 
@@ -648,7 +657,8 @@ bool Bench::run_frame(int frame) {
 
   // Feed the source, with field 1 after its start
   bool cut = knobs_.cut && chance(0.5);
-  const size_t cut_at = cut ? size_t(rand_int(0, int(beats_.size()) - 1)) : 0;
+  const bool reset_now = knobs_.reset && chance(0.5);
+  const size_t cut_at = (cut || reset_now) ? size_t(rand_int(0, int(beats_.size()) - 1)) : 0;
   bool skipped = false;
   bool field1_started = false;
   const size_t all = beats_.size();
@@ -664,6 +674,23 @@ bool Bench::run_frame(int frame) {
       hold_source_ = false;
       field1_started = true;
       continue;
+    }
+    if (reset_now && taken >= cut_at) {
+      // Reset the block and the bus models together
+      top_->i_rst_n = 0;
+      idle_cycles(rand_int(1, 5));
+      aw_queue_.clear();
+      b_queue_.clear();
+      outstanding_ = 0;
+      w_beat_ = 0;
+      idle_until_ = 0;
+      top_->i_rst_n = 1;
+      beats_.clear();
+      cycle();
+      if (top_->o_busy || done_ || error_ || overflow_) fail("write-back not idle and quiet after a reset");
+      std::printf("frame %d: reset after %zu beats\n", frame, taken);
+      idle_cycles(rand_int(2, 10));
+      return !failed_;
     }
     if (cut && taken >= cut_at) {
       if (knobs_.blend) frame_start_ = true;
@@ -745,36 +772,38 @@ bool Bench::run() {
     if (!run_frame(f)) break;
     counts[error_ ? 1 : overflow_ ? 2 : done_ ? 0 : 3]++;
   }
-  std::printf("frames done %d, bus error %d, overflow %d, cut %d\n", counts[0], counts[1], counts[2], counts[3]);
+  std::printf("frames done %d, bus error %d, overflow %d, cut or reset %d, most writes outstanding %d\n", counts[0],
+              counts[1], counts[2], counts[3], max_outstanding_);
+  if (knobs_.fill_writes && max_outstanding_ != kMaxWrites) fail("the write limit was never reached");
   return !failed_;
 }
 
 bool make_knobs(const std::string& test, Knobs& k) {
   if (test == "formats") {
-    k.frames = 60;
+    k.frames = 300;
   } else if (test == "odd") {
     k.w_min = 1;
     k.w_max = 9;
     k.h_min = 1;
     k.h_max = 5;
-    k.frames = 80;
+    k.frames = 300;
   } else if (test == "wide") {
     k.w_min = 200;
     k.w_max = 700;
     k.h_min = 2;
     k.h_max = 4;
-    k.frames = 12;
+    k.frames = 40;
   } else if (test == "crop") {
     k.crop = true;
-    k.frames = 60;
+    k.frames = 200;
   } else if (test == "csc") {
     k.csc = 1;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "blend") {
     k.blend = true;
     k.p_awready = 0.9;
     k.p_wready = 0.9;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "blend_full_rate") {
     k.blend = true;
     k.p_valid = 1.0;
@@ -784,16 +813,16 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.w_max = 600;
     k.h_min = 2;
     k.h_max = 6;
-    k.frames = 20;
+    k.frames = 60;
   } else if (test == "interlaced") {
     k.blend = true;
     k.interlaced = true;
-    k.frames = 30;
+    k.frames = 120;
   } else if (test == "scale") {
     k.scale = 1;
     k.w_max = 40;
     k.h_max = 6;
-    k.frames = 30;
+    k.frames = 150;
   } else if (test == "scale_interlaced") {
     k.scale = 1;
     k.blend = true;
@@ -802,7 +831,7 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.field_gap_max = 400;
     k.w_max = 40;
     k.h_max = 6;
-    k.frames = 20;
+    k.frames = 80;
   } else if (test == "scale_blend") {
     k.scale = 1;
     k.blend = true;
@@ -813,13 +842,39 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.w_max = 400;
     k.h_min = 4;
     k.h_max = 8;
-    k.frames = 20;
+    k.frames = 60;
+  } else if (test == "max_width") {
+    k.w_min = 3700;
+    k.w_max = 3840;
+    k.h_min = 1;
+    k.h_max = 4;
+    k.frames = 14;
+  } else if (test == "outstanding") {
+    k.w_min = 1000;
+    k.w_max = 2000;
+    k.h_min = 2;
+    k.h_max = 4;
+    k.p_awready = 1.0;
+    k.p_wready = 1.0;
+    k.b_delay_max = 3000;
+    k.fill_writes = true;
+    k.frames = 6;
+  } else if (test == "reset") {
+    k.reset = true;
+    k.blend = false;
+    k.p_awready = 0.5;
+    k.frames = 150;
+  } else if (test == "reset_blend") {
+    k.reset = true;
+    k.blend = true;
+    k.p_awready = 0.5;
+    k.frames = 150;
   } else if (test == "idle") {
     k.idle_max = 9;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "bus_error") {
     k.p_bresp_error = 0.7;
-    k.frames = 50;
+    k.frames = 200;
   } else if (test == "overflow") {
     k.blend = true;
     k.stall_memory = true;
@@ -828,22 +883,22 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.w_max = 800;
     k.h_min = 8;
     k.h_max = 16;
-    k.frames = 10;
+    k.frames = 30;
   } else if (test == "cut") {
     k.cut = true;
-    k.frames = 50;
+    k.frames = 200;
   } else if (test == "cut_blend") {
     k.cut = true;
     k.blend = true;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "skip") {
     k.skip = true;
     k.p_awready = 0.3;
-    k.frames = 40;
+    k.frames = 150;
   } else if (test == "copy_busy") {
     k.copy_busy = true;
     k.scale = -1;
-    k.frames = 20;
+    k.frames = 80;
   } else {
     return false;
   }
