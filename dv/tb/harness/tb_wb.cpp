@@ -181,7 +181,8 @@ void Bench::wb_on_aw(WriteBurst& burst) {
       if (!want.used) continue;
       size_t at = frame->issued[size_t(p)];
       if (at < want.bursts.size())
-        expected += strf(" plane %d burst %zu at 0x%08x (%d beats);", p, at, want.bursts[at].addr, want.bursts[at].beats);
+        expected +=
+            strf(" plane %d burst %zu at 0x%08x (%d beats);", p, at, want.bursts[at].addr, want.bursts[at].beats);
       else
         expected += strf(" plane %d complete;", p);
       if (burst.addr < want.window_lo || burst.addr + 32u * uint32_t(burst.beats) > want.window_hi)
@@ -297,8 +298,9 @@ void Bench::wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done) {
   if (done) {
     ++wb_done_count_;
     wb_status_event(1, lo, hi - lo + kWbIrqLatency, true);
+    std::string wrong = frame.byte_errors ? strf(", %" PRIu64 " bytes wrong", frame.byte_errors) : "";
     log().info("write-back frame %" PRIu64 " done: %zu bursts, %zu bytes%s", frame.serial, frame.bursts(),
-               frame.want.bytes.size(), frame.byte_errors ? strf(", %" PRIu64 " bytes wrong", frame.byte_errors).c_str() : "");
+               frame.want.bytes.size(), wrong.c_str());
   } else {
     ++wb_abandoned_count_;
     log().info("write-back frame %" PRIu64 " abandoned after %zu of %zu bursts (%s)", frame.serial, frame.issued_all(),
@@ -344,7 +346,8 @@ void Bench::wb_check_memory(WbFrame& frame, bool complete) {
     }
   }
   if (wrong)
-    log().error("write-back frame %" PRIu64 ": %" PRIu64 " of %" PRIu64 " bytes in memory differ from the model, first %s",
+    log().error("write-back frame %" PRIu64 ": %" PRIu64 " of %" PRIu64
+                " bytes in memory differ from the model, first %s",
                 frame.serial, wrong, compared, first.c_str());
   else
     log().info("write-back frame %" PRIu64 ": %" PRIu64 " bytes in memory match the model", frame.serial, compared);
@@ -467,7 +470,8 @@ void Bench::wb_reset() {
 void Bench::wb_finish() {
   if (wb_serial_ == 0 && !wb_ever_enabled_) return;
   log().info("write-back: %" PRIu64 " frames started, %" PRIu64 " done, %" PRIu64 " abandoned, %" PRIu64
-             " frame starts skipped; %" PRIu64 " AWs, %" PRIu64 " W beats, %" PRIu64 " B, at most %d writes outstanding",
+             " frame starts skipped; %" PRIu64 " AWs, %" PRIu64 " W beats, %" PRIu64
+             " B, at most %d writes outstanding",
              wb_serial_, wb_done_count_, wb_abandoned_count_, wb_skip_count_, axi.aw_count(), axi.write_beats(),
              axi.b_count(), axi.max_writes_outstanding());
   if (!wb_frames_.empty()) {

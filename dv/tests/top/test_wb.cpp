@@ -614,7 +614,8 @@ TOP_TEST(wb_dr15) {
     const WbFrame* frame = bench.wb_frame();
     if (frame && old_copy.bytes.size() == frame->want.bytes.size()) {
       size_t differ = 0;
-      for (size_t n = 0; n < old_copy.bytes.size(); ++n) differ += old_copy.bytes[n].value != frame->want.bytes[n].value;
+      for (size_t n = 0; n < old_copy.bytes.size(); ++n)
+        differ += old_copy.bytes[n].value != frame->want.bytes[n].value;
       log().info("strip %d: %zu of %zu bytes differ between the two coefficient copies", k + 1, differ,
                  old_copy.bytes.size());
       if (differ == 0) log().error("strip %d: the two coefficient copies give the same bytes", k + 1);
@@ -714,7 +715,8 @@ TOP_TEST(wb_bresp) {
     uint64_t abandoned = bench.wb_frames_abandoned();
     uint64_t done = bench.wb_frames_done();
     bench.wb_inject_bresp(c.plane, c.burst, c.bresp);
-    WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_abandoned() > abandoned; }, 500000, "the abandoned capture"));
+    WB_REQUIRE(
+        bench.run_until([&] { return bench.wb_frames_abandoned() > abandoned; }, 500000, "the abandoned capture"));
     expect_status(bench, MDP_WB_STATUS_ERROR, MDP_WB_STATUS_ERROR | MDP_WB_STATUS_OVERFLOW,
                   "after the bus error");
     uint32_t irq = bench.read(MDP_IRQ_STATUS);
@@ -884,7 +886,8 @@ TOP_TEST(wb_formats) {
   }
   WB_REQUIRE(bench.run_until([&] { return !bench.wb_busy(); }, 400000, "the last capture"));
   uint64_t want = 7 * 3 + 7 * 2;
-  if (bench.wb_frames_done() < want) log().error("%" PRIu64 " of %" PRIu64 " captures done", bench.wb_frames_done(), want);
+  if (bench.wb_frames_done() < want)
+    log().error("%" PRIu64 " of %" PRIu64 " captures done", bench.wb_frames_done(), want);
   bench.check_status();
   report_wb(bench, "formats");
   return bench.finish(args.name);

@@ -17,7 +17,8 @@ void expect_bytes(const std::string& what, const WbResult& r, const std::vector<
 
 
 // Scaler tables for write-back
-void write_table(Model& m, const int16_t h[6], const int16_t v[4], int only_phase = -1, const int16_t* v_only = nullptr) {
+void write_table(Model& m, const int16_t h[6], const int16_t v[4], int only_phase = -1,
+                 const int16_t* v_only = nullptr) {
   for (int p = 0; p < kScalePhases; ++p) {
     for (int t = 0; t < kScaleHTaps; ++t) setup::write(m, MDP_SCOEF_H(MDP_SCALER_WB, p, t), uint32_t(h[t]) & 0x3FF);
     const int16_t* taps = p == only_phase ? v_only : v;
@@ -226,7 +227,8 @@ int main() {
 
     // Matrix: swap c0 and c2, add 0x100 to c1 (offsets in 12 bits)
     setup::write(o, MDP_WB_FORMAT, MDP_FMT_ARGB8888);
-    setup::write(o, MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | MDP_WB_CTRL_CSC_EN | (MDP_WB_SRC_LAYER(0) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::write(o, MDP_WB_CTRL,
+                 MDP_WB_CTRL_ENABLE | MDP_WB_CTRL_CSC_EN | (MDP_WB_SRC_LAYER(0) << MDP_WB_CTRL_SOURCE_SHIFT));
     setup::write(o, MDP_WB_CSC_C(0), MDP_PAIR(0, 0));
     setup::write(o, MDP_WB_CSC_C(1), MDP_PAIR(0x1000, 0));
     setup::write(o, MDP_WB_CSC_C(2), MDP_PAIR(0x1000, 0));
@@ -248,7 +250,8 @@ int main() {
     Model s;
     MemoryImage src(0, 0x40000);
     for (int y = 0; y < 4; ++y) {
-      for (int x = 0; x < 2; ++x) src.write32(0x1000 + 64 * uint32_t(y) + 4 * uint32_t(x), 0xFF000000u | uint32_t(0x08 + 0x20 * y + 0x80 * x) << 8);
+      for (int x = 0; x < 2; ++x)
+        src.write32(0x1000 + 64 * uint32_t(y) + 4 * uint32_t(x), 0xFF000000u | uint32_t(0x08 + 0x20 * y + 0x80 * x) << 8);
     }
     setup::Timing t;
     t.hact = 2;
@@ -299,7 +302,8 @@ int main() {
     r = s.writeback(src);
     check::equal("woven NV12 chroma rows", r.plane[1].rows, 2);
     check::equal("woven NV12 bursts", int64_t(r.plane[0].bursts.size() + r.plane[1].bursts.size()), 6);
-    check::equal("woven NV12 chroma burst 1 address", r.plane[1].bursts.size() > 1 ? r.plane[1].bursts[1].addr : 0, 0x30020);
+    check::equal("woven NV12 chroma burst 1 address", r.plane[1].bursts.size() > 1 ? r.plane[1].bursts[1].addr : 0,
+                 0x30020);
 
     // Copy A passes the source row and column, copy B averages columns n and n + 1
     const int16_t h_a[6] = {0, 0, 256, 0, 0, 0};
