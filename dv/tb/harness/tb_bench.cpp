@@ -486,6 +486,7 @@ void Bench::apb_done(const ApbOp& op, const ApbResult& result) {
         events = kept;
       }
       if (op.addr == MDP_WB_STATUS) wb_cleared(op.data & (op.strb & 1u ? 0xFFu : 0u), result.cycle);
+      if (op.addr == MDP_IRQ_STATUS && (op.data & MDP_IRQ_WB_DONE) && (op.strb & 2u)) wb_clear_cycle_ = result.cycle;
       if (op.addr == MDP_WB_START && (op.data & op.strb & 1u)) wb_start_layers(result.cycle);
       if (op.addr == MDP_IRQ_STATUS) {
         for (int bit = 0; bit < 32; ++bit) {

@@ -225,6 +225,7 @@ class Bench : public SinkListener {
   // Write-back
   uint64_t wb_frames_started() const { return wb_serial_; }
   uint64_t wb_frames_done() const { return wb_done_count_; }
+  uint64_t wb_frames_exact() const { return wb_exact_count_; }  // done, and every byte equal to the model
   uint64_t wb_frames_abandoned() const { return wb_abandoned_count_; }
   uint64_t wb_skips() const { return wb_skip_count_; }
   const WbFrame* wb_frame() const { return wb_frames_.empty() ? nullptr : &wb_frames_.back(); }
@@ -309,7 +310,7 @@ class Bench : public SinkListener {
   void wb_on_b(const WriteBurst& burst, uint64_t cycle);
   void wb_try_end(WbFrame& frame, uint64_t cycle);
   void wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done);
-  void wb_check_memory(WbFrame& frame, bool complete);
+  uint64_t wb_check_memory(WbFrame& frame, bool complete);
   void wb_source_line(int port, int frame_line);
   void wb_pre_edge();
   void wb_status_event(int bit, uint64_t cycle, uint64_t latency, bool certain);
@@ -400,6 +401,8 @@ class Bench : public SinkListener {
   std::deque<WbFrame> wb_frames_;
   uint64_t wb_serial_ = 0;
   uint64_t wb_done_count_ = 0;
+  uint64_t wb_exact_count_ = 0;
+  uint64_t wb_clear_cycle_ = 0;  // latest write clearing WB_STATUS done or IRQ_STATUS WB_DONE
   uint64_t wb_abandoned_count_ = 0;
   uint64_t wb_skip_count_ = 0;
   uint64_t wb_layer_serial_ = 0;

@@ -282,6 +282,12 @@ void Bench::wb_try_end(WbFrame& frame, uint64_t cycle) {
   frame.writes_done = true;
   frame.writes_done_cycle = cycle;
   bool blender = frame.cfg.source < 2;
+
+  // The blender may have sent its last pixel already, so done may be raised from now
+  wb_status_[1].any = true;
+  wb_status_[1].possible = true;
+  irq_[14].any = true;
+  irq_[14].possible = true;
   if (!blender) {
     wb_end(frame, cycle, cycle + kWbEndMargin, true);
   } else if (frame.source_done) {
@@ -294,13 +300,16 @@ void Bench::wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done) {
   frame.done = done;
   frame.end_lo = lo;
   frame.end_hi = hi;
-  wb_check_memory(frame, done);
+  uint64_t wrong = wb_check_memory(frame, done);
   if (done) {
     ++wb_done_count_;
-    wb_status_event(1, lo, hi - lo + kWbIrqLatency, true);
-    std::string wrong = frame.byte_errors ? strf(", %" PRIu64 " bytes wrong", frame.byte_errors) : "";
+    if (wrong == 0 && frame.byte_errors == 0) ++wb_exact_count_;
+    // Done may have been raised at the last B and cleared since
+    bool certain = wb_clear_cycle_ < frame.writes_done_cycle || !frame.writes_done;
+    wb_status_event(1, lo, hi - lo + kWbIrqLatency, certain);
+    std::string bad = frame.byte_errors ? strf(", %" PRIu64 " bytes wrong", frame.byte_errors) : "";
     log().info("write-back frame %" PRIu64 " done: %zu bursts, %zu bytes%s", frame.serial, frame.bursts(),
-               frame.want.bytes.size(), wrong.c_str());
+               frame.want.bytes.size(), bad.c_str());
   } else {
     ++wb_abandoned_count_;
     log().info("write-back frame %" PRIu64 " abandoned after %zu of %zu bursts (%s)", frame.serial, frame.issued_all(),
@@ -317,7 +326,7 @@ void Bench::wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done) {
 }
 
 // Memory against the model: every byte of a done frame, the bursts written of an abandoned one
-void Bench::wb_check_memory(WbFrame& frame, bool complete) {
+uint64_t Bench::wb_check_memory(WbFrame& frame, bool complete) {
   uint64_t wrong = 0;
   uint64_t compared = 0;
   std::string first;
@@ -351,6 +360,7 @@ void Bench::wb_check_memory(WbFrame& frame, bool complete) {
                 frame.serial, wrong, compared, first.c_str());
   else
     log().info("write-back frame %" PRIu64 ": %" PRIu64 " bytes in memory match the model", frame.serial, compared);
+  return wrong;
 }
 
 // Each core cycle, after the memory has seen the edge
@@ -391,6 +401,7 @@ bool Bench::run_wb_frames(int count, uint64_t max_cycles) {
 // Status
 
 void Bench::wb_cleared(uint32_t data, uint64_t cycle) {
+  if (data & MDP_WB_STATUS_DONE) wb_clear_cycle_ = cycle;
   for (int bit = 1; bit < 5; ++bit) {
     if (!((data >> bit) & 1u)) continue;
     IrqBit& state = wb_status_[size_t(bit)];

@@ -328,6 +328,7 @@ TOP_TEST(wb_uc1) {
 
   // Targets
   uint64_t captured = bench.wb_frames_done() - done_before;
+  uint64_t exact = bench.wb_frames_exact();
   for (int port = 0; port < 2; ++port) {
     uint32_t count = bench.read(MDP_UNDERFLOW_COUNT(port));
     log().info("use case 1: port %d showed %" PRIu64 " underflow pixels in %" PRIu64 " frames, UNDERFLOW_COUNT%d %u",
@@ -335,10 +336,12 @@ TOP_TEST(wb_uc1) {
     if (count != 0) log().error("UNDERFLOW_COUNT%d is %u, the target is 0", port, count);
   }
   expect_status(bench, MDP_WB_STATUS_DONE, 0x1E, "use case 1");
-  log().info("use case 1: %" PRIu64 " captures written completely and bit-exact, %" PRIu64 " abandoned", captured,
-             bench.wb_frames_abandoned());
+  log().info("use case 1: %" PRIu64 " captures written completely, %" PRIu64 " of them bit-exact, %" PRIu64
+             " abandoned",
+             captured, exact, bench.wb_frames_abandoned());
   if (captured < uint64_t(frames - 1))
     log().error("only %" PRIu64 " captures done in %d frames of port 0", captured, frames);
+  if (exact != captured) log().error("%" PRIu64 " of %" PRIu64 " captures bit-exact", exact, captured);
   if (bench.wb_frames_abandoned() != 0 || bench.wb_skips() != 0)
     log().error("%" PRIu64 " captures abandoned, %" PRIu64 " skipped: the target is none", bench.wb_frames_abandoned(),
                 bench.wb_skips());
@@ -480,6 +483,12 @@ TOP_TEST(wb_uc4) {
   bench.axi.cfg.write_latency_ns = 300.0;
   bench.axi.cfg.write_latency_max_ns = 1500.0;
   StripRun run = strip_run(bench, 0);
+  run.vstep = uint32_t(args.get("vstep", run.vstep));
+  run.vphase = int32_t(args.get("vphase", run.vphase));
+  run.out_h = int(args.get("out_h", run.out_h));
+  run.wb.vstep = run.vstep;
+  run.wb.vphase = run.vphase;
+  run.wb.out_h = run.out_h;
   mdp::ScalerTable table = filter_table(false);
   write_table(bench, MDP_SCALER_WB, table);
   uint32_t dest = run.wb.base0;
@@ -490,6 +499,7 @@ TOP_TEST(wb_uc4) {
     log().info("use case 4: strip %d of %d done, %" PRIu64 " frames done", k + 1, run.strips, bench.wb_frames_done());
   }
   compare_whole(bench, run, whole_frame(bench, run, table), dest);
+  bench.run_cycles(300);
   expect_status(bench, MDP_WB_STATUS_DONE, 0x1F, "use case 4");
   if (bench.wb_frames_done() != uint64_t(run.strips))
     log().error("%" PRIu64 " of %d strips done", bench.wb_frames_done(), run.strips);
@@ -623,6 +633,7 @@ TOP_TEST(wb_dr15) {
       log().error("strip %d: no frame to compare the coefficient copies on", k + 1);
     }
   }
+  bench.run_cycles(300);
   expect_status(bench, MDP_WB_STATUS_DONE, 0x1F, "DR-15");
   if (bench.wb_frames_done() != 4) log().error("%" PRIu64 " of 4 strips done", bench.wb_frames_done());
   bench.check_status();
@@ -662,6 +673,7 @@ TOP_TEST(wb_dr17) {
 
   int frames = int(args.get("frames", 3));
   uint64_t stalls = 0;
+  WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_started() > 0; }, 400000, "the first capture"));
   for (int frame = 0; frame < frames; ++frame) {
     for (int line : {3, 11}) {
       WB_REQUIRE(bench.run_to_line(0, line));
@@ -673,8 +685,8 @@ TOP_TEST(wb_dr17) {
   }
   WB_REQUIRE(bench.run_until([&] { return !bench.wb_busy(); }, 400000, "the last capture"));
   log().info("DR-17: %" PRIu64 " write stalls of 4 us in active lines, %" PRIu64 " captures done, %" PRIu64
-             " abandoned",
-             stalls, bench.wb_frames_done(), bench.wb_frames_abandoned());
+             " bit-exact, %" PRIu64 " abandoned",
+             stalls, bench.wb_frames_done(), bench.wb_frames_exact(), bench.wb_frames_abandoned());
   expect_status(bench, MDP_WB_STATUS_DONE, 0x1E, "DR-17");
   if (bench.wb_frames_done() < uint64_t(frames))
     log().error("%" PRIu64 " captures done in %d frames", bench.wb_frames_done(), frames);
@@ -843,9 +855,11 @@ TOP_TEST(wb_formats) {
   // Interlaced blender 1: 7 lines per field from a surface fetched by field
   OutputSetup out = timing_small(96, 256, 7, 30, 4, opt.core_period_ps, opt.port_period_ps[1]);
   int lead = min_lead_lines(out.htotal, opt.core_period_ps, opt.port_period_ps[1]);
+  // Field 1 has twelve blank lines before the commit line, so that a write-back
+  // commit waiting for the capture to end has its table copy done before the next frame start
   out.interlaced = true;
   out.vtotal0 = out.vact + lead + 1;
-  out.vtotal1 = out.vtotal0 + 1;
+  out.vtotal1 = out.vact + lead + 12;
   out.vsync_start = out.vact + 1;
   out.vsync_end = out.vact + 2;
   out.commit_line = out.vtotal0 + out.vtotal1 - lead;
