@@ -117,7 +117,8 @@ yet, with the case kept in the test plan.
      - Serious
      - Write-back has two active coefficient copies, switched when it latches its bank, and its commit
        waits until the running frame has finished or been abandoned.
-     - Commit wait: ``regs_wb_commit_wait``, ``top_wb_dr15``. Coefficient copies: ``model_wb``, ``top_wb_dr15``.
+     - Commit wait: ``regs_wb_commit_wait``, ``top_wb_dr15``. Coefficient copies: ``model_wb``, ``top_wb_dr15``
+       (known issue: one-LSB rounding of the vertical pass).
    * - DR-16
      - A core reset of a few cycles between two edges of a slow port clock was missed by the port, which then
        took a toggle returning to zero as a settings request.
@@ -130,7 +131,7 @@ yet, with the case kept in the test plan.
        every eighth line in use case 1.
      - Serious
      - A write FIFO of at least 8 KB after the packer.
-     - ``top_wb_dr17``, ``top_wb_uc1``
+     - ``top_wb_dr17``, ``top_wb_uc1`` (known issue: one-LSB rounding of the vertical pass)
    * - DR-18
      - A 3840-wide video downscaled by 1/2 or 1/4 on a 4K60 output needed 3,840 or 7,680 cycles per output
        line at two input pixels per clock, against 3,333, so ordinary programs were rejected.
