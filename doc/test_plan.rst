@@ -6,8 +6,7 @@ The block is verified by unit testbenches for the hardest units and by the top-l
 checks every port against the transaction-level reference model. Both are written from the interface
 specification. The project's test list names every test that runs today, and the design review table names
 the tests that cover each review finding. This plan describes the top-level tests of the video layers and
-lists the cases that are still to be written, because their units are not built yet or because no test
-reaches them yet.
+lists the cases that no test reaches yet.
 
 Video layers at the top level
 =============================
@@ -64,33 +63,6 @@ moves a filter that reaches past the bottom edge instead of repeating the last c
 surfaces are given to ffmpeg with their last rows repeated, and only the surface's own rows are compared.
 The port's 10-bit values are rounded to 8 bits.
 
-Cases for units not built yet
-=============================
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Case
-     - Check
-   * - Write-back
-     - Port 0 captured as half-size NV12 in use case 1, with the commit line on the first blank line (DR-9)
-       and a 4 us stall every 8 lines (DR-17)
-     - every frame written completely and bit-exact, no overflow
-   * - Write-back
-     - A commit during a running write-back frame that changes its scaler coefficients (DR-15)
-     - the running frame finishes with the coefficients it started with; the next frame uses the new ones
-   * - Write-back
-     - Strip 1 programmed and GO written while strip 0 of a memory-to-memory frame runs (DR-15)
-     - the commit waits for strip 0 to finish; both strips bit-exact
-   * - Write-back
-     - A 7680-wide surface downscaled to 3840 in four strips with overlapping fetch and programmed initial
-       phases
-     - equal bit for bit to the model's whole-frame result
-   * - Write-back
-     - A ``BRESP`` error and a FIFO overflow
-     - the frame is abandoned and reported, and the next frame is captured
-
 Cases not reached yet
 =====================
 
@@ -101,6 +73,3 @@ Cases not reached yet
      - Check
    * - An early read and a late start injected into the top-level harness
      - the harness's checks on a port's first frame fire
-   * - The pixel buffer's staging queue filled by a memory model that returns beats faster than the buffer
-     writes them
-     - no overflow, ``RREADY`` low only when the queue is nearly full
