@@ -1,0 +1,197 @@
+# Murree-DPU timing constraints
+
+set core_period 2222
+set port_period 3367
+
+# Share of a period taken outside the block by a port's driver or receiver
+set io_share 0.3
+set io_min 0
+
+# Clocks
+create_clock -name core_clk -period $core_period [get_ports i_clk]
+
+set port_clock_pins [get_ports -quiet i_vp_clk*]
+set num_port_clocks [llength $port_clock_pins]
+foreach pin $port_clock_pins {
+  set k 0
+  regexp {\[(\d+)\]} [get_full_name $pin] -> k
+  create_clock -name vp_clk$k -period $port_period $pin
+}
+
+# Pins of one video port
+# The top has one bit of each sync pin and one slice of the pixel bus per
+# port. A port unit (mdp_vp) built on its own names its port-side pins.
+proc mdp_port_pins {k num} {
+  if {[llength [get_ports -quiet i_vp_clk]] == 1} {
+    return [get_ports -quiet {i_vp_rst_n o_hsync o_vsync o_de o_field o_data* o_port_cfg*
+                              o_frame_pulse o_active o_line* o_pair*}]
+  }
+  set pins {}
+  foreach name {i_vp_rst_n o_vp_hsync o_vp_vsync o_vp_de o_vp_field} {
+    lappend pins {*}[get_ports -quiet "$name\\\[$k\\\]"]
+  }
+  set data [get_ports -quiet o_vp_data*]
+  set slice [expr {[llength $data] / $num}]
+  for {set bit [expr {$k * $slice}]} {$bit < ($k + 1) * $slice} {incr bit} {
+    lappend pins {*}[get_ports "o_vp_data\\\[$bit\\\]"]
+  }
+  return $pins
+}
+
+proc mdp_split {pins inputs_var outputs_var} {
+  upvar $inputs_var inputs
+  upvar $outputs_var outputs
+  set inputs {}
+  set outputs {}
+  foreach pin $pins {
+    if {[get_property $pin direction] == "input"} {
+      lappend inputs $pin
+    } else {
+      lappend outputs $pin
+    }
+  }
+}
+
+# Port delays
+# Every data port is timed against its own clock and is driven by a buffer.
+set port_side {}
+for {set k 0} {$k < $num_port_clocks} {incr k} {
+  set pins [mdp_port_pins $k $num_port_clocks]
+  lappend port_side {*}$pins
+  mdp_split $pins inputs outputs
+  set_input_delay -max [expr {$io_share * $port_period}] -clock vp_clk$k $inputs
+  set_input_delay -min $io_min -clock vp_clk$k $inputs
+  set_output_delay -max [expr {$io_share * $port_period}] -clock vp_clk$k $outputs
+  set_output_delay -min $io_min -clock vp_clk$k $outputs
+}
+
+set core_side {}
+foreach pin [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $pin]
+  if {$name == "i_clk" || [string match "i_vp_clk*" $name]} continue
+  if {[lsearch -exact $port_side $pin] < 0} {
+    lappend core_side $pin
+  }
+}
+mdp_split $core_side inputs outputs
+set_input_delay -max [expr {$io_share * $core_period}] -clock core_clk $inputs
+set_input_delay -min $io_min -clock core_clk $inputs
+set_output_delay -max [expr {$io_share * $core_period}] -clock core_clk $outputs
+set_output_delay -min $io_min -clock core_clk $outputs
+
+set data_inputs [concat [all_inputs -no_clocks]]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Reset pins before placement
+# Each reset pin reaches every register of its domain with no buffer until
+# the layout's repair step, so its timing is not read before placement. A
+# layout run sets MDP_TIME_RESETS to time it with the rest.
+if {![info exists ::env(MDP_TIME_RESETS)] || !$::env(MDP_TIME_RESETS)} {
+  set_false_path -from [get_ports -quiet {i_rst_n i_vp_rst_n*}]
+}
+
+# Clock domain crossings
+# Every crossing goes through mdp_sync, mdp_pulse_sync, mdp_reset_sync or
+# mdp_afifo. Each exception below covers only paths that start in another
+# clock's domain, so no path within a domain is cut, and a crossing that
+# bypasses these wrappers still shows up as a failing path.
+proc mdp_cell_clocks {cell} {
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_property $pin is_clock]} {
+      return [get_property $pin clocks]
+    }
+  }
+  return {}
+}
+
+proc mdp_other_clocks {cell} {
+  set own [lmap clock [mdp_cell_clocks $cell] {get_name $clock}]
+  set others {}
+  foreach clock [all_clocks] {
+    if {[lsearch -exact $own [get_name $clock]] < 0} {
+      lappend others $clock
+    }
+  }
+  return $others
+}
+
+proc mdp_cells {pattern regex} {
+  set cells {}
+  foreach cell [get_cells -quiet -hierarchical $pattern] {
+    if {[regexp $regex [get_full_name $cell]]} {
+      lappend cells $cell
+    }
+  }
+  return $cells
+}
+
+set sync_names {u_a_sees_b|u_a_echo|u_b_sees_a|u_b_echo|u_dst_req|u_src_ack|u_running_sync}
+set gray_names {u_rd_gray_sync|u_wr_gray_sync|u_count_sync}
+
+# Find the crossing cells and their clocks before any exception is made
+# Each exception clears the clock propagation, and the next clock query of a
+# cell would redo it.
+set level_stages {}
+foreach cell [mdp_cells *meta_r* "($sync_names)\[./\]meta_r"] {
+  lappend level_stages [list $cell [mdp_other_clocks $cell]]
+}
+set gray_stages {}
+foreach cell [mdp_cells *meta_r* "($gray_names)\[./\]meta_r"] {
+  lappend gray_stages [list $cell [mdp_other_clocks $cell]]
+}
+set fifo_words {}
+foreach cell [mdp_cells *mem_r* {u_vp[./]u_fifo[./]mem_r|^u_fifo[./]mem_r|^mem_r}] {
+  lappend fifo_words [list $cell [mdp_other_clocks $cell]]
+}
+set pulse_data {}
+foreach cell [mdp_cells *_hold_r* {(cfg|evt|uf)_hold_r}] {
+  lappend pulse_data [list $cell [mdp_other_clocks $cell]]
+}
+
+# First stage of a level synchronizer (mdp_sync in mdp_reset_sync,
+# mdp_pulse_sync and the port's running flag)
+# The stage samples a level that is asynchronous to it and is left to settle
+# into the second stage, so the path into it is not timed.
+foreach entry $level_stages {
+  lassign $entry cell others
+  if {[llength $others] > 0} {
+    set_false_path -from $others -to $cell
+  }
+}
+
+# First stage of a Gray-code synchronizer (mdp_afifo pointers, the port's line
+# count)
+# The bits of a Gray code must arrive within one period of each other, so that
+# the sampled code is never more than one step away from a real value. The
+# paths are bounded by the core period instead of being cut.
+foreach entry $gray_stages {
+  lassign $entry cell others
+  if {[llength $others] > 0} {
+    set_max_delay $core_period -from $others -to $cell
+  }
+}
+
+# Storage of mdp_afifo, read through the read pointer
+# A word is written at least two read-clock cycles before the write pointer
+# that exposes it has passed the synchronizer, and it is not written again
+# until the read pointer has come back. The read path is therefore not timed
+# against the write clock.
+foreach entry $fifo_words {
+  lassign $entry cell others
+  if {[llength $others] > 0} {
+    set_false_path -from $cell -to $others
+  }
+}
+
+# Data sent with an mdp_pulse_sync pulse (port settings, line events and the
+# underflow count)
+# The holding register is loaded only while the crossing is idle and keeps its
+# value until the pulse has been acknowledged, and the other side samples it
+# in the cycle of the pulse. It is not timed against the other clock.
+foreach entry $pulse_data {
+  lassign $entry cell others
+  if {[llength $others] > 0} {
+    set_false_path -from $cell -to $others
+  }
+}
