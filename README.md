@@ -23,25 +23,25 @@ register access.
 
 ## Status
 
-The register file, fetch, pixel buffer, both graphics layers, both blenders, both post units and both
-video ports are built and run together in `mdp_top`, from APB and AXI to the two ports. The video layers'
-scaler and matrix, write-back and the monitor are not built yet. In `mdp_top` the video layers' planes take
-no data and emit nothing, the AXI write channel is held idle, and the CRC registers read 0.
+Every unit is built and runs in `mdp_top`, from APB and AXI to the two ports and the AXI write channel:
+the register file, fetch, pixel buffer, both graphics layers, both video layers with their scalers and
+color converters, both blenders, both post units, both video ports, write-back and the two monitors.
 
 | Feature | State |
 |---|---|
 | APB register file, shadow and active banks, GO, commit at the commit line, checker with derived values, table copies, interrupts, counters | built, unit and top-level tests |
 | Fetch: six planes, 128-byte bursts, one ID per layer, 128 in flight, QoS, error containment per layer | built, unit and top-level tests |
-| Pixel buffer: 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants | built, unit and top-level tests |
-| Unpacker: every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling | built, unit tests; graphics formats also at the top level |
+| Pixel buffer: 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events per layer | built, unit and top-level tests |
+| Unpacker: every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling | built, unit and top-level tests |
 | Graphics layers with fill on error | built, unit and top-level tests |
+| Video layers: 4-tap vertical and 6-tap horizontal polyphase scaler (ratios 1/4 to 16), range mapping and matrix after the scaler, fill on error | built, unit and top-level tests |
 | Blenders: z-order, keys, global, per-pixel and combined alpha, straight and premultiplied | built, unit and top-level tests |
 | Post: matrix, gamma, dither to 6, 8 or 10 bits | built, unit and top-level tests |
 | Video ports: progressive and interlaced timing, underflow fill and per-line recovery, settings handshake, resets of each domain | built, unit and top-level tests |
-| Video layers: scaler, matrix after the scaler, range mapping | not built |
-| Write-back | not built |
-| Monitor: CRC-32, frozen-frame detection | not built |
-| Synthesis, layout, coverage and formal targets | not set up |
+| Monitor: CRC-32 over a region per frame or field, expected-value check, frozen-frame detection | built, top-level tests |
+| Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
+| `make synth` on ASAP7 with the RAM macro tiling | set up, run on the design before the video layers, write-back and monitor were added, and on `mdp_scale` alone |
+| `make pnr`, `make coverage`, `make formal` | not set up |
 
 ## Layout
 
@@ -49,9 +49,9 @@ no data and emit nothing, the AXI write channel is held idle, and the CRC regist
 |---|---|
 | `rtl/` | RTL, one module per file, with the file list `rtl/mdp_top.f` and Verilator waivers `rtl/mdp_lint.vlt` |
 | `dv/` | testbenches: `dv/unit/` per unit, `dv/tb/model/` the transaction-level reference model, `dv/tb/harness/` and `dv/tests/top/` the top-level harness and tests, `dv/murphi/` the read ownership models, `dv/mutants/` the mutant table and scripts |
-| `doc/` | the interface specification, the design guide, the design review table, the test plan, the read ownership model |
+| `doc/` | the interface specification, the design guide, the implementation guide, the design review table, the test plan, the read ownership model |
 | `sw/include/` | the register header |
-| `syn/` | synthesis and layout set-up |
+| `syn/` | synthesis set-up: flow configuration, constraints, RAM macro tiling, timing script and report reader |
 
 ## Running
 
@@ -62,6 +62,8 @@ no data and emit nothing, the AXI write channel is held idle, and the CRC regist
 | `make elab` | Yosys reads the design and checks for latches, loops and undriven or multiply driven nets |
 | `make model` | the Murphi models of the read ownership protocol (outside CI; needs the Debian package rumur) |
 | `make mutants` | every row of the mutant table against its test |
+| `make harness` | builds the top-level testbench on every core (`make test` does this first) |
+| `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
 | `make test TESTS=vp_` | only the tests whose name contains `vp_` |
 
 `bash .ci/run` installs what is missing (Debian packages ffmpeg and rumur), checks the tools and runs
