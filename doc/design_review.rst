@@ -6,8 +6,7 @@ The architecture plan was reviewed before any design work by reviewers who had n
 had only the requirements and the plan. They worked concrete cases through it by reading. A second
 reading of the plan found five more cases (DR-14 to DR-18). The table gives each failing case, its
 severity, the fix that the specification now carries, and the test or run that covers it. A test named
-here is an entry of the project's test list, and "not built yet" marks a fix whose unit does not exist
-yet, with the case kept in the test plan.
+here is an entry of the project's test list.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +38,7 @@ yet, with the case kept in the test plan.
      - A commit that disables a layer or changes its owner or rings advances its epoch and empties its
        rings at once. Rings are checked against this commit's planes and the other owners' active and
        pending sets.
-     - ``make model`` (read ownership model), ``memory_dr3_two_outputs``, ``regs_rings``, ``top_dr3_ring_reuse`` (graphics layers only)
+     - ``make model`` (read ownership model), ``memory_dr3_two_outputs``, ``regs_rings``, ``top_dr3_ring_reuse``, ``top_video_realloc``, ``top_video_realloc_unscaled``
    * - DR-4
      - A core reset two cycles after a commit makes the port load reset values as timing, and after a port
        reset alone nothing sends the settings again.
@@ -118,7 +117,6 @@ yet, with the case kept in the test plan.
      - Write-back has two active coefficient copies, switched when it latches its bank, and its commit
        waits until the running frame has finished or been abandoned.
      - Commit wait: ``regs_wb_commit_wait``, ``top_wb_dr15``. Coefficient copies: ``model_wb``, ``top_wb_dr15``
-       (known issue: one-LSB rounding of the vertical pass).
    * - DR-16
      - A core reset of a few cycles between two edges of a slow port clock was missed by the port, which then
        took a toggle returning to zero as a settings request.
@@ -131,7 +129,7 @@ yet, with the case kept in the test plan.
        every eighth line in use case 1.
      - Serious
      - A write FIFO of at least 8 KB after the packer.
-     - ``top_wb_dr17``, ``top_wb_uc1`` (known issue: one-LSB rounding of the vertical pass)
+     - ``top_wb_dr17``, ``top_wb_uc1``
    * - DR-18
      - A 3840-wide video downscaled by 1/2 or 1/4 on a 4K60 output needed 3,840 or 7,680 cycles per output
        line at two input pixels per clock, against 3,333, so ordinary programs were rejected.
