@@ -387,7 +387,9 @@ RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const Output
     crop_h = win_h;
   }
   // Line work within the output's budget, rows within the ring
-  int64_t max_src = std::min<int64_t>(960, (budget / rows) * 8 - 8);
+  // Formats of three or four bytes per pixel are read at four pixels a cycle.
+  const int group = (s.fmt <= 4 || s.fmt == 8) ? 4 : 8;
+  int64_t max_src = std::min<int64_t>(960, (budget / rows) * group - group);
   int ring_rows = scaled ? 4 + 2 * rows : 2;
   int max_row_bytes = (span - (two_plane ? 3 : 0)) * 2048 / ring_rows;
   while (crop_w > 1 && (crop_w + 6 > max_src || int(video_row_bytes(s.fmt, 0, crop_w + 6)) > max_row_bytes)) {

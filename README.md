@@ -73,30 +73,46 @@ color converters, both blenders, both post units, both video ports, write-back a
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Use case 1 on the built path (port 0 at 3840 wide with a full-width ARGB8888 layer, port 1 at 1920 wide, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines) | 0 underflow pixels, 10 frames of port 0 and 5 of port 1 bit-exact to the model | `make test TESTS=top_uc1` |
+| Use case 1, display (port 0 at 3840 wide with two full-width ARGB8888 layers and NV12 upscaled 2x, port 1 at 1920 wide with V1, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines) | 0 underflow pixels, 10 frames of port 0 and 5 of port 1 bit-exact to the model | `make test TESTS=top_uc1_video` |
+| Use case 1 with write-back storing port 0 as half-size NV12 | 0 underflow pixels on both ports (5 frames of port 0, 2 of port 1, bit-exact), 3 captures written completely and bit-exact, no overflow, at most 22 writes outstanding | `make test TESTS=top_wb_uc1` |
+| Use case 4: a 7680-wide surface downscaled to 3840 through write-back in four strips | the assembled 3840x8 result equals the model's whole-frame result (0 of 122,880 bytes differ) | `make test TESTS=top_wb_uc4` |
+| DR-7: 3840-wide NV12 downscaled by 1/2 on a 4K60 line | 0 underflow pixels, 6 frames bit-exact, 960 of 3,333 cycles of line work | `make test TESTS=top_dr7_downscale_half` |
+| DR-18: 3840-wide NV12 downscaled by 1/4 | runs at `LINE_BUDGET` 1,920 with 0 underflow pixels (8 frames bit-exact), rejected at 1,919 | `make test TESTS=top_dr18_quarter_budget` |
+| DR-17: full-size 4K RGB565 captures through 4 us write stalls | 3 captures bit-exact, no overflow | `make test TESTS=top_wb_dr17` |
+| Use case 3, scaler against a double-precision model, all 64 phases, ratios 1/4 to 16 (target 1 LSB at 12 bits) | 0.535 LSB with scaling filters, 0.619 LSB with random normalized taps | `make test TESTS=uc3_scale` |
+| Use case 3, matrix against a double-precision model (target 1 LSB at 12 bits) | 0.500 LSB, and 0.500 LSB after range mapping | `make test TESTS=uc3_csc` |
+| Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | `make test TESTS=uc3_ffmpeg` |
+| Monitor CRC against an independent CRC-32 of the captured port data | 99 frame results of port 0 and 121 field results of port 1 equal, over 11 regions each | `make test TESTS=top_mon_crc` |
 | Pixel buffer rate at full AXI rate with interleaved IDs | 31.7 bytes per clock in and out (target 32) | `make test TESTS=memory_dr11_rate` |
+| Pixel buffer staging queue with beats arriving every cycle in the worst column order | never more than 7 of 8 beats staged, `RREADY` dropped 22,841 times, no beat lost | `make test TESTS=memory_staging_margin` |
 | Configuration checker verdict latency | ready 256 cycles after the last write | `make test TESTS=top_regs_check_latency` |
 | Read ownership models | 122,441 and 1,439,850 states, no violation | `make model` |
-| Mutants drawn so far (20 of 30: unpacker, blender, post, video port, register file, fetch, buffer) | 18 killed, 2 proved equivalent, none waived | `make mutants` |
-| Test suite | 223 entries, none listed as a known failure | `make test` |
+| Synthesis of the design before the video layers, write-back and monitor were added, slow corner, before placement | 527,567 cells and 110 macros, worst setup slack +195 ps on the core clock and +2,065 ps on the port clocks | `make synth` |
+| Synthesis of `mdp_scale` alone, slow corner, before placement | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
+| Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
+| Test suite | 319 entries, 3 listed as known failures; 22.5 minutes on 8 cores | `make test` |
 
-The 450 MHz and 297 MHz clock targets have not been measured: no synthesis has been run on the design
-yet.
+The per-unit synthesis figures and the constraints are in the implementation guide. The whole design with
+the video layers, write-back and monitor has not been synthesized yet, and no layout has been run.
 
 ## Known issues
 
 Each line is a feature, target or check that is missing or weak, with its reason. A test that fails is
-kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it; none is listed
-now.
+kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it.
 
 | Item | Reason |
 |---|---|
-| Video layers, write-back, monitor | Not built. Enabling a video layer on an output stalls that output's blender, which then shows the underflow color. |
-| Mutants | 10 of the 30 are not drawn yet: their units (`mdp_csc`, `mdp_scale`, `mdp_wb`, `mdp_mon`) are not built. |
-| `make synth`, `make pnr`, `make coverage`, `make formal` | Not set up. No timing figure exists for the 450 MHz core and 297 MHz port clocks. |
-| RAM macros | The RAM wrappers are behavioural; the mapping to the ASAP7 fakeram macros is not written. Several RAM shapes (1920x60, 1024x12, 256x24, 256x96) need a composition of the available macro sizes. |
-| Pixel buffer staging margin | A version with `RREADY`'s margin cut from three beats to one passes the unit tests, because random traffic never fills the staging queue. The margin rests on a timing argument and an overflow assertion. |
+| Scaler, first output row (`scale_full_rate`, `scale_wide_rate`, known failures) | A frame's first output row whose newest tap is input row 3 or later cannot overlap its own input and output, so frames of one or two output rows, and frames whose phases sit at the top of their derived range, run over the testbench's whole-frame bound. Every later row stays within the line-work rule plus 32 cycles. |
+| Video layer after a commit on a short line (`top_errors_a`, known failure) | In error seed 245 the first frame of a new program with a scaled ARGB8888 V0, whose first output row needs five source rows, shows 598 underflow pixels on a short random line. The commit line's lead of four lines, sized for 4K lines, does not cover the memory latency and the scaler's first rows there. Later frames are clean. |
+| Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
+| Timing | The whole design with the video layers, write-back and monitor has not been synthesized. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
+| Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) are excepted in the constraints outside the crossing wrappers. |
+| `make coverage`, `make formal` | Not set up. |
+| Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The checker does not limit `OUT_W` or a scaled source width to 3840. The harness does not predict write-back results under read errors, so no write-back test injects them. |
+| Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
+| Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
+| Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
 | Top-level harness | A GO pending at a port's very first commit line is decided after the fact, and APB writes between that event and the first visible sync would be applied in the wrong order; no test does this. The checks that a port's first frame is neither early nor late were read but not shown to fire on an injected fault. |
-| RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from random initial state, so the top-level harness turns assertions on after two reset edges. |
-| Reference model | Write-back of interlaced sources is not modelled, and write-back's two coefficient copies are modelled as one. For write-back's source rule the model judges the output on its active bank, where the specification uses the shadow bank while that output's GO is pending. For an undefined format code the model also applies rules 5, 10 and 11 to plane 0, where the specification applies rule 2 only. Frames built from table entries never written are predicted as if the entries were zero. |
+| RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from random initial state, so the testbenches turn assertions on after the first reset. |
+| Reference model | For an undefined format code the model also applies rules 5, 10 and 11 to plane 0, where the specification applies rule 2 only. Frames built from table entries never written are predicted as if the entries were zero. |
