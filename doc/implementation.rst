@@ -141,26 +141,28 @@ assumes that a macro keeps its read data while it is not enabled, as the array m
      - ``fakeram_256x128``
      - 1 x 1
    * - 480 x 384
-     - scaler line store (planned)
-     - 0
+     - scaler line store (``mdp_scale_vert``)
+     - 12
      - ``fakeram_256x128``
      - 2 x 3
    * - 480 x 448
-     - scaler line store (planned)
+     - no user in the current design
      - 0
      - ``fakeram7_256x256``
      - 2 x 2
 
 The tests ``lib_ram_asap7_*`` build the wrappers with ``MDP_ASAP7`` and behavioural models of the macros
 written by ``syn/macro_models.py``, and check them against a reference array for 640 x 10, 1920 x 60,
-480 x 384, 480 x 448 and 256 x 24. ``make lint`` and ``make elab`` check every top both ways.
+480 x 384, 480 x 448 and 256 x 24. ``make lint`` and ``make elab`` check every top both ways. The scaler's
+row buffer (480 x 512), write-back's FIFO (256 x 289 and 256 x 29) and its chroma line (1920 x 26) are tiled
+by the same rule, but no wrapper test has checked those shapes yet.
 
 Results
 =======
 
 The table gives the figures of ``make synth`` on the whole design: ``mdp_top`` with the graphics layers,
-blenders, post-processing and video ports, and without the video layers, write-back and monitor, which are
-not yet instanced. The netlist is timed at the slow corner (WC) before placement, with ideal clocks and no
+blenders, post-processing and video ports, and without the video layers, write-back and monitor, which were
+not yet instanced when it was run. The netlist is timed at the slow corner (WC) before placement, with ideal clocks and no
 wire load, so layout will use up part of this slack on wires and clock skew. Slack is the worst setup slack
 of the unit's endpoints, in ps, and a dash means the unit has no endpoint on that clock. The ``(ports)``
 row holds the outputs of ``mdp_top``.
