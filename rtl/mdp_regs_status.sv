@@ -131,8 +131,10 @@ module mdp_regs_status
 
   for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_layer
     logic [COUNT_W-1:0] base;
+    logic [COUNT_W-1:0] starve_base;
     assign base = (i_write && (i_index == GLB_BUS_ERROR0 + REG_IDX_W'(l))) ?
         '0 : bus_error_r[l];
+    assign starve_base = (i_write && (i_index == GLB_STARVE0 + REG_IDX_W'(l))) ? '0 : starve_r[l];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -141,6 +143,16 @@ module mdp_regs_status
         bus_error_r[l] <= base + 1'b1;
       end else begin
         bus_error_r[l] <= base;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        starve_r[l] <= '0;
+      end else if (starve_event[l] && (starve_base != COUNT_MAX)) begin
+        starve_r[l] <= starve_base + 1'b1;
+      end else begin
+        starve_r[l] <= starve_base;
       end
     end
   end
@@ -155,21 +167,6 @@ module mdp_regs_status
   end
 
   assign starve_event = i_starved & ~starved_r;
-
-  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_starve
-    logic [COUNT_W-1:0] base;
-    assign base = (i_write && (i_index == GLB_STARVE0 + REG_IDX_W'(l))) ? '0 : starve_r[l];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        starve_r[l] <= '0;
-      end else if (starve_event[l] && (base != COUNT_MAX)) begin
-        starve_r[l] <= base + 1'b1;
-      end else begin
-        starve_r[l] <= base;
-      end
-    end
-  end
 
   assign o_irq_status = irq_status_r;
   assign o_irq_enable = irq_enable_r;

@@ -436,8 +436,6 @@ module mdp_top
   end
 
   // Write-back
-  // mdp_regs does not bring out write-back's table copy yet, so write-back
-  // follows the copy from the coefficient writes alone.
   mdp_wb u_wb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
