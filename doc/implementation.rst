@@ -152,10 +152,10 @@ assumes that a macro keeps its read data while it is not enabled, as the array m
      - 2 x 2
 
 The tests ``lib_ram_asap7_*`` build the wrappers with ``MDP_ASAP7`` and behavioural models of the macros
-written by ``syn/macro_models.py``, and check them against a reference array for 640 x 10, 1920 x 60,
-480 x 384, 480 x 448 and 256 x 24. ``make lint`` and ``make elab`` check every top both ways. The scaler's
-row buffer (480 x 512), write-back's FIFO (256 x 289 and 256 x 29) and its chroma line (1920 x 26) are tiled
-by the same rule, but no wrapper test has checked those shapes yet.
+written by ``syn/macro_models.py``, and check them against a reference array for every shape of the
+design (256 x 256, 1920 x 60, 1024 x 12, 640 x 10, 256 x 24, 256 x 96, 480 x 384, 480 x 512, 1920 x 26,
+256 x 289 and 256 x 29) and for 480 x 448. Each test builds both wrappers at its shape. ``make lint`` and
+``make elab`` check every top both ways.
 
 Results
 =======
