@@ -198,6 +198,11 @@ reset until that acknowledgement has completed. Therefore a reset of one domain 
 other, however short it is and whatever the clock ratio, and no toggle returning to its reset value is
 taken as a request.
 
+An event or settings transfer still inside a crossing when a reset of either of its domains begins may
+be delivered or dropped, depending on where the crossing was. For example, a commit-line event sent a few
+cycles before a port reset may or may not start a frame in the core. Nothing depends on such an event,
+because the port sends a new commit line after it restarts, and the core resends the settings.
+
 Core reset
 ----------
 
