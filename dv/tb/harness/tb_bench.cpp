@@ -225,6 +225,7 @@ bool Bench::run_to_line(int port, int frame_line, uint64_t max_cycles) {
 
 void Bench::core_pre_edge() {
   dut_->sample_core(out_);
+  if (on_core_edge) on_core_edge();
 
   // Nothing may be accepted or issued in reset
   bool busy = out_.pready || out_.rready || out_.bready || out_.arvalid || out_.awvalid || out_.wvalid;
@@ -284,6 +285,7 @@ void Bench::core_post_edge() {
     wb_reset();
     // A settings transfer cut by the reset may or may not reach the port
     for (int port = 0; port < kPorts; ++port) sink[port]->make_load_optional();
+    if (on_core_reset) on_core_reset();
   } else if (!core_reset_driven_ && core_reset_active_) {
     core_reset_active_ = false;
     core_release_cycle_ = cycle_;
@@ -335,6 +337,7 @@ void Bench::port_post_edge(int port) {
 
   PortOut pins;
   dut_->sample_port(port, pins);
+  if (on_port_edge) on_port_edge(port, pins, sampled_low);
   if (port_ever_reset_[port]) sink[port]->on_pair(pins, now_ps_);
 
   if (port_reset_left_[port] > 0) {
@@ -998,11 +1001,13 @@ void Bench::check_frame(int port, FrameExpect& expect, const mdp::Frame& frame, 
     }
   }
 
-  // Underflow pixels are known only in a frame that matched
+  // Underflow pixels are known only in a frame that matched. A frame cut by a
+  // core reset showed some of them while the core was in reset, so they bound
+  // UNDERFLOW_COUNT from above only and need not raise UNDERFLOW.
   if (ok) {
     underflow_total_[port] += uint64_t(underflow);
-    underflow_since_clear_[port] += uint64_t(underflow);
-    if (underflow > 0) irq_event(8 + port, cycle_, kIrqLatency, true);
+    (expect.tolerant ? underflow_unknown_ : underflow_since_clear_)[port] += uint64_t(underflow);
+    if (underflow > 0) irq_event(8 + port, cycle_, kIrqLatency, !expect.tolerant);
   } else {
     underflow_unknown_[port] += uint64_t(frame.width) * uint64_t(frame.height);
     irq_event(8 + port, cycle_, kIrqLatency, false);

@@ -219,6 +219,15 @@ class Bench : public SinkListener {
   std::function<void(int port, const FrameExpect&, const mdp::Frame&)> on_frame;
   // Called after the edge that ends a reset: domain 0 core, 1 and 2 the ports
   std::function<void(int domain)> on_release;
+  // Called at the first edge of a core reset, after the bus models were reset
+  std::function<void()> on_core_reset;
+  // Called at every core edge, before it is applied, with the levels it samples
+  std::function<void()> on_core_edge;
+  // Called after every edge of a port clock with the port's new levels
+  std::function<void(int port, const PortOut& pins, bool reset_sampled)> on_port_edge;
+  // Levels at the core edge of on_core_edge: the design's outputs and the bench's drive
+  const CoreOut& core_out() const { return out_; }
+  const CoreIn& core_in() const { return in_; }
 
   // Core cycle of the next commit point of a running port, or -1
   int64_t predicted_commit_cycle(int port) const;

@@ -1,0 +1,628 @@
+// Domain resets under full traffic
+
+#include <cinttypes>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "mdp_regs.h"
+#include "tb_scene.h"
+#include "tb_test.h"
+
+using namespace tb;
+
+// Stop a test at the first wait that times out
+#define FULL_REQUIRE(condition)                                \
+  do {                                                         \
+    if (!(condition)) {                                        \
+      log().error("stopped: %s did not complete", #condition); \
+      return bench.finish(args.name);                          \
+    }                                                          \
+  } while (0)
+
+namespace {
+
+constexpr uint32_t kMonCtrl =
+    MDP_MON_CRC_EN | MDP_MON_CRC_CHECK_EN | MDP_MON_FREEZE_EN | (3u << MDP_MON_FREEZE_FRAMES_SHIFT);
+constexpr uint32_t kMismatchBits = MDP_IRQ_CRC_MISMATCH(0) | MDP_IRQ_CRC_MISMATCH(1);
+
+// Write-back of a blender at half size in NV12
+struct Capture {
+  int source = 0;
+  uint32_t base0 = 0;
+  uint32_t base1 = 0;
+  uint32_t pitch0 = 0;
+  uint32_t pitch1 = 0;
+  int out_w = 0;
+  int out_h = 0;
+};
+
+struct Region {
+  int x0, x1, y0, y1;
+};
+
+struct FullScene {
+  OutputSetup out[2];
+  LayerSetup layer[4];
+  Region region[2];
+  Capture capture;
+};
+
+// BT.709 limited range, RGB in to Cr, Y, Cb out
+CscSetup rgb_to_yuv() {
+  CscSetup c;
+  const int16_t coef[9] = {1799, -1634, -165, 748, 2516, 254, -412, -1387, 1799};
+  const int16_t offset[6] = {0, 0, 0, 2048, 256, 2048};
+  for (int n = 0; n < 9; ++n) c.coef[n] = coef[n];
+  for (int n = 0; n < 6; ++n) c.offset[n] = offset[n];
+  return c;
+}
+
+// Both outputs with all four layers: G0 and the upscaled V0, cut by the right
+// edge, on port 0; G1 and the downscaled V1 on port 1
+FullScene make_scene(Bench& bench, int capture_source) {
+  const BenchOptions& opt = bench.opt;
+  FullScene scene;
+  OutputSetup& out0 = scene.out[0];
+  out0 = timing_small(320, 480, 16, 26, 4, opt.core_period_ps, opt.port_period_ps[0]);
+  out0.bg_color = MDP_COLOR(120, 340, 560);
+  out0.underflow_color = MDP_COLOR(1023, 0, 1023);
+  out0.mon_ctrl = kMonCtrl;
+  OutputSetup& out1 = scene.out[1];
+  out1 = timing_small(192, 320, 12, 26, 4, opt.core_period_ps, opt.port_period_ps[1]);
+  out1.bg_color = MDP_COLOR(40, 80, 900);
+  out1.underflow_color = MDP_COLOR(0, 1023, 1023);
+  out1.mon_ctrl = kMonCtrl;
+  scene.region[0] = {6, 301, 1, 15};
+  scene.region[1] = {0, 0xFFFF, 2, 11};
+
+  // Graphics layers with rings of one segment, so that reads go on through the active lines
+  uint32_t g0_pitch = pitch_for(MDP_FMT_ARGB8888, 288);
+  uint32_t g0_base = bench.alloc(g0_pitch * 14u);
+  fill_surface(bench, g0_base, g0_pitch, 288 * 4, 14, 4, 0);
+  scene.layer[0] = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, g0_base, 288, 14, 16, 1, ring_of(0, 1));
+  scene.layer[0].alpha_mode = MDP_ALPHA_PIXEL;
+  uint32_t g1_pitch = pitch_for(MDP_FMT_ARGB1555, 160);
+  uint32_t g1_base = bench.alloc(g1_pitch * 10u);
+  fill_surface(bench, g1_base, g1_pitch, 160 * 2, 10, 2, 0);
+  scene.layer[1] = packed_layer(MDP_OWNER_OUT1, MDP_FMT_ARGB1555, g1_base, 160, 10, 16, 1, ring_of(2, 1));
+  scene.layer[1].alpha_mode = MDP_ALPHA_PIXEL;
+
+  // Video layers
+  VideoSurface nv12 = video_surface(bench, MDP_FMT_NV12, 120, 10, Pattern::kSmooth);
+  LayerSetup& v0 = scene.layer[2];
+  v0 = video_layer(MDP_OWNER_OUT0, nv12, 4, 1, 100, 8, 230, 2, 170, 13, ring_of(4, 2), ring_of(6, 1));
+  v0.zorder = 1;
+  v0.global_alpha = 0xC0;
+  v0.csc_en = true;
+  v0.csc = csc_bt709_limited(8);
+  v0.chroma_interp = true;
+  VideoSurface yuy2 = video_surface(bench, MDP_FMT_YUY2, 160, 12, Pattern::kSmooth);
+  LayerSetup& v1 = scene.layer[3];
+  v1 = video_layer(MDP_OWNER_OUT1, yuy2, 0, 0, 160, 12, 40, 2, 120, 9, ring_of(8, 2));
+  v1.zorder = 1;
+  v1.csc_en = true;
+  v1.csc = csc_bt709_limited(8);
+
+  // Write-back surface
+  Capture& capture = scene.capture;
+  capture.source = capture_source;
+  capture.out_w = scene.out[capture_source].hact / 2;
+  capture.out_h = scene.out[capture_source].vact / 2;
+  for (int plane = 0; plane < 2; ++plane) {
+    int64_t bytes = mdp::wb_row_bytes(MDP_FMT_NV12, plane, capture.out_w);
+    uint32_t pitch = uint32_t((bytes + 31) & ~int64_t(31));
+    uint32_t rows = plane == 0 ? uint32_t(capture.out_h) : uint32_t(capture.out_h + 1) / 2u;
+    (plane == 0 ? capture.base0 : capture.base1) = bench.alloc(pitch * rows);
+    (plane == 0 ? capture.pitch0 : capture.pitch1) = pitch;
+  }
+  return scene;
+}
+
+// The CRC the model gives for the port's next frame from the shadow banks
+uint32_t predicted_crc(Bench& bench, int port) {
+  bench.flush();
+  mdp::Model next = bench.model();
+  next.commit(port);
+  mdp::Frame frame = next.compose(port, 0, bench.axi.mem);
+  return mdp::crc_region(frame, next.active_output(port).port);
+}
+
+void program_scene(Bench& bench, const FullScene& scene) {
+  for (int port = 0; port < 2; ++port) {
+    bench.program_output(port, scene.out[port]);
+    const Region& region = scene.region[port];
+    bench.write(MDP_OUT_CRC_X(port), MDP_PAIR(region.x0, region.x1));
+    bench.write(MDP_OUT_CRC_Y(port), MDP_PAIR(region.y0, region.y1));
+  }
+  for (int layer = 0; layer < 4; ++layer) bench.program_layer(layer, scene.layer[layer]);
+  for (int port = 0; port < 2; ++port) bench.write(MDP_OUT_CRC_EXPECT(port), predicted_crc(bench, port));
+}
+
+void program_capture(Bench& bench, const Capture& capture) {
+  CscSetup csc = rgb_to_yuv();
+  bench.write(MDP_WB_FORMAT, MDP_FMT_NV12);
+  bench.write(MDP_WB_BASE0, capture.base0);
+  bench.write(MDP_WB_BASE1, capture.base1);
+  bench.write(MDP_WB_PITCH, MDP_PAIR(capture.pitch0, capture.pitch1));
+  bench.write(MDP_WB_OUT_SIZE, MDP_PAIR(capture.out_w, capture.out_h));
+  bench.write(MDP_WB_HSTEP, 0x20000);
+  bench.write(MDP_WB_VSTEP, 0x20000);
+  bench.write(MDP_WB_HPHASE, 0x8000);
+  bench.write(MDP_WB_VPHASE, 0x8000);
+  for (int n = 0; n < 5; ++n) {
+    uint32_t low = uint16_t(csc.coef[2 * n]);
+    uint32_t high = n < 4 ? uint16_t(csc.coef[2 * n + 1]) : 0;
+    bench.write(MDP_WB_CSC_C(n), MDP_PAIR(low, high));
+  }
+  for (int n = 0; n < 3; ++n)
+    bench.write(MDP_WB_CSC_OFF(n), MDP_OFFSETS(csc.offset[2 * n], csc.offset[2 * n + 1]));
+  bench.write(MDP_WB_IDLE_CYCLES, 0);
+  bench.write(MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | (uint32_t(MDP_WB_SRC_BLEND(capture.source)) << MDP_WB_CTRL_SOURCE_SHIFT) |
+                               MDP_WB_CTRL_CSC_EN | MDP_WB_CTRL_SCALE_EN);
+}
+
+// GO for write-back just after the source's commit line, so that its table
+// copy ends long before the next frame start
+bool commit_capture(Bench& bench, int source) {
+  bench.flush();
+  if (!bench.run_to_line(source, bench.model().active_output(source).port.commit_line + 1)) return false;
+  bench.go(MDP_GO_WB);
+  if (!bench.wait_go_done(mdp::kOwnerWb)) return false;
+  if (bench.last_outcome(mdp::kOwnerWb) != mdp::Model::Outcome::kCommitted) {
+    log().error("write-back program rejected, cause 0x%05x", bench.model().apb_read(MDP_REJECT_CAUSE(2)).data);
+    return false;
+  }
+  return true;
+}
+
+bool capture_running(const Bench& bench) {
+  const WbFrame* frame = bench.wb_frame();
+  return frame && !frame->ended && frame->issued_all() > 0;
+}
+
+// Reset lengths: one cycle first, then short, long, and short again
+uint64_t reset_length(Rng& rng, int round, int64_t long_max) {
+  switch (round % 3) {
+    case 0: return round == 0 ? 1 : uint64_t(rng.range(1, 3));
+    case 1: return uint64_t(rng.range(2, 16));
+    default: return uint64_t(rng.range(17, long_max));
+  }
+}
+
+// Pin checks at every edge: outputs after a core reset and during a port
+// reset, and what the bench offers in the first cycle after a core reset
+struct Watch {
+  Bench& bench;
+  bool quiet = false;  // every active bank is disabled, so no request may be issued
+  int port = -1;       // the port whose reset is checked
+
+  // First core cycle after the core reset
+  bool armed = false;
+  bool write_first = false;
+  bool offer_read = false;
+  int first_cycles = 0;
+  std::array<bool, kPorts> port_after_core{};
+
+  // Port reset
+  bool port_in_reset = false;
+  bool port_released = false;
+  uint64_t port_reset_pairs = 0;
+  uint64_t port_release_cycle = 0;
+
+  // First requests after a new program
+  bool want_ar = false;
+  bool want_aw = false;
+  uint64_t first_ar = 0;
+  uint64_t first_aw = 0;
+
+  bool core_was_reset = false;
+  uint64_t bready_low = 0;
+
+  explicit Watch(Bench& owner) : bench(owner) {
+    bench.on_core_edge = [this] { core_edge(); };
+    bench.on_port_edge = [this](int p, const PortOut& pins, bool reset) { port_edge(p, pins, reset); };
+  }
+  ~Watch() {
+    bench.on_core_edge = nullptr;
+    bench.on_port_edge = nullptr;
+  }
+
+  void core_edge() {
+    const CoreIn& in = bench.core_in();
+    const CoreOut& out = bench.core_out();
+    bool reset = !in.rst_n;
+    bool first = core_was_reset && !reset;
+    core_was_reset = reset;
+    if (reset) return;
+
+    // BREADY is high outside a core reset
+    if (!out.bready && bready_low++ < 4)
+      log().error("BREADY low %s", first ? "in the first cycle after the core reset" : "outside a core reset");
+
+    if (first) {
+      for (auto& pending : port_after_core) pending = true;
+      log().info("first cycle after the core reset: PSEL %d PENABLE %d PWRITE %d RVALID %d ARREADY %d BVALID %d "
+                 "AWREADY %d; the design drives RREADY %d BREADY %d ARVALID %d AWVALID %d WVALID %d",
+                 in.psel, in.penable, in.pwrite, in.rvalid, in.arready, in.bvalid, in.awready, out.rready, out.bready,
+                 out.arvalid, out.awvalid, out.wvalid);
+      if (armed) {
+        armed = false;
+        ++first_cycles;
+        if (!in.psel || in.penable || in.pwrite != write_first)
+          log().error("the bench did not present the APB setup phase in the first cycle after the core reset");
+        if (!in.bvalid || !in.awready || (offer_read ? !in.rvalid : !in.arready))
+          log().error("the bench did not offer a response and ready in the first cycle after the core reset");
+      }
+    }
+
+    // Every active bank is disabled until the next program
+    if (quiet && (out.arvalid || out.awvalid || out.wvalid))
+      log().error("ARVALID %d AWVALID %d WVALID %d after a core reset, before any program", out.arvalid, out.awvalid,
+                  out.wvalid);
+    if (want_ar && out.arvalid) {
+      want_ar = false;
+      first_ar = bench.cycle();
+    }
+    if (want_aw && out.awvalid) {
+      want_aw = false;
+      first_aw = bench.cycle();
+    }
+  }
+
+  void port_edge(int p, const PortOut& pins, bool reset) {
+    bool zero = !pins.hsync && !pins.vsync && !pins.de && !pins.field && pins.data[0] == 0 && pins.data[1] == 0;
+    if (port_after_core[size_t(p)]) {
+      port_after_core[size_t(p)] = false;
+      log().info("port %d: first pair after the core reset at %s, hsync %d vsync %d de %d", p,
+                 bench.sink[p]->position().c_str(), pins.hsync, pins.vsync, pins.de);
+      if (!bench.sink[p]->running()) log().error("port %d stopped its timing across the core reset", p);
+    }
+    if (p != port) return;
+
+    // Idle from the first edge of the reset to the first edge after it
+    bool first = port_in_reset && !reset;
+    if (reset) {
+      port_in_reset = true;
+      ++port_reset_pairs;
+    }
+    if ((reset || first) && !zero && port_reset_pairs < 1000000)
+      log().error("port %d %s: hsync %d vsync %d de %d field %d data 0x%08x 0x%08x, all must be 0", p,
+                  first ? "in the first cycle after its reset" : "in reset", pins.hsync, pins.vsync, pins.de,
+                  pins.field, pins.data[0], pins.data[1]);
+    if (first) {
+      port_in_reset = false;
+      port_released = true;
+      port_release_cycle = bench.cycle();
+    }
+  }
+};
+
+// Registers of the map, read back after a core reset against the model's reset values
+std::vector<uint32_t> register_sweep() {
+  std::vector<uint32_t> addrs;
+  for (uint32_t addr = 0x000; addr < 0x100; addr += 4) addrs.push_back(addr);
+  for (int out = 0; out < 2; ++out) {
+    for (uint32_t offset = 0; offset < 0x80; offset += 4) addrs.push_back(MDP_OUT_BASE(out) + offset);
+  }
+  for (int layer = 0; layer < 4; ++layer) {
+    for (uint32_t offset = 0; offset < 0x80; offset += 4) addrs.push_back(MDP_LAYER_BASE(layer) + offset);
+  }
+  for (uint32_t offset = 0; offset < 0x80; offset += 4) addrs.push_back(MDP_WB_CTRL + offset);
+  return addrs;
+}
+
+ApbOp first_op(bool write, uint32_t addr, uint32_t data, const char* when, std::function<void(const ApbResult&)> check) {
+  ApbOp op;
+  op.write = write;
+  op.addr = addr;
+  op.data = data;
+  op.guarded = false;
+  std::string label = when;
+  op.done = [write, label, check](const ApbOp& done, const ApbResult& result) {
+    log().info("%s: APB %s 0x%04x = 0x%08x at cycle %" PRIu64 ", %d wait states%s", label.c_str(),
+               write ? "write" : "read", done.addr, write ? done.data : result.rdata, result.cycle, result.waits,
+               result.slverr ? ", PSLVERR" : "");
+    if (result.waits != 0) log().error("%s: a register access took %d wait states", label.c_str(), result.waits);
+    if (check) check(result);
+  };
+  return op;
+}
+
+void memory_traffic(Bench& bench) {
+  bench.axi.cfg.latency_min_ns = 150.0;
+  bench.axi.cfg.latency_max_ns = 700.0;
+  bench.axi.cfg.arready_probability = 0.9;
+  bench.axi.cfg.rgap_probability = 0.05;
+  bench.axi.cfg.write_latency_ns = 250.0;
+  bench.axi.cfg.write_latency_max_ns = 1200.0;
+  bench.axi.cfg.awready_probability = 0.8;
+  bench.axi.cfg.wready_probability = 0.7;
+}
+
+// Program the scene and the capture, and wait for a whole capture
+bool start_scene(Bench& bench, const FullScene& scene, bool first) {
+  if (first) {
+    write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
+    write_scaler(bench, MDP_SCALER_V1, scaler_lanczos());
+    write_scaler(bench, MDP_SCALER_WB, scaler_lanczos());
+  }
+  program_scene(bench, scene);
+  if (first) {
+    if (!bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1))) return false;
+  } else {
+    bench.commit_each(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+  }
+  for (int port = 0; port < 2; ++port) {
+    if (bench.last_outcome(port) != mdp::Model::Outcome::kCommitted) {
+      log().error("output %d program not committed", port);
+      return false;
+    }
+  }
+  program_capture(bench, scene.capture);
+  if (!commit_capture(bench, scene.capture.source)) return false;
+  uint64_t exact = bench.wb_frames_exact();
+  return bench.run_until([&] { return bench.wb_frames_exact() > exact || log().errors > 200; }, 400000,
+                         "a bit-exact capture");
+}
+
+// Mid-traffic: reads and writes in flight, a capture being written
+bool to_mid_traffic(Bench& bench, int port, bool mid_burst) {
+  const mdp::PortCfg& cfg = bench.sink[port]->cfg();
+  if (!bench.run_to_line(port, int(bench.rng.range(0, cfg.vact - 1)))) return false;
+  bench.run_cycles(uint64_t(bench.rng.range(0, 300)));
+  return bench.run_until(
+      [&] {
+        return bench.apb.idle() && bench.axi.in_flight() > 0 && bench.axi.writes_outstanding() > 0 &&
+               capture_running(bench) && (!mid_burst || bench.axi.mid_write_burst());
+      },
+      300000, "reads, writes and a capture in flight");
+}
+
+void log_point(Bench& bench, int round, const char* what, uint64_t cycles) {
+  const WbFrame* frame = bench.wb_frame();
+  log().info("round %d: %s for %" PRIu64 " cycles at %s and %s, %d reads in flight, %d writes outstanding%s, "
+             "capture %" PRIu64 " at burst %zu of %zu",
+             round, what, cycles, bench.sink[0]->position().c_str(), bench.sink[1]->position().c_str(),
+             bench.axi.in_flight(), bench.axi.writes_outstanding(),
+             bench.axi.mid_write_burst() ? " (inside a W burst)" : "", frame ? frame->serial : 0,
+             frame ? frame->issued_all() : 0, frame ? frame->bursts() : 0);
+}
+
+}  // namespace
+
+// The core reset alone while both ports show all four layers with both video
+// layers scaled, write-back captures blender 0 and both monitors check CRCs.
+// In the first cycle after the reset an APB access starts and the memory
+// offers R or AR ready, a B response and AW ready; the ports keep their
+// timing with the underflow color, nothing is requested before a new
+// program, registers read their reset values, and after the new program
+// frames, CRC results and captures are exact again
+TOP_TEST(reset_core_full) {
+  BenchOptions opt = args.options();
+  Bench bench(opt);
+  memory_traffic(bench);
+  FullScene scene = make_scene(bench, int(args.get("wb_source", 0)));
+  Watch watch(bench);
+  FULL_REQUIRE(start_scene(bench, scene, true));
+  bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(0) | MDP_IRQ_FROZEN(1) | kMismatchBits | MDP_IRQ_WB_DONE);
+  const std::vector<uint32_t> sweep = register_sweep();
+
+  int rounds = int(args.get("rounds", 6));
+  for (int round = 0; round < rounds; ++round) {
+    uint64_t cycles = reset_length(bench.rng, round, 400);
+    bool mid_burst = bench.rng.chance(0.5);
+    FULL_REQUIRE(to_mid_traffic(bench, 0, mid_burst));
+    log_point(bench, round, "core reset", cycles);
+    std::array<uint64_t, kPorts> timing_errors{};
+    for (int port = 0; port < 2; ++port) timing_errors[size_t(port)] = bench.sink[port]->timing_errors();
+    uint64_t abandoned = bench.wb_frames_abandoned();
+
+    // APB accesses from the first cycle after the reset
+    watch.armed = true;
+    watch.write_first = round % 2 == 1;
+    watch.offer_read = round % 2 == 0;
+    const uint32_t reads[] = {MDP_CRC_RESULT(0), MDP_CRC_RESULT(1), MDP_WB_STATUS, MDP_OUT_CTRL(1)};
+    uint32_t read_addr = reads[round % 4];
+    uint32_t color = uint32_t(bench.rng.range(0, 0x3FFFFFFF));
+    // The reset is driven from the next edge, and the bench drives it high
+    // and the APB setup phase after edge drive_high
+    uint64_t drive_high = bench.cycle() + 1 + cycles;
+    uint64_t release = drive_high + 1;
+    std::vector<ApbOp> ops;
+    ops.push_back(first_op(true, MDP_OUT_BG_COLOR(0), color, "after the core reset", nullptr));
+    ops.push_back(first_op(false, read_addr, 0, "after the core reset", [read_addr](const ApbResult& result) {
+      if (read_addr != MDP_OUT_CTRL(1) && result.rdata != 0)
+        log().error("register 0x%04x reads 0x%08x after a core reset, its reset value is 0", read_addr, result.rdata);
+    }));
+    if (!watch.write_first) std::swap(ops[0], ops[1]);
+    for (size_t n = 0; n < ops.size(); ++n) {
+      uint64_t want = release + 1 + 2 * n;
+      auto user = ops[n].done;
+      ops[n].done = [&bench, want, user](const ApbOp& done, const ApbResult& result) {
+        if (result.cycle != want)
+          log().error("APB access of 0x%04x completed at cycle %" PRIu64 ", %" PRIu64 " after the core reset released",
+                      done.addr, result.cycle, result.cycle - bench.core_release_cycle());
+        if (user) user(done, result);
+      };
+      ops[n].not_before = drive_high;
+      bench.push(ops[n]);
+    }
+
+    // Reset, with a stray R beat or a free AR channel and a stray B in the first cycle after it
+    AxiConfig traffic = bench.axi.cfg;
+    bench.axi.cfg.rgap_probability = 0.0;
+    bench.axi.cfg.arready_probability = 1.0;
+    bench.axi.cfg.awready_probability = 1.0;
+    uint32_t stray_id = uint32_t(bench.rng.range(0, 3));
+    bench.on_core_reset = [&] {
+      if (watch.offer_read) bench.axi.request_stray(stray_id);
+      bench.axi.request_stray_b();
+      watch.quiet = true;
+    };
+    bench.opt.mon_reads = false;
+    bench.core_reset(cycles);
+    FULL_REQUIRE(bench.run_until([&] { return bench.core_in_reset(); }, 1000, "the core reset"));
+    FULL_REQUIRE(bench.run_until([&] { return !bench.core_in_reset(); }, 2000, "the core reset release"));
+    bench.flush();
+    bench.on_core_reset = nullptr;
+    bench.opt.mon_reads = true;
+    bench.axi.cfg = traffic;
+    if (bench.core_release_cycle() != release)
+      log().error("core reset released at cycle %" PRIu64 ", driven for release at %" PRIu64,
+                  bench.core_release_cycle(), release);
+    if (watch.first_cycles != round + 1) log().error("round %d: the first cycle after the reset was not checked", round);
+    if (bench.wb_frames_abandoned() != abandoned + 1)
+      log().error("round %d: the capture in progress was not abandoned by the core reset", round);
+
+    // Reset values, and the write of the first cycle
+    for (uint32_t addr : sweep) bench.read(addr);
+    uint32_t status = bench.read(MDP_WB_STATUS);
+    if (status != 0) log().error("WB_STATUS 0x%08x after a core reset", status);
+
+    // The ports run on with their kept settings and show the underflow color
+    FULL_REQUIRE(bench.run_frames(0, 2));
+    FULL_REQUIRE(bench.run_frames(1, 1));
+    for (int port = 0; port < 2; ++port) {
+      if (!bench.sink[port]->running()) log().error("port %d stopped after the core reset", port);
+      if (bench.sink[port]->timing_errors() != timing_errors[size_t(port)])
+        log().error("port %d lost its timing across the core reset", port);
+    }
+    bench.check_status();
+
+    // A new program: the first requests follow it, and output, CRCs and captures are exact again
+    watch.quiet = false;
+    watch.want_ar = true;
+    watch.want_aw = true;
+    uint64_t programmed = bench.cycle();
+    uint64_t exact = bench.wb_frames_exact();
+    FULL_REQUIRE(start_scene(bench, scene, false));
+    bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(0) | MDP_IRQ_FROZEN(1) | kMismatchBits | MDP_IRQ_WB_DONE);
+    if (watch.want_ar || watch.want_aw) log().error("round %d: no read or no write request after the new program", round);
+    log().info("round %d: first AR at cycle %" PRIu64 " and first AW at cycle %" PRIu64 ", %" PRIu64
+               " and %" PRIu64 " cycles after programming began",
+               round, watch.first_ar, watch.first_aw, watch.first_ar - programmed, watch.first_aw - programmed);
+    FULL_REQUIRE(bench.run_frames(0, 1));
+    FULL_REQUIRE(bench.run_frames(1, 1));
+    bench.write(MDP_IRQ_STATUS, kMismatchBits);
+    std::array<uint64_t, kPorts> mismatches{{bench.mon.mismatches(0), bench.mon.mismatches(1)}};
+    std::array<uint64_t, kPorts> bad{{bench.frames_bad(0), bench.frames_bad(1)}};
+    FULL_REQUIRE(bench.run_frames(0, 3));
+    FULL_REQUIRE(bench.run_frames(1, 2));
+    FULL_REQUIRE(bench.run_until([&] { return bench.wb_frames_exact() >= exact + 3 || log().errors > 200; }, 400000,
+                                 "three bit-exact captures"));
+    uint32_t irq = bench.read(MDP_IRQ_STATUS);
+    for (int port = 0; port < 2; ++port) {
+      if (bench.mon.mismatches(port) != mismatches[size_t(port)])
+        log().error("round %d: port %d gave %" PRIu64 " CRC mismatches after the new program", round, port,
+                    bench.mon.mismatches(port) - mismatches[size_t(port)]);
+      if (irq & MDP_IRQ_CRC_MISMATCH(port)) log().error("round %d: CRC_MISMATCH%d raised after the new program", round, port);
+      if (bench.frames_bad(port) != bad[size_t(port)]) log().error("round %d: port %d frames wrong after the new program", round, port);
+    }
+    bench.check_status();
+    log().info("round %d: %" PRIu64 " and %" PRIu64 " frames checked, %" PRIu64 " captures exact, %" PRIu64 " abandoned",
+               round, bench.frames_checked(0), bench.frames_checked(1), bench.wb_frames_exact(),
+               bench.wb_frames_abandoned());
+  }
+  return bench.finish(args.name);
+}
+
+// One port reset alone while both ports show all four layers with both video
+// layers scaled, write-back captures the other port's blender and both
+// monitors check CRCs. The port is idle from the first edge of its reset to
+// its first edge after it, an APB access starts in the core's first cycle
+// after it, the port restarts at its commit line with the active settings
+// within the bound, its frames and CRC results are exact again, and the other
+// port and the captures never miss a pixel or a byte
+TOP_TEST(reset_port_full) {
+  int port = int(args.get("port", 0));
+  int other = 1 - port;
+  Bench bench(args.options());
+  memory_traffic(bench);
+  FullScene scene = make_scene(bench, other);
+  Watch watch(bench);
+  watch.port = port;
+  FULL_REQUIRE(start_scene(bench, scene, true));
+  bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(port) | kMismatchBits);
+
+  int rounds = int(args.get("rounds", 6));
+  for (int round = 0; round < rounds; ++round) {
+    uint64_t cycles = reset_length(bench.rng, round, 600);
+    bool mid_burst = bench.rng.chance(0.3);
+    FULL_REQUIRE(to_mid_traffic(bench, port, mid_burst));
+    log_point(bench, round, strf("port %d reset", port).c_str(), cycles);
+    uint64_t skips = bench.wb_skips();
+    uint64_t abandoned = bench.wb_frames_abandoned();
+    uint64_t exact = bench.wb_frames_exact();
+    uint64_t other_bad = bench.frames_bad(other);
+    uint64_t other_checked = bench.frames_checked(other);
+    uint64_t other_timing = bench.sink[other]->timing_errors();
+
+    // APB accesses in the core's first cycle after the reset
+    const uint32_t reads[] = {MDP_ID, MDP_CRC_RESULT(port), MDP_OUT_CTRL(port), MDP_IRQ_ENABLE};
+    uint32_t read_addr = reads[round % 4];
+    uint32_t enable = MDP_IRQ_FROZEN(port) | kMismatchBits | (uint32_t(bench.rng.range(0, 1)) * MDP_IRQ_FRAME(port));
+    bool write_first = round % 2 == 1;
+    watch.port_released = false;
+    watch.port_reset_pairs = 0;
+    uint64_t access_cycle = 0;
+    bool pending = true;
+    bench.on_release = [&](int domain) {
+      if (domain != port_domain(port) || !pending) return;
+      pending = false;
+      access_cycle = bench.cycle() + 3;
+      std::vector<ApbOp> ops;
+      ops.push_back(first_op(true, MDP_IRQ_ENABLE, enable, "after the port reset", nullptr));
+      ops.push_back(first_op(false, read_addr, 0, "after the port reset", nullptr));
+      if (!write_first) std::swap(ops[0], ops[1]);
+      auto user = ops[0].done;
+      ops[0].done = [&access_cycle, user](const ApbOp& done, const ApbResult& result) {
+        if (result.cycle != access_cycle)
+          log().error("the first access after the port reset completed at cycle %" PRIu64 ", expected %" PRIu64,
+                      result.cycle, access_cycle);
+        if (user) user(done, result);
+      };
+      for (auto& op : ops) {
+        op.not_before = bench.cycle();
+        bench.push(op);
+      }
+    };
+
+    bench.opt.mon_reads = false;
+    bench.port_reset(port, cycles);
+    FULL_REQUIRE(bench.run_until([&] { return watch.port_released; }, 100000, "the port reset release"));
+    bench.flush();
+    bench.on_release = nullptr;
+    bench.opt.mon_reads = true;
+    log().info("round %d: port %d held idle for %" PRIu64 " pairs of its reset; %d reads in flight at its release",
+               round, port, watch.port_reset_pairs, bench.axi.in_flight());
+    if (watch.port_reset_pairs != cycles)
+      log().error("round %d: the port sampled its reset on %" PRIu64 " edges, driven for %" PRIu64, round,
+                  watch.port_reset_pairs, cycles);
+
+    // The port restarts and shows exact frames; the other port and the captures go on
+    FULL_REQUIRE(bench.run_frames(port, 3));
+    FULL_REQUIRE(bench.run_frames(other, 1));
+    FULL_REQUIRE(bench.run_until([&] { return bench.wb_frames_exact() >= exact + 2 || log().errors > 200; }, 400000,
+                                 "two bit-exact captures"));
+    if (!bench.sink[port]->running()) log().error("round %d: port %d did not restart", round, port);
+    if (bench.frames_bad(other) != other_bad || bench.sink[other]->timing_errors() != other_timing)
+      log().error("round %d: port %d, never reset, showed a wrong frame or timing", round, other);
+    if (bench.frames_checked(other) <= other_checked) log().error("round %d: port %d showed no frame", round, other);
+    if (bench.wb_skips() != skips || bench.wb_frames_abandoned() != abandoned)
+      log().error("round %d: captures of blender %d skipped %" PRIu64 " or abandoned %" PRIu64 " across the reset of port %d",
+                  round, other, bench.wb_skips() - skips, bench.wb_frames_abandoned() - abandoned, port);
+    bench.check_status();
+  }
+
+  // No mismatch at all: every displayed frame matched its expected value
+  for (int p = 0; p < 2; ++p) {
+    log().info("port %d: %" PRIu64 " monitor frames, %" PRIu64 " mismatches, %" PRIu64 " FROZEN results", p,
+               bench.mon.frames(p), bench.mon.mismatches(p), bench.mon.frozen(p));
+    if (bench.mon.mismatches(p) != 0) log().error("port %d gave %" PRIu64 " CRC mismatches", p, bench.mon.mismatches(p));
+  }
+  if (bench.read(MDP_IRQ_STATUS) & kMismatchBits) log().error("CRC_MISMATCH raised");
+  log().info("captures: %" PRIu64 " exact, %" PRIu64 " abandoned, %" PRIu64 " skipped", bench.wb_frames_exact(),
+             bench.wb_frames_abandoned(), bench.wb_skips());
+  return bench.finish(args.name);
+}
