@@ -6,7 +6,7 @@ The block is verified by unit testbenches for the hardest units and by the top-l
 checks every port against the transaction-level reference model. Both are written from the interface
 specification. The project's test list names every test that runs today, and the design review table names
 the tests that cover each review finding. This plan describes the top-level tests of the video layers and
-lists the cases that no test reaches yet.
+of resets, and lists the cases that no test reaches yet.
 
 Video layers at the top level
 =============================
@@ -63,6 +63,57 @@ moves a filter that reaches past the bottom edge instead of repeating the last c
 surfaces are given to ffmpeg with their last rows repeated, and only the surface's own rows are compared.
 The port's 10-bit values are rounded to 8 bits.
 
+Resets at the top level
+=======================
+
+Each of the three clock domains is reset alone while the rest of the design carries traffic. In the
+full-traffic tests both ports show all four layers. Port 0 runs 320 x 16 with G0 (ARGB8888, per-pixel
+alpha) under V0 (NV12 upscaled 1.7 times with chroma interpolation and the BT.709 matrix, cut by the
+right edge), and port 1 runs 192 x 12 with G1 (ARGB1555) under V1 (YUY2 downscaled to three quarters).
+Both monitors compute the CRC of a region, check it against the value that the model predicts for the
+program, and detect frozen frames with ``FREEZE_FRAMES`` 2. Write-back captures a blender in every
+frame at half size in NV12 through its scaler and matrix. Reads take 150 to 700 ns and writes 250 to
+1,200 ns, and the memory drops ``ARREADY``, ``AWREADY`` and ``WREADY`` at random.
+
+Each of the six rounds of a test runs to a random line and pair of the port under test, waits until
+reads and writes are in flight and a capture is being written (in some rounds until a W burst is half
+transferred), and asserts the reset. The first round resets for a single cycle, and the later ones draw
+their lengths from 2 to 16, 17 to 400 and 1 to 3 cycles in turn (17 to 600 port cycles for a port).
+Throughout every test, the harness checks that ``PREADY``, ``RREADY``, ``BREADY``, ``ARVALID``,
+``AWVALID`` and ``WVALID`` are low while the core is in reset and that ``BREADY`` is high outside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reset
+     - Check
+   * - ``top_reset_core_full``
+     - Core, with write-back capturing blender 0
+     - In the first cycle after the reset, an APB read or write starts its setup phase and completes
+       without a wait state, and the memory offers a stray R beat (or ``ARREADY``), a B response with no
+       write outstanding and ``AWREADY``, while the design drives ``BREADY`` high and no request. The
+       capture in progress is abandoned and ``WB_STATUS`` reads 0. Every address of the global, output,
+       layer and write-back banks reads the model's reset value, or the value written in the first
+       cycle. Both ports keep their timing and show
+       the underflow color, and nothing is requested, until software programs again. The first reads
+       and writes of the new program follow the model's burst lists, and its frames, CRC results and
+       three captures are bit-exact with no ``CRC_MISMATCH``.
+   * - ``top_reset_port0_full``, ``top_reset_port1_full``
+     - Port 0 or 1, with write-back capturing the other port's blender
+     - The port drives 0 on every output from the first edge of its reset to its first edge after it,
+       and an APB read and write start in the core's first cycle after it. The core resends the active
+       settings within 48 port clocks plus 48 core clocks, and the port restarts at its commit line with
+       bit-exact frames and CRC results and a new freeze run that raises ``FROZEN`` once. The other port
+       shows every frame bit-exact without underflow and keeps its freeze run, and every capture of its
+       blender is written bit-exact with none skipped. No CRC mismatch is raised in the whole test.
+
+The shorter tests cover one aspect each: ``top_reset_core``, ``top_reset_port0`` and
+``top_reset_port1`` reset one domain under two graphics layers, ``top_reset_core_short`` gives a
+one-cycle core reset to a port clock 18 times slower, ``top_reset_core_commit`` resets the core while
+new port settings are on their way, ``top_mon_reset_*`` follow the monitor's results and freeze runs
+across each reset, and ``top_wb_reset`` resets the core inside a W burst.
+
 Cases not reached yet
 =====================
 
@@ -73,3 +124,7 @@ Cases not reached yet
      - Check
    * - An early read and a late start injected into the top-level harness
      - the harness's checks on a port's first frame fire
+   * - A port reset while write-back captures that port's blender
+     - the capture's outcome, which the specification does not state
+   * - Full-traffic resets with an interlaced output, and resets of two domains that overlap
+     - as for the progressive outputs above

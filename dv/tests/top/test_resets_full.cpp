@@ -23,7 +23,7 @@ using namespace tb;
 namespace {
 
 constexpr uint32_t kMonCtrl =
-    MDP_MON_CRC_EN | MDP_MON_CRC_CHECK_EN | MDP_MON_FREEZE_EN | (3u << MDP_MON_FREEZE_FRAMES_SHIFT);
+    MDP_MON_CRC_EN | MDP_MON_CRC_CHECK_EN | MDP_MON_FREEZE_EN | (2u << MDP_MON_FREEZE_FRAMES_SHIFT);
 constexpr uint32_t kMismatchBits = MDP_IRQ_CRC_MISMATCH(0) | MDP_IRQ_CRC_MISMATCH(1);
 
 // Write-back of a blender at half size in NV12
@@ -208,7 +208,6 @@ struct Watch {
   bool port_in_reset = false;
   bool port_released = false;
   uint64_t port_reset_pairs = 0;
-  uint64_t port_release_cycle = 0;
 
   // First requests after a new program
   bool want_ar = false;
@@ -217,6 +216,7 @@ struct Watch {
   uint64_t first_aw = 0;
 
   bool core_was_reset = false;
+  bool after_port = false;
   uint64_t bready_low = 0;
 
   explicit Watch(Bench& owner) : bench(owner) {
@@ -235,6 +235,14 @@ struct Watch {
     bool first = core_was_reset && !reset;
     core_was_reset = reset;
     if (reset) return;
+
+    // AXI traffic in the core's first cycle after a port reset
+    if (after_port) {
+      after_port = false;
+      log().info("core cycle after the port reset: ARVALID %d ARREADY %d RVALID %d RREADY %d AWVALID %d WVALID %d "
+                 "WREADY %d BVALID %d",
+                 out.arvalid, in.arready, in.rvalid, out.rready, out.awvalid, out.wvalid, in.wready, in.bvalid);
+    }
 
     // BREADY is high outside a core reset
     if (!out.bready && bready_low++ < 4)
@@ -286,14 +294,14 @@ struct Watch {
       port_in_reset = true;
       ++port_reset_pairs;
     }
-    if ((reset || first) && !zero && port_reset_pairs < 1000000)
+    if ((reset || first) && !zero)
       log().error("port %d %s: hsync %d vsync %d de %d field %d data 0x%08x 0x%08x, all must be 0", p,
                   first ? "in the first cycle after its reset" : "in reset", pins.hsync, pins.vsync, pins.de,
                   pins.field, pins.data[0], pins.data[1]);
     if (first) {
       port_in_reset = false;
       port_released = true;
-      port_release_cycle = bench.cycle();
+      after_port = true;
     }
   }
 };
@@ -476,7 +484,13 @@ TOP_TEST(reset_core_full) {
       log().error("round %d: the capture in progress was not abandoned by the core reset", round);
 
     // Reset values, and the write of the first cycle
-    for (uint32_t addr : sweep) bench.read(addr);
+    int known = 0;
+    for (uint32_t addr : sweep) {
+      if (bench.model().apb_read(addr).known == 0xFFFFFFFFu) ++known;
+      bench.read(addr);
+    }
+    log().info("round %d: %zu addresses read after the reset, %d with every bit known to the model", round,
+               sweep.size(), known);
     uint32_t status = bench.read(MDP_WB_STATUS);
     if (status != 0) log().error("WB_STATUS 0x%08x after a core reset", status);
 
@@ -545,6 +559,10 @@ TOP_TEST(reset_port_full) {
   FULL_REQUIRE(start_scene(bench, scene, true));
   bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(port) | kMismatchBits);
 
+  // Both ports well into their first freeze run
+  FULL_REQUIRE(bench.run_frames(0, 3));
+  FULL_REQUIRE(bench.run_frames(1, 3));
+
   int rounds = int(args.get("rounds", 6));
   for (int round = 0; round < rounds; ++round) {
     uint64_t cycles = reset_length(bench.rng, round, 600);
@@ -557,6 +575,7 @@ TOP_TEST(reset_port_full) {
     uint64_t other_bad = bench.frames_bad(other);
     uint64_t other_checked = bench.frames_checked(other);
     uint64_t other_timing = bench.sink[other]->timing_errors();
+    std::array<uint64_t, kPorts> frozen{{bench.mon.frozen(0), bench.mon.frozen(1)}};
 
     // APB accesses in the core's first cycle after the reset
     const uint32_t reads[] = {MDP_ID, MDP_CRC_RESULT(port), MDP_OUT_CTRL(port), MDP_IRQ_ENABLE};
@@ -609,6 +628,12 @@ TOP_TEST(reset_port_full) {
     if (bench.frames_bad(other) != other_bad || bench.sink[other]->timing_errors() != other_timing)
       log().error("round %d: port %d, never reset, showed a wrong frame or timing", round, other);
     if (bench.frames_checked(other) <= other_checked) log().error("round %d: port %d showed no frame", round, other);
+    // The reset cleared the port's freeze run, so FROZEN is raised once in the new one
+    if (bench.mon.frozen(port) != frozen[size_t(port)] + 1)
+      log().error("round %d: port %d raised FROZEN %" PRIu64 " times after its reset, once expected", round, port,
+                  bench.mon.frozen(port) - frozen[size_t(port)]);
+    if (bench.mon.frozen(other) != frozen[size_t(other)])
+      log().error("round %d: port %d, never reset, started a new freeze run", round, other);
     if (bench.wb_skips() != skips || bench.wb_frames_abandoned() != abandoned)
       log().error("round %d: captures of blender %d skipped %" PRIu64 " or abandoned %" PRIu64 " across the reset of port %d",
                   round, other, bench.wb_skips() - skips, bench.wb_frames_abandoned() - abandoned, port);
