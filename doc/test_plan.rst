@@ -79,7 +79,9 @@ Each of the six rounds of a test runs to a random line and pair of the port unde
 reads and writes are in flight and a capture is being written (in some rounds until a W burst is half
 transferred), and asserts the reset. The first round resets for a single cycle, and the later ones draw
 their lengths from 2 to 16, 17 to 400 and 1 to 3 cycles in turn (17 to 600 port cycles for a port).
-Throughout every test, the harness checks that ``PREADY``, ``RREADY``, ``BREADY``, ``ARVALID``,
+The variants ``top_reset_core_full_slow_ports`` (port clocks of 13,468 and 6,734 ps, four rounds) and
+``top_reset_port1_full_slow_port`` (port 1 at 13,468 ps, port 0 at 6,734 ps) repeat the tests with port
+clocks two and four times slower than the target. Throughout every test, the harness checks that ``PREADY``, ``RREADY``, ``BREADY``, ``ARVALID``,
 ``AWVALID`` and ``WVALID`` are low while the core is in reset and that ``BREADY`` is high outside it.
 
 .. list-table::

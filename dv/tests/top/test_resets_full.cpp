@@ -337,6 +337,12 @@ ApbOp first_op(bool write, uint32_t addr, uint32_t data, const char* when, std::
   return op;
 }
 
+BenchOptions full_options(const TestArgs& args) {
+  BenchOptions opt = args.options();
+  opt.port_period_ps = {{uint64_t(args.get("port0_ps", 3367)), uint64_t(args.get("port1_ps", 3367))}};
+  return opt;
+}
+
 void memory_traffic(Bench& bench) {
   bench.axi.cfg.latency_min_ns = 150.0;
   bench.axi.cfg.latency_max_ns = 700.0;
@@ -407,8 +413,7 @@ void log_point(Bench& bench, int round, const char* what, uint64_t cycles) {
 // program, registers read their reset values, and after the new program
 // frames, CRC results and captures are exact again
 TOP_TEST(reset_core_full) {
-  BenchOptions opt = args.options();
-  Bench bench(opt);
+  Bench bench(full_options(args));
   memory_traffic(bench);
   FullScene scene = make_scene(bench, int(args.get("wb_source", 0)));
   Watch watch(bench);
@@ -551,7 +556,7 @@ TOP_TEST(reset_core_full) {
 TOP_TEST(reset_port_full) {
   int port = int(args.get("port", 0));
   int other = 1 - port;
-  Bench bench(args.options());
+  Bench bench(full_options(args));
   memory_traffic(bench);
   FullScene scene = make_scene(bench, other);
   Watch watch(bench);
