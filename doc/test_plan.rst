@@ -75,10 +75,15 @@ program, and detect frozen frames with ``FREEZE_FRAMES`` 2. Write-back captures 
 frame at half size in NV12 through its scaler and matrix. Reads take 150 to 700 ns and writes 250 to
 1,200 ns, and the memory drops ``ARREADY``, ``AWREADY`` and ``WREADY`` at random.
 
-Each of the six rounds of a test runs to a random line and pair of the port under test, waits until
+Each of the eight rounds of a test runs to a random line and pair of the port under test, waits until
 reads and writes are in flight and a capture is being written (in some rounds until a W burst is half
 transferred), and asserts the reset. The first round resets for a single cycle, and the later ones draw
 their lengths from 2 to 16, 17 to 400 and 1 to 3 cycles in turn (17 to 600 port cycles for a port).
+Every fourth round instead resets the core 1 to 700 cycles after output 0 commits its program again, so
+that the reset meets the copies of its tables, or resets the port 0 to 12 pairs after pair 0 of its
+commit line, while the commit-line event may still be crossing to the core. The specification does not
+say whether such an event reaches the core, so the harness accepts either outcome: ``FRAME_COUNT`` may
+miss it, and the layers may or may not fetch the frame it would have started.
 The variants ``top_reset_core_full_slow_ports`` (port clocks of 13,468 and 6,734 ps, four rounds) and
 ``top_reset_port1_full_slow_port`` (port 1 at 13,468 ps, port 0 at 6,734 ps) repeat the tests with port
 clocks two and four times slower than the target. Throughout every test, the harness checks that ``PREADY``, ``RREADY``, ``BREADY``, ``ARVALID``,

@@ -327,6 +327,7 @@ void Bench::port_post_edge(int port) {
       if (current_[layer].valid && current_[layer].owner == port) current_[layer].excused = true;
       if (pending_[layer].valid && pending_[layer].owner == port) pending_[layer].excused = true;
     }
+    port_reset_frames(port);
   } else if (!sampled_low && port_reset_active_[port]) {
     port_reset_active_[port] = false;
     log().info("port %d reset released", port);
@@ -804,6 +805,7 @@ void Bench::place_start(int port, uint64_t time_ps) {
   }
 
   // Reads of the frame follow its start
+  restart_frames(port, start.serial, event_cycle);
   for (auto& expect : expects_[port]) {
     if (expect->serial == start.serial) expect->start_cycle = event_cycle;
   }
@@ -831,6 +833,70 @@ void Bench::place_start(int port, uint64_t time_ps) {
     }
   }
   irq_event(6 + port, event_cycle, kCommitIrqLatency, true);
+}
+
+// A commit-line event still crossing to the core when its port is reset may
+// be lost with the crossing. Its frame start and count become uncertain, and
+// a frame it started keeps fetching until the next frame start.
+void Bench::port_reset_frames(int port) {
+  uint64_t window = port_to_core(port, kEventPortClocks + kStartMarginPort) + kEventCoreClocks + kStartMarginCore;
+  uint64_t earliest = UINT64_MAX;
+  for (auto& event : frame_events_[port]) {
+    if (!event.certain || event.cycle + window < cycle_) continue;
+    event.certain = false;
+    earliest = std::min(earliest, event.cycle);
+  }
+  if (earliest != UINT64_MAX) {
+    IrqBit& bit = irq_[size_t(6 + port)];
+    if (bit.certain_at >= earliest) {
+      bit.certain_at = UINT64_MAX;
+      bit.possible = true;
+    }
+    log().info("port %d reset %" PRIu64 " cycles after a commit-line event, which may not reach the core", port,
+               cycle_ - earliest);
+  }
+  for (int layer = 0; layer < 4; ++layer) {
+    FetchSeq& started = pending_[layer];
+    if (!started.valid || started.owner != port) continue;
+    started.before_reset = true;
+    if (current_[layer].valid) {
+      history_[layer].push_back(current_[layer]);
+      if (history_[layer].size() > 4) history_[layer].pop_front();
+    }
+    current_[layer] = started;
+    pending_[layer] = FetchSeq();
+  }
+}
+
+// At the first commit-line event after a port reset: a frame started just
+// before the reset that read nothing before this event never started, so the
+// reads taken for it belong to the new frame, whose plan is the same
+void Bench::restart_frames(int port, uint64_t serial, uint64_t event_cycle) {
+  for (int layer = 0; layer < 4; ++layer) {
+    FetchSeq& old = current_[layer];
+    FetchSeq& next = pending_[layer];
+    if (!old.valid || old.owner != port || !old.before_reset) continue;
+    old.before_reset = false;
+    if (old.read_any && old.first_read_cycle + 2 < event_cycle) continue;
+    if (!next.valid || next.serial != serial || next.read_any) continue;
+    bool same = true;
+    for (int p = 0; p < 2; ++p) {
+      const auto& a = old.plan.plane[p].bursts;
+      const auto& b = next.plan.plane[p].bursts;
+      same &= a.size() == b.size() && (a.empty() || (a[0].addr == b[0].addr && a.back().addr == b.back().addr));
+    }
+    if (!same) continue;
+    log().info("layer %d: frame %" PRIu64 " never started, its %zu bursts belong to frame %" PRIu64, layer, old.serial,
+               old.issued[0] + old.issued[1], next.serial);
+    next.issued = old.issued;
+    next.done = old.done;
+    next.read_any = old.read_any;
+    next.first_read_cycle = old.first_read_cycle;
+    history_[layer].push_back(old);
+    if (history_[layer].size() > 4) history_[layer].pop_front();
+    current_[layer] = next;
+    pending_[layer] = FetchSeq();
+  }
 }
 
 void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain) {

@@ -76,6 +76,7 @@ struct FetchSeq {
   bool excused = false;  // may end in part, its output was reset
   bool read_any = false;
   uint64_t first_read_cycle = 0;
+  bool before_reset = false;  // started just before a reset of its port, which may have cut its event
   bool complete() const {
     return issued[0] == plan.plane[0].bursts.size() && issued[1] == plan.plane[1].bursts.size();
   }
@@ -291,6 +292,8 @@ class Bench : public SinkListener {
   void frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain = true);
   void arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, uint64_t core_clocks);
   void place_start(int port, uint64_t time_ps);
+  void port_reset_frames(int port);
+  void restart_frames(int port, uint64_t serial, uint64_t event_cycle);
   uint64_t port_to_core(int port, uint64_t port_clocks) const;
   void mon_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg);
   void check_frame(int port, FrameExpect& expect, const mdp::Frame& frame, const mdp::PortCfg& cfg);

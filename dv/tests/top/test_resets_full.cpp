@@ -380,18 +380,27 @@ bool start_scene(Bench& bench, const FullScene& scene, bool first) {
                          "a bit-exact capture");
 }
 
-// Mid-traffic: reads and writes in flight, a capture being written
-bool to_mid_traffic(Bench& bench, int port, bool mid_burst) {
+// Mid-traffic: reads and writes in flight, a capture being written. A port
+// to be reset stays clear of the first 40 pairs of its commit line, where
+// the event sent at pair 0 may still be crossing to the core.
+bool to_mid_traffic(Bench& bench, int port, bool mid_burst, int reset_port = -1) {
   const mdp::PortCfg& cfg = bench.sink[port]->cfg();
   if (!bench.run_to_line(port, int(bench.rng.range(0, cfg.vact - 1)))) return false;
   bench.run_cycles(uint64_t(bench.rng.range(0, 300)));
+  auto near_event = [&] {
+    if (reset_port < 0) return false;
+    const FrameSink& sink = *bench.sink[reset_port];
+    return sink.frame_line() == sink.cfg().commit_line && sink.pair() < 40;
+  };
   return bench.run_until(
       [&] {
         return bench.apb.idle() && bench.axi.in_flight() > 0 && bench.axi.writes_outstanding() > 0 &&
-               capture_running(bench) && (!mid_burst || bench.axi.mid_write_burst());
+               capture_running(bench) && (!mid_burst || bench.axi.mid_write_burst()) && !near_event();
       },
       300000, "reads, writes and a capture in flight");
 }
+
+uint64_t opt_port_ps(const Bench& bench, int port) { return bench.opt.port_period_ps[size_t(port)]; }
 
 void log_point(Bench& bench, int round, const char* what, uint64_t cycles) {
   const WbFrame* frame = bench.wb_frame();
@@ -421,15 +430,28 @@ TOP_TEST(reset_core_full) {
   bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(0) | MDP_IRQ_FROZEN(1) | kMismatchBits | MDP_IRQ_WB_DONE);
   const std::vector<uint32_t> sweep = register_sweep();
 
-  int rounds = int(args.get("rounds", 6));
+  int rounds = int(args.get("rounds", 8));
   for (int round = 0; round < rounds; ++round) {
     uint64_t cycles = reset_length(bench.rng, round, 400);
-    bool mid_burst = bench.rng.chance(0.5);
-    FULL_REQUIRE(to_mid_traffic(bench, 0, mid_burst));
-    log_point(bench, round, "core reset", cycles);
+    bool at_commit = round % 4 == 3;
+    if (at_commit) {
+      // Output 0 commits its program again, and the reset meets the copy of its tables
+      FULL_REQUIRE(bench.run_to_line(0, 0));
+      bench.go(MDP_GO_OUT(0));
+      bench.flush();
+      FULL_REQUIRE(bench.run_until([&] { return !bench.model().go_pending(0); }, 400000, "the commit of output 0"));
+      uint64_t delay = uint64_t(bench.rng.range(1, 700));
+      bench.run_cycles(delay);
+      FULL_REQUIRE(bench.run_until([&] { return bench.apb.idle(); }, 10000, "the APB queue to drain"));
+      log_point(bench, round, strf("core reset %" PRIu64 " cycles after a commit of output 0", delay).c_str(), cycles);
+    } else {
+      bool mid_burst = bench.rng.chance(0.5);
+      FULL_REQUIRE(to_mid_traffic(bench, 0, mid_burst));
+      log_point(bench, round, "core reset", cycles);
+    }
     std::array<uint64_t, kPorts> timing_errors{};
     for (int port = 0; port < 2; ++port) timing_errors[size_t(port)] = bench.sink[port]->timing_errors();
-    uint64_t abandoned = bench.wb_frames_abandoned();
+    uint64_t abandoned = bench.wb_frames_abandoned() + (bench.wb_frame() && !bench.wb_frame()->ended ? 1 : 0);
 
     // APB accesses from the first cycle after the reset
     watch.armed = true;
@@ -485,7 +507,7 @@ TOP_TEST(reset_core_full) {
       log().error("core reset released at cycle %" PRIu64 ", driven for release at %" PRIu64,
                   bench.core_release_cycle(), release);
     if (watch.first_cycles != round + 1) log().error("round %d: the first cycle after the reset was not checked", round);
-    if (bench.wb_frames_abandoned() != abandoned + 1)
+    if (bench.wb_frames_abandoned() != abandoned)
       log().error("round %d: the capture in progress was not abandoned by the core reset", round);
 
     // Reset values, and the write of the first cycle
@@ -568,12 +590,23 @@ TOP_TEST(reset_port_full) {
   FULL_REQUIRE(bench.run_frames(0, 3));
   FULL_REQUIRE(bench.run_frames(1, 3));
 
-  int rounds = int(args.get("rounds", 6));
+  int rounds = int(args.get("rounds", 8));
   for (int round = 0; round < rounds; ++round) {
     uint64_t cycles = reset_length(bench.rng, round, 600);
-    bool mid_burst = bench.rng.chance(0.3);
-    FULL_REQUIRE(to_mid_traffic(bench, port, mid_burst));
-    log_point(bench, round, strf("port %d reset", port).c_str(), cycles);
+    if (round % 4 == 3) {
+      // Around the commit-line event, which the reset may cut or let through
+      const mdp::PortCfg& cfg = bench.sink[port]->cfg();
+      FULL_REQUIRE(bench.run_to_line(port, cfg.commit_line));
+      uint64_t pairs = uint64_t(bench.rng.range(0, 12));
+      bench.run_cycles(pairs * opt_port_ps(bench, port) / bench.opt.core_period_ps);
+      FULL_REQUIRE(bench.run_until([&] { return bench.apb.idle(); }, 10000, "the APB queue to drain"));
+      log_point(bench, round, strf("port %d reset about %" PRIu64 " pairs after its commit line", port, pairs).c_str(),
+                cycles);
+    } else {
+      bool mid_burst = bench.rng.chance(0.3);
+      FULL_REQUIRE(to_mid_traffic(bench, port, mid_burst, port));
+      log_point(bench, round, strf("port %d reset", port).c_str(), cycles);
+    }
     uint64_t skips = bench.wb_skips();
     uint64_t abandoned = bench.wb_frames_abandoned();
     uint64_t exact = bench.wb_frames_exact();
