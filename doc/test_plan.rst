@@ -79,15 +79,18 @@ Each of the eight rounds of a test runs to a random line and pair of the port un
 reads and writes are in flight and a capture is being written (in some rounds until a W burst is half
 transferred), and asserts the reset. The first round resets for a single cycle, and the later ones draw
 their lengths from 2 to 16, 17 to 400 and 1 to 3 cycles in turn (17 to 600 port cycles for a port).
+
 Every fourth round instead resets the core 1 to 700 cycles after output 0 commits its program again, so
 that the reset meets the copies of its tables, or resets the port 0 to 12 pairs after pair 0 of its
 commit line, while the commit-line event may still be crossing to the core. The specification does not
-say whether such an event reaches the core, so the harness accepts either outcome: ``FRAME_COUNT`` may
-miss it, and the layers may or may not fetch the frame it would have started.
+say whether such an event reaches the core, so the harness accepts either outcome. ``FRAME_COUNT`` may
+then miss the event, and the layers may or may not fetch the frame it would have started.
+
 The variants ``top_reset_core_full_slow_ports`` (port clocks of 13,468 and 6,734 ps, four rounds) and
 ``top_reset_port1_full_slow_port`` (port 1 at 13,468 ps, port 0 at 6,734 ps) repeat the tests with port
-clocks two and four times slower than the target. Throughout every test, the harness checks that ``PREADY``, ``RREADY``, ``BREADY``, ``ARVALID``,
-``AWVALID`` and ``WVALID`` are low while the core is in reset and that ``BREADY`` is high outside it.
+clocks two and four times slower than the target. Throughout every test, the harness checks that
+``PREADY``, ``RREADY``, ``BREADY``, ``ARVALID``, ``AWVALID`` and ``WVALID`` are low while the core is in
+reset and that ``BREADY`` is high outside it.
 
 .. list-table::
    :header-rows: 1
@@ -102,10 +105,9 @@ clocks two and four times slower than the target. Throughout every test, the har
        write outstanding and ``AWREADY``, while the design drives ``BREADY`` high and no request. The
        capture in progress is abandoned and ``WB_STATUS`` reads 0. Every address of the global, output,
        layer and write-back banks reads the model's reset value, or the value written in the first
-       cycle. Both ports keep their timing and show
-       the underflow color, and nothing is requested, until software programs again. The first reads
-       and writes of the new program follow the model's burst lists, and its frames, CRC results and
-       three captures are bit-exact with no ``CRC_MISMATCH``.
+       cycle. Both ports keep their timing and show the underflow color, and nothing is requested, until
+       software programs again. The first reads and writes of the new program follow the model's burst
+       lists, and its frames, CRC results and three captures are bit-exact with no ``CRC_MISMATCH``.
    * - ``top_reset_port0_full``, ``top_reset_port1_full``
      - Port 0 or 1, with write-back capturing the other port's blender
      - The port drives 0 on every output from the first edge of its reset to its first edge after it,

@@ -400,8 +400,6 @@ bool to_mid_traffic(Bench& bench, int port, bool mid_burst, int reset_port = -1)
       300000, "reads, writes and a capture in flight");
 }
 
-uint64_t opt_port_ps(const Bench& bench, int port) { return bench.opt.port_period_ps[size_t(port)]; }
-
 void log_point(Bench& bench, int round, const char* what, uint64_t cycles) {
   const WbFrame* frame = bench.wb_frame();
   log().info("round %d: %s for %" PRIu64 " cycles at %s and %s, %d reads in flight, %d writes outstanding%s, "
@@ -414,13 +412,10 @@ void log_point(Bench& bench, int round, const char* what, uint64_t cycles) {
 
 }  // namespace
 
-// The core reset alone while both ports show all four layers with both video
-// layers scaled, write-back captures blender 0 and both monitors check CRCs.
-// In the first cycle after the reset an APB access starts and the memory
-// offers R or AR ready, a B response and AW ready; the ports keep their
-// timing with the underflow color, nothing is requested before a new
-// program, registers read their reset values, and after the new program
-// frames, CRC results and captures are exact again
+// The core reset alone while both ports show all four layers, write-back
+// captures blender 0 and both monitors check CRCs. The ports must keep their
+// timing in the underflow color until software programs again, and then show
+// exact frames and CRC results.
 TOP_TEST(reset_core_full) {
   Bench bench(full_options(args));
   memory_traffic(bench);
@@ -568,13 +563,9 @@ TOP_TEST(reset_core_full) {
   return bench.finish(args.name);
 }
 
-// One port reset alone while both ports show all four layers with both video
-// layers scaled, write-back captures the other port's blender and both
-// monitors check CRCs. The port is idle from the first edge of its reset to
-// its first edge after it, an APB access starts in the core's first cycle
-// after it, the port restarts at its commit line with the active settings
-// within the bound, its frames and CRC results are exact again, and the other
-// port and the captures never miss a pixel or a byte
+// One port reset alone while both ports show all four layers, write-back
+// captures the other port's blender and both monitors check CRCs. The other
+// port and the captures must never miss a pixel or a byte.
 TOP_TEST(reset_port_full) {
   int port = int(args.get("port", 0));
   int other = 1 - port;
@@ -598,7 +589,7 @@ TOP_TEST(reset_port_full) {
       const mdp::PortCfg& cfg = bench.sink[port]->cfg();
       FULL_REQUIRE(bench.run_to_line(port, cfg.commit_line));
       uint64_t pairs = uint64_t(bench.rng.range(0, 12));
-      bench.run_cycles(pairs * opt_port_ps(bench, port) / bench.opt.core_period_ps);
+      bench.run_cycles(pairs * bench.opt.port_period_ps[size_t(port)] / bench.opt.core_period_ps);
       FULL_REQUIRE(bench.run_until([&] { return bench.apb.idle(); }, 10000, "the APB queue to drain"));
       log_point(bench, round, strf("port %d reset about %" PRIu64 " pairs after its commit line", port, pairs).c_str(),
                 cycles);
