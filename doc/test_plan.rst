@@ -82,7 +82,8 @@ their lengths from 2 to 16, 17 to 400 and 1 to 3 cycles in turn (17 to 600 port 
 
 Every fourth round instead resets the core 1 to 700 cycles after output 0 commits its program again, so
 that the reset meets the copies of its tables, or resets the port 0 to 12 pairs after pair 0 of its
-commit line, while the commit-line event may still be crossing to the core. The specification does not
+commit line, while the commit-line event may still be crossing to the core (not with the own-capture
+variants below). The specification does not
 say whether such an event reaches the core, so the harness accepts either outcome. ``FRAME_COUNT`` may
 then miss the event, and the layers may or may not fetch the frame it would have started.
 
@@ -116,6 +117,12 @@ reset and that ``BREADY`` is high outside it.
        bit-exact frames and CRC results and a new freeze run that raises ``FROZEN`` once. The other port
        shows every frame bit-exact without underflow and keeps its freeze run, and every capture of its
        blender is written bit-exact with none skipped. No CRC mismatch is raised in the whole test.
+   * - ``top_reset_port0_full_own_capture``, ``top_reset_port1_full_own_capture``
+     - Port 0 or 1, with write-back capturing the same port's blender, reset at least two lines before
+       the end of its active area
+     - As above for the ports. The capture in progress ends as the bursts written so far allow (cut
+       by the restart's first frame start with ``WB_SKIP``, or done), which ``WB_STATUS`` is read to
+       settle, and every later capture is bit-exact.
 
 The shorter tests cover one aspect each: ``top_reset_core``, ``top_reset_port0`` and
 ``top_reset_port1`` reset one domain under two graphics layers, ``top_reset_core_short`` gives a
@@ -133,7 +140,5 @@ Cases not reached yet
      - Check
    * - An early read and a late start injected into the top-level harness
      - the harness's checks on a port's first frame fire
-   * - A port reset while write-back captures that port's blender
-     - the capture's outcome, which the specification does not state
    * - Full-traffic resets with an interlaced output, and resets of two domains that overlap
      - as for the progressive outputs above

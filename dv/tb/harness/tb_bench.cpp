@@ -833,6 +833,9 @@ void Bench::place_start(int port, uint64_t time_ps) {
     }
   }
   irq_event(6 + port, event_cycle, kCommitIrqLatency, true);
+
+  // Write-back takes this frame start like any other of its source
+  wb_source_start(port, event_cycle, slack);
 }
 
 // A commit-line event still crossing to the core when its port is reset may

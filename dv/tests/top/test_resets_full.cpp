@@ -382,14 +382,18 @@ bool start_scene(Bench& bench, const FullScene& scene, bool first) {
 
 // Mid-traffic: reads and writes in flight, a capture being written. A port
 // to be reset stays clear of the first 40 pairs of its commit line, where
-// the event sent at pair 0 may still be crossing to the core.
-bool to_mid_traffic(Bench& bench, int port, bool mid_burst, int reset_port = -1) {
+// the event sent at pair 0 may still be crossing to the core. Early keeps it
+// two lines before the end of its active area, so that its blender has not
+// yet composed the whole frame.
+bool to_mid_traffic(Bench& bench, int port, bool mid_burst, int reset_port = -1, bool early = false) {
   const mdp::PortCfg& cfg = bench.sink[port]->cfg();
-  if (!bench.run_to_line(port, int(bench.rng.range(0, cfg.vact - 1)))) return false;
+  int last_line = early ? cfg.vact - 3 : cfg.vact - 1;
+  if (!bench.run_to_line(port, int(bench.rng.range(0, last_line)))) return false;
   bench.run_cycles(uint64_t(bench.rng.range(0, 300)));
   auto near_event = [&] {
     if (reset_port < 0) return false;
     const FrameSink& sink = *bench.sink[reset_port];
+    if (early && (sink.frame_line() < 0 || sink.frame_line() > sink.cfg().vact - 3)) return true;
     return sink.frame_line() == sink.cfg().commit_line && sink.pair() < 40;
   };
   return bench.run_until(
@@ -419,7 +423,7 @@ void log_point(Bench& bench, int round, const char* what, uint64_t cycles) {
 TOP_TEST(reset_core_full) {
   Bench bench(full_options(args));
   memory_traffic(bench);
-  FullScene scene = make_scene(bench, int(args.get("wb_source", 0)));
+  FullScene scene = make_scene(bench, 0);
   Watch watch(bench);
   FULL_REQUIRE(start_scene(bench, scene, true));
   bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(0) | MDP_IRQ_FROZEN(1) | kMismatchBits | MDP_IRQ_WB_DONE);
@@ -571,7 +575,8 @@ TOP_TEST(reset_port_full) {
   int other = 1 - port;
   Bench bench(full_options(args));
   memory_traffic(bench);
-  FullScene scene = make_scene(bench, other);
+  int source = args.get("own_capture", 0) ? port : other;
+  FullScene scene = make_scene(bench, source);
   Watch watch(bench);
   watch.port = port;
   FULL_REQUIRE(start_scene(bench, scene, true));
@@ -584,7 +589,7 @@ TOP_TEST(reset_port_full) {
   int rounds = int(args.get("rounds", 8));
   for (int round = 0; round < rounds; ++round) {
     uint64_t cycles = reset_length(bench.rng, round, 600);
-    if (round % 4 == 3) {
+    if (round % 4 == 3 && source != port) {
       // Around the commit-line event, which the reset may cut or let through
       const mdp::PortCfg& cfg = bench.sink[port]->cfg();
       FULL_REQUIRE(bench.run_to_line(port, cfg.commit_line));
@@ -595,7 +600,7 @@ TOP_TEST(reset_port_full) {
                 cycles);
     } else {
       bool mid_burst = bench.rng.chance(0.3);
-      FULL_REQUIRE(to_mid_traffic(bench, port, mid_burst, port));
+      FULL_REQUIRE(to_mid_traffic(bench, port, mid_burst, port, source == port));
       log_point(bench, round, strf("port %d reset", port).c_str(), cycles);
     }
     uint64_t skips = bench.wb_skips();
@@ -648,6 +653,19 @@ TOP_TEST(reset_port_full) {
       log().error("round %d: the port sampled its reset on %" PRIu64 " edges, driven for %" PRIu64, round,
                   watch.port_reset_pairs, cycles);
 
+    // A capture of the port's own blender that the restart's frame start may
+    // have cut ends in a way that only WB_STATUS tells, so it is read until idle
+    if (source == port) {
+      FULL_REQUIRE(bench.run_until([&] { return bench.sink[port]->running(); }, 100000, "the port restart"));
+      uint32_t status = MDP_WB_STATUS_BUSY;
+      for (int read = 0; read < 40 && (status & MDP_WB_STATUS_BUSY); ++read) {
+        bench.run_cycles(100);
+        status = bench.read(MDP_WB_STATUS);
+      }
+      log().info("round %d: WB_STATUS 0x%02x after the restart", round, status);
+      if (status & MDP_WB_STATUS_BUSY) log().error("round %d: write-back still busy 4,000 cycles after the restart", round);
+    }
+
     // The port restarts and shows exact frames; the other port and the captures go on
     FULL_REQUIRE(bench.run_frames(port, 3));
     FULL_REQUIRE(bench.run_frames(other, 1));
@@ -663,7 +681,10 @@ TOP_TEST(reset_port_full) {
                   bench.mon.frozen(port) - frozen[size_t(port)]);
     if (bench.mon.frozen(other) != frozen[size_t(other)])
       log().error("round %d: port %d, never reset, started a new freeze run", round, other);
-    if (bench.wb_skips() != skips || bench.wb_frames_abandoned() != abandoned)
+    if (source == port)
+      log().info("round %d: %" PRIu64 " frame starts skipped and %" PRIu64 " captures abandoned across the reset", round,
+                 bench.wb_skips() - skips, bench.wb_frames_abandoned() - abandoned);
+    else if (bench.wb_skips() != skips || bench.wb_frames_abandoned() != abandoned)
       log().error("round %d: captures of blender %d skipped %" PRIu64 " or abandoned %" PRIu64 " across the reset of port %d",
                   round, other, bench.wb_skips() - skips, bench.wb_frames_abandoned() - abandoned, port);
     bench.check_status();

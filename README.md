@@ -110,7 +110,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | `make coverage`, `make formal` | Not set up. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The checker does not limit `OUT_W` or a scaled source width to 3840. The harness does not predict write-back results under read errors, so no write-back test injects them. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
-| Use case 2 over the whole design | The 200 error seeds place video layers but not write-back, so write errors and write-back's checker rules are not mixed into them. Each domain's reset runs alone in mid-traffic with both video layers scaling, write-back writing and both monitors checking (`top_reset_core_full`, `top_reset_port0_full`, `top_reset_port1_full` and two variants with slow port clocks), on progressive outputs only, and no test resets a port while write-back captures that port's blender. |
+| Use case 2 over the whole design | The 200 error seeds place video layers but not write-back, so write errors and write-back's checker rules are not mixed into them. Each domain's reset runs alone in mid-traffic with both video layers scaling, write-back writing and both monitors checking (`top_reset_core_full`, `top_reset_port0_full`, `top_reset_port1_full` and four variants), on progressive outputs only. The specification does not say whether a commit-line event still crossing to the core survives a port reset, nor whether the blender of a port in reset goes on composing for write-back, so the harness accepts either outcome of the first and the tests reset a port with its own blender captured only before the blender can have composed the whole frame. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
