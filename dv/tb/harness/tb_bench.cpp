@@ -225,6 +225,7 @@ bool Bench::run_to_line(int port, int frame_line, uint64_t max_cycles) {
 
 void Bench::core_pre_edge() {
   dut_->sample_core(out_);
+  if (on_core_edge) on_core_edge();
 
   // Nothing may be accepted or issued in reset
   bool busy = out_.pready || out_.rready || out_.bready || out_.arvalid || out_.awvalid || out_.wvalid;
@@ -284,6 +285,7 @@ void Bench::core_post_edge() {
     wb_reset();
     // A settings transfer cut by the reset may or may not reach the port
     for (int port = 0; port < kPorts; ++port) sink[port]->make_load_optional();
+    if (on_core_reset) on_core_reset();
   } else if (!core_reset_driven_ && core_reset_active_) {
     core_reset_active_ = false;
     core_release_cycle_ = cycle_;
@@ -325,6 +327,7 @@ void Bench::port_post_edge(int port) {
       if (current_[layer].valid && current_[layer].owner == port) current_[layer].excused = true;
       if (pending_[layer].valid && pending_[layer].owner == port) pending_[layer].excused = true;
     }
+    port_reset_frames(port);
   } else if (!sampled_low && port_reset_active_[port]) {
     port_reset_active_[port] = false;
     log().info("port %d reset released", port);
@@ -335,6 +338,7 @@ void Bench::port_post_edge(int port) {
 
   PortOut pins;
   dut_->sample_port(port, pins);
+  if (on_port_edge) on_port_edge(port, pins, sampled_low);
   if (port_ever_reset_[port]) sink[port]->on_pair(pins, now_ps_);
 
   if (port_reset_left_[port] > 0) {
@@ -801,6 +805,7 @@ void Bench::place_start(int port, uint64_t time_ps) {
   }
 
   // Reads of the frame follow its start
+  restart_frames(port, start.serial, event_cycle);
   for (auto& expect : expects_[port]) {
     if (expect->serial == start.serial) expect->start_cycle = event_cycle;
   }
@@ -828,6 +833,73 @@ void Bench::place_start(int port, uint64_t time_ps) {
     }
   }
   irq_event(6 + port, event_cycle, kCommitIrqLatency, true);
+
+  // Write-back takes this frame start like any other of its source
+  wb_source_start(port, event_cycle, slack);
+}
+
+// A commit-line event still crossing to the core when its port is reset may
+// be lost with the crossing. Its frame start and count become uncertain, and
+// a frame it started keeps fetching until the next frame start.
+void Bench::port_reset_frames(int port) {
+  uint64_t window = port_to_core(port, kEventPortClocks + kStartMarginPort) + kEventCoreClocks + kStartMarginCore;
+  uint64_t earliest = UINT64_MAX;
+  for (auto& event : frame_events_[port]) {
+    if (!event.certain || event.cycle + window < cycle_) continue;
+    event.certain = false;
+    earliest = std::min(earliest, event.cycle);
+  }
+  if (earliest != UINT64_MAX) {
+    IrqBit& bit = irq_[size_t(6 + port)];
+    if (bit.certain_at >= earliest) {
+      bit.certain_at = UINT64_MAX;
+      bit.possible = true;
+    }
+    log().info("port %d reset %" PRIu64 " cycles after a commit-line event, which may not reach the core", port,
+               cycle_ - earliest);
+  }
+  for (int layer = 0; layer < 4; ++layer) {
+    FetchSeq& started = pending_[layer];
+    if (!started.valid || started.owner != port) continue;
+    started.before_reset = true;
+    if (current_[layer].valid) {
+      history_[layer].push_back(current_[layer]);
+      if (history_[layer].size() > 4) history_[layer].pop_front();
+    }
+    current_[layer] = started;
+    pending_[layer] = FetchSeq();
+  }
+}
+
+// At the first commit-line event after a port reset: a frame started just
+// before the reset that read nothing before this event never started, so the
+// reads taken for it belong to the new frame, whose plan is the same
+void Bench::restart_frames(int port, uint64_t serial, uint64_t event_cycle) {
+  for (int layer = 0; layer < 4; ++layer) {
+    FetchSeq& old = current_[layer];
+    FetchSeq& next = pending_[layer];
+    if (!old.valid || old.owner != port || !old.before_reset) continue;
+    old.before_reset = false;
+    if (old.read_any && old.first_read_cycle + 2 < event_cycle) continue;
+    if (!next.valid || next.serial != serial || next.read_any) continue;
+    bool same = true;
+    for (int p = 0; p < 2; ++p) {
+      const auto& a = old.plan.plane[p].bursts;
+      const auto& b = next.plan.plane[p].bursts;
+      same &= a.size() == b.size() && (a.empty() || (a[0].addr == b[0].addr && a.back().addr == b.back().addr));
+    }
+    if (!same) continue;
+    log().info("layer %d: frame %" PRIu64 " never started, its %zu bursts belong to frame %" PRIu64, layer, old.serial,
+               old.issued[0] + old.issued[1], next.serial);
+    next.issued = old.issued;
+    next.done = old.done;
+    next.read_any = old.read_any;
+    next.first_read_cycle = old.first_read_cycle;
+    history_[layer].push_back(old);
+    if (history_[layer].size() > 4) history_[layer].pop_front();
+    current_[layer] = next;
+    pending_[layer] = FetchSeq();
+  }
 }
 
 void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain) {
@@ -998,11 +1070,13 @@ void Bench::check_frame(int port, FrameExpect& expect, const mdp::Frame& frame, 
     }
   }
 
-  // Underflow pixels are known only in a frame that matched
+  // Underflow pixels are known only in a frame that matched. A frame cut by a
+  // core reset showed some of them while the core was in reset, so they bound
+  // UNDERFLOW_COUNT from above only and need not raise UNDERFLOW.
   if (ok) {
     underflow_total_[port] += uint64_t(underflow);
-    underflow_since_clear_[port] += uint64_t(underflow);
-    if (underflow > 0) irq_event(8 + port, cycle_, kIrqLatency, true);
+    (expect.tolerant ? underflow_unknown_ : underflow_since_clear_)[port] += uint64_t(underflow);
+    if (underflow > 0) irq_event(8 + port, cycle_, kIrqLatency, !expect.tolerant);
   } else {
     underflow_unknown_[port] += uint64_t(frame.width) * uint64_t(frame.height);
     irq_event(8 + port, cycle_, kIrqLatency, false);

@@ -76,6 +76,7 @@ struct FetchSeq {
   bool excused = false;  // may end in part, its output was reset
   bool read_any = false;
   uint64_t first_read_cycle = 0;
+  bool before_reset = false;  // started just before a reset of its port, which may have cut its event
   bool complete() const {
     return issued[0] == plan.plane[0].bursts.size() && issued[1] == plan.plane[1].bursts.size();
   }
@@ -219,6 +220,15 @@ class Bench : public SinkListener {
   std::function<void(int port, const FrameExpect&, const mdp::Frame&)> on_frame;
   // Called after the edge that ends a reset: domain 0 core, 1 and 2 the ports
   std::function<void(int domain)> on_release;
+  // Called at the first edge of a core reset, after the bus models were reset
+  std::function<void()> on_core_reset;
+  // Called at every core edge, before it is applied, with the levels it samples
+  std::function<void()> on_core_edge;
+  // Called after every edge of a port clock with the port's new levels
+  std::function<void(int port, const PortOut& pins, bool reset_sampled)> on_port_edge;
+  // Levels at the core edge of on_core_edge: the design's outputs and the bench's drive
+  const CoreOut& core_out() const { return out_; }
+  const CoreIn& core_in() const { return in_; }
 
   // Core cycle of the next commit point of a running port, or -1
   int64_t predicted_commit_cycle(int port) const;
@@ -282,6 +292,8 @@ class Bench : public SinkListener {
   void frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain = true);
   void arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, uint64_t core_clocks);
   void place_start(int port, uint64_t time_ps);
+  void port_reset_frames(int port);
+  void restart_frames(int port, uint64_t serial, uint64_t event_cycle);
   uint64_t port_to_core(int port, uint64_t port_clocks) const;
   void mon_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg);
   void check_frame(int port, FrameExpect& expect, const mdp::Frame& frame, const mdp::PortCfg& cfg);
