@@ -220,9 +220,8 @@ Port reset
 During a reset of port k and until it has received settings, the port is idle: ``o_vp_hsync``,
 ``o_vp_vsync``, ``o_vp_de``, ``o_vp_field`` and ``o_vp_data`` are all 0, and no commit line or field
 start is sent to the core. The core discards every pixel composed for output k while the port is
-held, and with no frame start blender k stops composing once its output buffer is full. A write-back
-capture of blender k that is still receiving pixels therefore stalls until the port restarts, and the
-first frame start of output k after the restart cuts it (``WB_SKIP``). When the port leaves reset, the core sends the output's active settings again, provided the active
+held. A write-back capture of blender k that is still receiving pixels when the reset begins can stall
+until the port restarts. The first frame start of output k after the restart then cuts it (``WB_SKIP``). When the port leaves reset, the core sends the output's active settings again, provided the active
 bank of output k is enabled. An idle port that receives enabled settings starts its timing at the start
 of frame line ``COMMIT_LINE`` of those settings, so the first event it sends is a commit line.
 
