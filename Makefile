@@ -20,7 +20,7 @@ JOBS ?=
 TESTS ?=
 RUNNER_ARGS := $(if $(JOBS),-j $(JOBS)) $(TESTS)
 
-.PHONY: all lint elab harness test ci model mutants synth pnr clean
+.PHONY: all lint elab formal harness test ci model mutants synth pnr clean
 
 all: ci
 
@@ -53,6 +53,12 @@ elab:
 	  ELAB_ASAP7=1 dv/scripts/elab.sh $$top || status=1; \
 	done; \
 	exit $$status
+
+# SymbiYosys proofs of dv/formal, or only PROOF
+PROOF ?=
+
+formal:
+	@python3 dv/formal/run.py $(PROOF)
 
 # Build the top-level testbench once, on every core, before the tests share it
 harness:
@@ -89,4 +95,4 @@ pnr:
 	@exit 1
 
 clean:
-	rm -rf build/lint build/elab build/unit build/logs build/mutants
+	rm -rf build/lint build/elab build/unit build/logs build/mutants build/formal

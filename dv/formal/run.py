@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Formal proofs."""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+PROOFS = ROOT / "dv" / "formal"
+BUILD = ROOT / "build" / "formal"
+
+
+def tasks_of(proof):
+    """Return the task names of an sby file, or [None] when it has none."""
+    tasks = []
+    section = None
+    for line in proof.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        heading = re.fullmatch(r"\[(\w+)\]", line)
+        if heading:
+            section = heading.group(1)
+            continue
+        if section == "tasks":
+            names = line.split(":", 1)[0].split()
+            tasks.extend(name for name in names if name not in tasks)
+    return tasks or [None]
+
+
+def prove(name, timeout):
+    """Run one proof; return a list of (task, result) pairs."""
+    proof = PROOFS / f"{name}.sby"
+    if not proof.is_file():
+        return [(None, f"no proof {proof.relative_to(ROOT)}")]
+    tasks = tasks_of(proof)
+
+    # Clear earlier runs
+    for task in tasks:
+        folder = BUILD / (name if task is None else f"{name}_{task}")
+        if folder.exists():
+            shutil.rmtree(folder)
+
+    # Run sby from the build folder, all tasks at once
+    log_path = BUILD / f"{name}.log"
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen(
+            ["sby", "-f", "--prefix", name, os.path.relpath(proof, BUILD)],
+            cwd=BUILD, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+            start_new_session=True)
+        try:
+            proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return [(task, f"time-out after {timeout} s") for task in tasks]
+
+    # Every task must report PASS in its own status file
+    results = []
+    for task in tasks:
+        folder = BUILD / (name if task is None else f"{name}_{task}")
+        status = folder / "status"
+        word = status.read_text().split()[0] if status.is_file() and status.read_text().strip() else "ERROR"
+        if word == "PASS":
+            results.append((task, "PASS"))
+        else:
+            results.append((task, f"{word}, see {log_path.relative_to(ROOT)}"))
+    if proc.returncode != 0 and all(result == "PASS" for _, result in results):
+        results.append((None, f"sby exit code {proc.returncode}, see {log_path.relative_to(ROOT)}"))
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs of dv/formal.")
+    parser.add_argument("names", nargs="*", help="proofs to run (default: every dv/formal/*.sby)")
+    parser.add_argument("--timeout", type=int, default=300, help="seconds per proof")
+    args = parser.parse_args()
+
+    names = args.names or sorted(path.stem for path in PROOFS.glob("*.sby"))
+    if not names:
+        print("formal: no proof found")
+        return 1
+    if shutil.which("sby") is None:
+        print("formal: sby not found")
+        return 1
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    failed = 0
+    total = 0
+    for name in names:
+        print(f"formal: {name} running", flush=True)
+        start = time.monotonic()
+        results = prove(name, args.timeout)
+        seconds = time.monotonic() - start
+        for task, result in results:
+            label = name if task is None else f"{name} {task}"
+            print(f"formal: {label} {result}", flush=True)
+            total += 1
+            failed += result != "PASS"
+        print(f"formal: {name} took {seconds:.0f} s", flush=True)
+    print(f"formal: {total - failed} proved, {failed} not proved")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
