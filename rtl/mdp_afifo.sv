@@ -180,4 +180,54 @@ module mdp_afifo #(
       o_rd_data
   ));
 
+`ifndef SYNTHESIS
+  // Follow one word at a time from its write to its read
+  // The tracking flag is a pair of toggles, one per side. The checks read the
+  // other side's pointer directly, which only simulation can do.
+  logic             track_set_r;
+  logic             track_done_r;
+  logic [PTR_W-1:0] track_ptr_r;
+  logic [WIDTH-1:0] track_data_r;
+  logic             tracking;
+  logic [PTR_W-1:0] words;
+
+  assign tracking = track_set_r != track_done_r;
+  assign words = wr_bin_r - rd_bin_r;
+
+  always_ff @(posedge i_wr_clk) begin
+    if (!wr_xrst_n) begin
+      track_set_r <= track_done_r;
+    end else if (wr_push && !tracking) begin
+      track_set_r  <= !track_set_r;
+      track_ptr_r  <= wr_bin_r;
+      track_data_r <= i_wr_data;
+    end
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    if (!rd_xrst_n) begin
+      track_done_r <= track_set_r;
+    end else if (rd_pop && tracking && rd_bin_r == track_ptr_r) begin
+      track_done_r <= track_set_r;
+    end
+  end
+
+  afifo_word_in_order :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_xrst_n || !wr_xrst_n)
+      rd_pop && tracking && rd_bin_r == track_ptr_r |-> o_rd_data == track_data_r);
+
+  afifo_word_kept :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_xrst_n || !wr_xrst_n)
+      tracking |-> PTR_W'(track_ptr_r - rd_bin_r) < words);
+
+  // Flags against both pointers
+  afifo_read_not_empty :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_xrst_n || !wr_xrst_n)
+      o_rd_valid |-> words != '0 && words <= FULL_LEVEL);
+
+  afifo_write_not_full :
+  assert property (@(posedge i_wr_clk) disable iff (!rd_xrst_n || !wr_xrst_n)
+      o_wr_ready |-> words < FULL_LEVEL);
+`endif
+
 endmodule

@@ -77,4 +77,45 @@ module mdp_fifo #(
       o_data
   ));
 
+`ifndef SYNTHESIS
+  // Follow one word at a time through the queue
+  logic [LEVEL_W-1:0] words_r;
+  logic               track_r;
+  logic [LEVEL_W-1:0] track_ahead_r;
+  logic [  WIDTH-1:0] track_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      words_r <= '0;
+      track_r <= 1'b0;
+    end else begin
+      words_r <= words_r + LEVEL_W'(push) - LEVEL_W'(pop);
+      if (!track_r) begin
+        if (push) begin
+          track_r       <= 1'b1;
+          track_ahead_r <= words_r - LEVEL_W'(pop);
+          track_data_r  <= i_data;
+        end
+      end else if (pop) begin
+        if (track_ahead_r == '0) begin
+          track_r <= 1'b0;
+        end else begin
+          track_ahead_r <= track_ahead_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  fifo_flags_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid == (words_r != '0) && o_ready == (words_r != FULL_LEVEL) && o_level == words_r);
+
+  fifo_word_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r |-> track_ahead_r < words_r);
+
+  fifo_word_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_r && pop && track_ahead_r == '0 |-> o_data == track_data_r);
+`endif
+
 endmodule

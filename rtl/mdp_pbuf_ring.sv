@@ -138,4 +138,11 @@ module mdp_pbuf_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_flush |-> (32'(i_grant) <= 32'(level_r)));
 
+  pointers_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      size_r != '0 |-> wr_r < size_r && rd_r < size_r);
+
+  level_within_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= used_r && used_r <= size_r);
+
 endmodule

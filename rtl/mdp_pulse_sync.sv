@@ -77,4 +77,46 @@ module mdp_pulse_sync (
   dst_pulse_single :
   assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) o_dst_pulse |=> !o_dst_pulse);
 
+`ifndef SYNTHESIS
+  // Time the request at the destination and remember that it was seen
+  // The source request is read directly in the destination domain, which
+  // only simulation can do.
+  logic [1:0] dst_wait_r;
+  logic       dst_asked_r;
+  logic       src_sent_r;
+
+  always_ff @(posedge i_dst_clk) begin
+    if (!dst_xrst_n || dst_req_seen_r || !src_req_r) begin
+      dst_wait_r <= '0;
+    end else if (dst_wait_r != 2'd3) begin
+      dst_wait_r <= dst_wait_r + 1'b1;
+    end
+    if (!dst_xrst_n || o_dst_pulse) begin
+      dst_asked_r <= 1'b0;
+    end else if (src_req_r) begin
+      dst_asked_r <= 1'b1;
+    end
+  end
+
+  // Remember a sent pulse until the source sees it delivered
+  always_ff @(posedge i_src_clk) begin
+    if (!src_xrst_n || src_ack) begin
+      src_sent_r <= 1'b0;
+    end else if (i_src_pulse && !o_src_busy) begin
+      src_sent_r <= 1'b1;
+    end
+  end
+
+  dst_pulse_in_time :
+  assert property (@(posedge i_dst_clk) disable iff (!dst_xrst_n)
+      dst_wait_r == 2'd2 |-> o_dst_pulse);
+
+  dst_pulse_was_sent :
+  assert property (@(posedge i_dst_clk) disable iff (!dst_xrst_n) o_dst_pulse |-> dst_asked_r);
+
+  src_previous_delivered :
+  assert property (@(posedge i_src_clk) disable iff (!src_xrst_n)
+      i_src_pulse && !o_src_busy |-> !src_sent_r);
+`endif
+
 endmodule

@@ -200,6 +200,34 @@ module mdp_wb_axi
   // A counted response only for a burst whose data has gone
   // A response with no write outstanding is ignored, so it is not checked.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_count_r < w_bursts_r);
+
+  // At most 64 writes from the AW handshake to the response, counting the
+  // one presented
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_bursts_r - b_count_r + TALLY_W'(o_awvalid) <= TALLY_W'(WB_MAX_WRITES));
+
+  // Words are released exactly at the AW handshake, with the burst's length
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release == aw_done && (!o_release || o_release_len == WB_BEAT_INDEX_W'(o_awlen)));
+
+  // A response counts only while a write is past its AW handshake
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_count_r < aw_bursts_r);
+
+  // No W during the idle gap after a last beat
+  logic [15:0] gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r <= '0;
+    end else if (w_done && o_wlast) begin
+      gap_r <= i_idle_cycles;
+    end else if (gap_r != '0) begin
+      gap_r <= gap_r - 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wvalid == (i_word_valid && gap_r == '0) && o_word_ready == (i_wready && gap_r == '0));
 `endif
 
 endmodule

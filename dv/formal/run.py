@@ -35,11 +35,16 @@ def tasks_of(proof):
 
 
 def prove(name, timeout):
-    """Run one proof; return a list of (task, result) pairs."""
+    """Run one proof, or one task of it as NAME:TASK; return a list of (task, result) pairs."""
+    name, _, only = name.partition(":")
     proof = PROOFS / f"{name}.sby"
     if not proof.is_file():
         return [(None, f"no proof {proof.relative_to(ROOT)}")]
     tasks = tasks_of(proof)
+    if only:
+        if only not in tasks:
+            return [(only, f"no task {only} in {proof.relative_to(ROOT)}")]
+        tasks = [only]
 
     # Clear earlier runs
     for task in tasks:
@@ -48,10 +53,10 @@ def prove(name, timeout):
             shutil.rmtree(folder)
 
     # Run sby from the build folder, all tasks at once
-    log_path = BUILD / f"{name}.log"
+    log_path = BUILD / (f"{name}_{only}.log" if only else f"{name}.log")
     with open(log_path, "w") as log:
         proc = subprocess.Popen(
-            ["sby", "-f", "--prefix", name, os.path.relpath(proof, BUILD)],
+            ["sby", "-f", "--prefix", name, os.path.relpath(proof, BUILD)] + ([only] if only else []),
             cwd=BUILD, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
             start_new_session=True)
         try:
@@ -78,7 +83,8 @@ def prove(name, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs of dv/formal.")
-    parser.add_argument("names", nargs="*", help="proofs to run (default: every dv/formal/*.sby)")
+    parser.add_argument("names", nargs="*",
+                        help="proofs to run, NAME or NAME:TASK (default: every dv/formal/*.sby)")
     parser.add_argument("--timeout", type=int, default=300, help="seconds per proof")
     args = parser.parse_args()
 

@@ -1,0 +1,157 @@
+// Pixel buffer ring pointers and levels
+
+module formal_pbuf_ring
+  import mdp_pkg::*;
+#(
+    localparam int unsigned ADDR_W = PBUF_WORD_AW,
+    localparam int unsigned FILL_W = $clog2(PBUF_WORDS + 1)
+) (
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input ring_cfg_t       i_cfg,
+    input logic            i_load,
+    input logic            i_flush,
+    input logic            i_active,
+    input logic      [2:0] i_reserve,
+    input logic            i_push,
+    input logic      [3:0] i_publish,
+    input logic      [1:0] i_grant,
+    input logic      [1:0] i_release
+);
+
+  localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;
+
+  logic [ADDR_W-1:0] o_write_addr;
+  logic [ADDR_W-1:0] o_read_addr0;
+  logic [ADDR_W-1:0] o_read_addr1;
+  logic [FILL_W-1:0] o_level;
+  logic [FILL_W-1:0] o_free;
+  logic              o_request;
+  logic              o_urgent;
+  logic              o_pending;
+
+  logic              started_r = 1'b0;
+  logic [ADDR_W-1:0] base_r;
+  logic [FILL_W-1:0] size_r;
+  logic [FILL_W-1:0] reserved_r;
+  logic [FILL_W-1:0] pushed_r;
+  logic [FILL_W-1:0] published_r;
+  logic [FILL_W-1:0] granted_r;
+  logic [FILL_W-1:0] released_r;
+  logic [       1:0] last_grant_r;
+  logic [FILL_W-1:0] write_offset_r;
+  logic [FILL_W-1:0] read_offset_r;
+  logic [FILL_W-1:0] read_next;
+  logic [FILL_W-1:0] read_second;
+
+  mdp_pbuf_ring u_ring (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (i_cfg),
+      .i_load      (i_load),
+      .i_flush     (i_flush),
+      .i_active    (i_active),
+      .i_reserve   (i_reserve),
+      .i_push      (i_push),
+      .i_publish   (i_publish),
+      .i_grant     (i_grant),
+      .i_release   (i_release),
+      .o_write_addr(o_write_addr),
+      .o_read_addr0(o_read_addr0),
+      .o_read_addr1(o_read_addr1),
+      .o_level     (o_level),
+      .o_free      (o_free),
+      .o_request   (o_request),
+      .o_urgent    (o_urgent),
+      .o_pending   (o_pending)
+  );
+
+  // Start in reset
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // Traffic as the buffer makes it: a ring is loaded only at a layer start,
+  // which also flushes it, with a ring that the checker accepts. Space is
+  // reserved within the free space, beats arrive for reserved words and are
+  // published after they arrive, grants stay within the data level and each
+  // grant is released in the next cycle.
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    if (i_load) begin
+      assume (i_flush && i_cfg.size != '0 && 32'(i_cfg.base) + 32'(i_cfg.size) <= PBUF_SEGS);
+    end
+    if (i_rst_n && !i_flush) begin
+      assume (32'(i_reserve) <= 32'(o_free) && i_reserve <= 3'd4);
+      assume (!i_push || pushed_r != reserved_r);
+      assume (32'(i_publish) <= 32'(pushed_r - published_r) && i_publish <= 4'd8);
+      assume (i_grant != 2'd3 && 32'(i_grant) <= 32'(published_r - granted_r));
+      assume (i_release == last_grant_r);
+    end
+  end
+
+  // Reference ring: words counted since the last flush, offsets from the base
+  assign read_next = (read_offset_r + FILL_W'(i_grant) >= size_r) ?
+      read_offset_r + FILL_W'(i_grant) - size_r : read_offset_r + FILL_W'(i_grant);
+  assign read_second = (read_offset_r + 1'b1 == size_r) ? '0 : read_offset_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      size_r <= '0;
+    end else if (i_load) begin
+      base_r <= ADDR_W'(i_cfg.base) * ADDR_W'(SEG_WORDS);
+      size_r <= FILL_W'(i_cfg.size) * FILL_W'(SEG_WORDS);
+    end
+    if (!i_rst_n || i_flush) begin
+      reserved_r     <= '0;
+      pushed_r       <= '0;
+      published_r    <= '0;
+      granted_r      <= '0;
+      released_r     <= '0;
+      last_grant_r   <= '0;
+      write_offset_r <= '0;
+      read_offset_r  <= '0;
+    end else begin
+      reserved_r   <= reserved_r + FILL_W'(i_reserve);
+      pushed_r     <= pushed_r + FILL_W'(i_push);
+      published_r  <= published_r + FILL_W'(i_publish);
+      granted_r    <= granted_r + FILL_W'(i_grant);
+      released_r   <= released_r + FILL_W'(i_release);
+      last_grant_r <= i_grant;
+      if (i_push) begin
+        write_offset_r <= (write_offset_r + 1'b1 == size_r) ? '0 : write_offset_r + 1'b1;
+      end
+      read_offset_r <= read_next;
+    end
+  end
+
+  // Levels within the ring
+  levels_in_ring :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r ||
+      (o_level <= size_r - o_free && o_free <= size_r));
+
+  levels_follow_traffic :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r ||
+      (o_level == published_r - granted_r && o_free == size_r - (reserved_r - released_r)));
+
+  // Each beat lands at the next word of its own ring, and reads follow
+  write_in_ring :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || size_r == '0 ||
+      o_write_addr == base_r + ADDR_W'(write_offset_r));
+
+  read_in_ring :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || size_r == '0 ||
+      (o_read_addr0 == base_r + ADDR_W'(read_offset_r) &&
+       o_read_addr1 == base_r + ADDR_W'(read_second)));
+
+  offsets_in_ring :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || size_r == '0 ||
+      (write_offset_r < size_r && read_offset_r < size_r));
+
+  // Unread words never exceed the ring, so a beat never lands on one
+  unread_within_ring :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || (pushed_r - released_r <= size_r));
+
+endmodule
