@@ -16,7 +16,13 @@ module formal_pbuf_ring
     input logic            i_push,
     input logic      [3:0] i_publish,
     input logic      [1:0] i_grant,
-    input logic      [1:0] i_release
+    input logic      [1:0] i_release,
+    // Ring state, tied to the ring's own registers by the proof script so
+    // that induction can relate it to the reference
+    input logic [ADDR_W-1:0] i_state_base,
+    input logic [FILL_W-1:0] i_state_size,
+    input logic [FILL_W-1:0] i_state_wr,
+    input logic [FILL_W-1:0] i_state_rd
 );
 
   localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;
@@ -43,6 +49,10 @@ module formal_pbuf_ring
   logic [FILL_W-1:0] read_offset_r;
   logic [FILL_W-1:0] read_next;
   logic [FILL_W-1:0] read_second;
+  logic [FILL_W-1:0] unpushed;
+  logic [FILL_W-1:0] unpublished;
+  logic [FILL_W-1:0] ungranted;
+  logic [FILL_W-1:0] unreleased;
 
   mdp_pbuf_ring u_ring (
       .i_clk       (i_clk),
@@ -71,6 +81,12 @@ module formal_pbuf_ring
     started_r <= 1'b1;
   end
 
+  // Words in each state since the last flush
+  assign unpushed    = reserved_r - pushed_r;
+  assign unpublished = pushed_r - published_r;
+  assign ungranted   = published_r - granted_r;
+  assign unreleased  = granted_r - released_r;
+
   // Traffic as the buffer makes it: a ring is loaded only at a layer start,
   // which also flushes it, with a ring that the checker accepts. Space is
   // reserved within the free space, beats arrive for reserved words and are
@@ -85,9 +101,9 @@ module formal_pbuf_ring
     end
     if (i_rst_n && !i_flush) begin
       assume (32'(i_reserve) <= 32'(o_free) && i_reserve <= 3'd4);
-      assume (!i_push || pushed_r != reserved_r);
-      assume (32'(i_publish) <= 32'(pushed_r - published_r) && i_publish <= 4'd8);
-      assume (i_grant != 2'd3 && 32'(i_grant) <= 32'(published_r - granted_r));
+      assume (!i_push || unpushed != '0);
+      assume (32'(i_publish) <= 32'(unpublished) && i_publish <= 4'd8);
+      assume (i_grant != 2'd3 && 32'(i_grant) <= 32'(ungranted));
       assume (i_release == last_grant_r);
     end
   end
@@ -99,6 +115,7 @@ module formal_pbuf_ring
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      base_r <= '0;
       size_r <= '0;
     end else if (i_load) begin
       base_r <= ADDR_W'(i_cfg.base) * ADDR_W'(SEG_WORDS);
@@ -127,6 +144,19 @@ module formal_pbuf_ring
     end
   end
 
+  // Reference and ring state agree, and the reference stays consistent
+  state_matches :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r ||
+      (i_state_size == size_r && (size_r == '0 || (i_state_base == base_r &&
+       i_state_wr == write_offset_r && i_state_rd == read_offset_r))));
+
+  reference_consistent :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r ||
+      (32'(size_r) % SEG_WORDS == 0 && 32'(base_r) % SEG_WORDS == 0 &&
+       32'(base_r) + 32'(size_r) <= PBUF_WORDS && 32'(unreleased) == 32'(last_grant_r) &&
+       last_grant_r != 2'd3 && 32'(unpushed) + 32'(unpublished) + 32'(ungranted) +
+       32'(unreleased) <= 32'(size_r)));
+
   // Levels within the ring
   levels_in_ring :
   assert property (@(posedge i_clk) !i_rst_n || !started_r ||
@@ -134,7 +164,7 @@ module formal_pbuf_ring
 
   levels_follow_traffic :
   assert property (@(posedge i_clk) !i_rst_n || !started_r ||
-      (o_level == published_r - granted_r && o_free == size_r - (reserved_r - released_r)));
+      (o_level == ungranted && o_free == size_r - (reserved_r - released_r)));
 
   // Each beat lands at the next word of its own ring, and reads follow
   write_in_ring :

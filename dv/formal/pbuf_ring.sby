@@ -2,15 +2,20 @@
 
 [options]
 mode prove
-
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --ignore-assertions mdp_pkg.sv mdp_pbuf_ring.sv --top mdp_pbuf_ring
 read_slang mdp_pkg.sv formal_pbuf_ring.sv --top formal_pbuf_ring
 prep -flatten -top formal_pbuf_ring
+delete -port w:i_state_*
+connect -set i_state_base u_ring.base_r
+connect -set i_state_size u_ring.size_r
+connect -set i_state_wr u_ring.wr_r
+connect -set i_state_rd u_ring.rd_r
 
 [files]
 ../../rtl/mdp_pkg.sv
