@@ -152,4 +152,89 @@ module mdp_pbuf_stage
   take_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_head_valid);
 
+`ifndef SYNTHESIS
+  // Follow one beat at a time, known by its plane, address and data
+  // A beat is followed only while no older beat of its plane is staged and
+  // its plane is not flushed, since a refetch after a flush can repeat an
+  // address and its data.
+  logic                     track_r;
+  logic [      PLANE_W-1:0] track_plane_r;
+  logic [ PBUF_WORD_AW-1:0] track_addr_r;
+  logic                     track_publish_r;
+  logic [              2:0] track_burst_r;
+  logic [   AXI_DATA_W-1:0] track_data_r;
+  logic [STAGE_COUNT_W-1:0] track_ahead_r;
+  logic [STAGE_COUNT_W-1:0] track_takes_r;
+  logic                     head_tracked;
+  logic                     pair_tracked;
+  logic                     head_same;
+  logic                     pair_same;
+  logic [STAGE_COUNT_W-1:0] same_staged;
+
+  assign head_tracked = i_take && meta_r[0].plane == track_plane_r &&
+      meta_r[0].addr == track_addr_r && data_r[0] == track_data_r;
+  assign pair_tracked = i_take && pair_found && o_pair_plane == track_plane_r &&
+      o_pair_addr == track_addr_r && o_pair_data == track_data_r;
+  assign head_same = i_take && !head_tracked && meta_r[0].plane == track_plane_r;
+  assign pair_same = i_take && pair_found && !pair_tracked && o_pair_plane == track_plane_r;
+
+  always_comb begin
+    same_staged = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (STAGE_COUNT_W'(i) < count_r && meta_r[i].plane == i_plane) begin
+        same_staged = same_staged + 1'b1;
+      end
+    end
+    if (i_take && meta_r[0].plane == i_plane) begin
+      same_staged = same_staged - 1'b1;
+    end
+    if (i_take && pair_found && o_pair_plane == i_plane) begin
+      same_staged = same_staged - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r <= 1'b0;
+    end else if (track_r) begin
+      if (head_tracked || pair_tracked || flushed(track_plane_r)) begin
+        track_r <= 1'b0;
+      end
+      if (i_take) begin
+        track_takes_r <= track_takes_r + 1'b1;
+      end
+      track_ahead_r <= track_ahead_r - STAGE_COUNT_W'(head_same) - STAGE_COUNT_W'(pair_same);
+    end else if (i_push && same_staged == '0 && !flushed(i_plane)) begin
+      track_r <= 1'b1;
+      track_plane_r <= i_plane;
+      track_addr_r <= i_addr;
+      track_publish_r <= i_publish;
+      track_burst_r <= i_burst;
+      track_data_r <= i_data;
+      track_ahead_r <= '0;
+      track_takes_r <= '0;
+    end
+  end
+
+  stage_tracked_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_r && head_tracked |-> o_head_publish == track_publish_r &&
+      o_head_burst == track_burst_r && o_head_live);
+
+  stage_tracked_pair_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_r && pair_tracked |-> o_pair_publish == track_publish_r &&
+      o_pair_burst == track_burst_r && o_pair_live);
+
+  stage_tracked_in_plane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_r |-> (!head_tracked || track_ahead_r == '0) &&
+      (!pair_tracked || track_ahead_r == STAGE_COUNT_W'(head_same)) &&
+      (head_tracked || pair_tracked ||
+       track_ahead_r >= STAGE_COUNT_W'(head_same) + STAGE_COUNT_W'(pair_same)));
+
+  stage_tracked_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r |-> 32'(track_takes_r) < DEPTH);
+`endif
+
 endmodule

@@ -9,6 +9,7 @@ import signal
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -55,8 +56,9 @@ def prove(name, timeout):
     # Run sby from the build folder, all tasks at once
     log_path = BUILD / (f"{name}_{only}.log" if only else f"{name}.log")
     with open(log_path, "w") as log:
+        command = ["sby", "-f", "-j", "1", "--prefix", name, os.path.relpath(proof, BUILD)]
         proc = subprocess.Popen(
-            ["sby", "-f", "--prefix", name, os.path.relpath(proof, BUILD)] + ([only] if only else []),
+            command + ([only] if only else []),
             cwd=BUILD, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
             start_new_session=True)
         try:
@@ -85,7 +87,8 @@ def main():
     parser = argparse.ArgumentParser(description="Run the SymbiYosys proofs of dv/formal.")
     parser.add_argument("names", nargs="*",
                         help="proofs to run, NAME or NAME:TASK (default: every dv/formal/*.sby)")
-    parser.add_argument("--timeout", type=int, default=300, help="seconds per proof")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="proofs run at once")
+    parser.add_argument("--timeout", type=int, default=400, help="seconds per proof")
     args = parser.parse_args()
 
     names = args.names or sorted(path.stem for path in PROOFS.glob("*.sby"))
@@ -97,19 +100,21 @@ def main():
         return 1
     BUILD.mkdir(parents=True, exist_ok=True)
 
-    failed = 0
-    total = 0
-    for name in names:
+    # Run the proofs, each sby on one core
+    def run(name):
         print(f"formal: {name} running", flush=True)
         start = time.monotonic()
         results = prove(name, args.timeout)
         seconds = time.monotonic() - start
         for task, result in results:
-            label = name if task is None else f"{name} {task}"
-            print(f"formal: {label} {result}", flush=True)
-            total += 1
-            failed += result != "PASS"
-        print(f"formal: {name} took {seconds:.0f} s", flush=True)
+            label = name if task is None or name.endswith(f":{task}") else f"{name} {task}"
+            print(f"formal: {label} {result} ({seconds:.0f} s)", flush=True)
+        return results
+
+    with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        outcomes = list(pool.map(run, names))
+    failed = sum(result != "PASS" for results in outcomes for _, result in results)
+    total = sum(len(results) for results in outcomes)
     print(f"formal: {total - failed} proved, {failed} not proved")
     return 1 if failed else 0
 
