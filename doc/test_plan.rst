@@ -63,6 +63,156 @@ moves a filter that reaches past the bottom edge instead of repeating the last c
 surfaces are given to ffmpeg with their last rows repeated, and only the surface's own rows are compared.
 The port's 10-bit values are rounded to 8 bits.
 
+Formal proofs
+=============
+
+The proofs in ``dv/formal`` cover what random simulation reaches least easily: order and exactly-once
+delivery through the FIFOs and the staging queue, exact flags, the clock crossings under every clock ratio
+and reset sequence, and the limits and handshakes of the write-back AXI master. Each proof reads the RTL
+with read_slang, as ``make elab`` does, together with a harness (``formal_<name>.sv``) that drives the
+unit's inputs freely within the stated assumptions. The harness states each property as an immediate
+assertion or as a clocked ``assert property`` of one expression, since Yosys takes no other form. The same
+properties are written as concurrent assertions at the end of each module, so every Verilator test checks
+them as well.
+
+You run every proof with ``make formal``, one proof with ``make formal PROOF=afifo`` and one task of it
+with ``make formal PROOF=afifo:first_reset``. Two proofs run at once, each task on one core. A run goes to
+``build/formal/<name>_<task>``, and ``make formal`` fails when a proof fails, ends with an error, is left
+undecided or runs past 400 seconds. The test list runs every task, with one entry per task for the
+proofs that have a failing task.
+
+Data are checked without a scoreboard. The harness lets the solver tag any one word, counts the words
+ahead of it and checks that it leaves in its turn with its own value. Since the units never look at the
+data, one tagged word of free value covers every word (the staging queue carries the tag in one data bit).
+The two-clock proofs run in the multiclock mode of SymbiYosys, where each clock is a free input, so every
+clock ratio and phase is covered. Their harnesses sample each domain at its rising edges on a global clock,
+and two of them read the crossing's own hold signals (``wr_xrst_n``, ``src_xrst_n`` and so on), which the
+proof script ties to harness inputs after flattening. The ring proof reads the ring's pointers in the same
+way, so that induction can relate them to its reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module and size
+     - Property
+     - Engine
+     - Depth
+     - Run time
+     - Result
+   * - ``fifo``, tasks ``depth3`` and ``depth4``
+     - ``mdp_fifo``, WIDTH 4, DEPTH 3 and 4
+     - ``o_valid``, ``o_ready`` and ``o_level`` follow the count of accepted words, so no word is taken
+       when full or given when empty; the tagged word stays queued and leaves in its turn with its value
+     - abc pdr
+     - full
+     - 1 s each
+     - proved
+   * - ``afifo``, task ``first_reset``
+     - ``mdp_afifo``, WIDTH 1, DEPTH 4, reset of both sides at the start
+     - never more than DEPTH words; ``o_rd_valid`` only with a word and ``o_wr_ready`` only with room; both
+       flags and levels exact once the other side's pointer has been still for three edges of the
+       receiving clock; the tagged word in order
+     - abc pdr
+     - full
+     - 154 s
+     - proved
+   * - ``afifo``, task ``any_reset``
+     - as above, resets of either side at any time
+     - the same except the exact flags, checked once both sides have run since the last hold of either
+     - abc pdr
+     - counterexample at step 41
+     - 3 s
+     - fails (known failure)
+   * - ``pulse_sync``, task ``first_reset``
+     - ``mdp_pulse_sync``, reset of both sides at the start
+     - a destination pulse only for a source pulse; every pulse delivered exactly once, by the third
+       destination edge after the source edge that took it; a new pulse taken only after delivery
+     - abc pdr
+     - full
+     - 4 s
+     - proved
+   * - ``pulse_sync``, task ``any_reset``
+     - as above, resets of either side at any time
+     - no pulse without a pulse that may still arrive; a pulse taken with nothing pending and no hold of
+       either side until delivery is delivered once, within the same bound
+     - abc pdr
+     - counterexample at step 38
+     - 1 s
+     - fails (known failure)
+   * - ``reset_sync``, task ``reset_seen``
+     - ``mdp_reset_sync``
+     - a reset of either domain holds the other side by its third edge, and its own side is not released
+       before that hold
+     - abc pdr
+     - full
+     - 1 s
+     - proved
+   * - ``reset_sync``, task ``hold_shared``
+     - ``mdp_reset_sync``
+     - every hold of a side that follows a release is followed by a hold of the other side before the
+       first side is released again
+     - abc pdr
+     - counterexample at step 32
+     - 1 s
+     - fails (known failure)
+   * - ``pbuf_ring``
+     - ``mdp_pbuf_ring``, package sizes
+     - data level and free space within the ring; beats written at consecutive words of their own ring
+       from its base, reads likewise; unread words never more than the ring holds
+     - smtbmc yices, k-induction
+     - full
+     - 65 s
+     - proved
+   * - ``pbuf_stage``, tasks ``depth3`` and ``depth4``
+     - ``mdp_pbuf_stage``, DEPTH 3 and 4
+     - the count follows pushes and takes; the tagged beat is written exactly once, with its plane,
+       address, publish flag and burst, marked dead if its plane was flushed, after every older beat of
+       its plane and within DEPTH takes
+     - abc pdr
+     - full
+     - 12 s and 30 s
+     - proved
+   * - ``wb_axi``, task ``legal_slave``
+     - ``mdp_wb_axi``
+     - ``AWVALID``, ``WVALID`` and ``BREADY`` low in reset; at most 64 writes from the AW handshake to the
+       response, counting the AW presented; AW and W held while stalled; AW carries the burst taken, one
+       at a time, and its words are released at the AW handshake with its ``AWLEN``; fixed AW fields;
+       no W during the idle gap; ``o_error`` only for a counted error response
+     - abc pdr
+     - full
+     - 27 s
+     - proved
+   * - ``wb_axi``, task ``stray_response``
+     - ``mdp_wb_axi``, any B response
+     - a B response with no write past its AW handshake is ignored
+     - abc pdr
+     - counterexample at step 4
+     - 1 s
+     - fails (known failure)
+
+The harnesses assume what the neighbouring units guarantee, and those guarantees are checked by
+assertions in simulation. The ring proof assumes that a ring is loaded only with a flush and with a ring
+that the checker accepts, that reservations fit the free space, that beats arrive only for reserved words
+and are published after they arrive, that grants stay within the data level and that each grant is
+released in the next cycle. The staging queue proof assumes that the buffer takes only a staged beat and
+pushes only into room and never into a plane flushed in the same cycle. The write-back proof assumes that
+a word is held until it is taken and, in ``legal_slave``, that the slave responds only to writes past
+their AW handshake.
+
+The failing tasks are kept in the suite and listed as known failures. The whole set takes about 2.7
+minutes with ``make formal`` on two cores. In ``reset_sync:hold_shared``, resets
+of one domain a few cycles apart can leave one side held again after it was released while the other
+side runs on. In ``afifo:any_reset`` this lets the read side take a word that the write side has
+discarded, after which the two pointers disagree. In ``pulse_sync:any_reset`` it lets a stale acknowledge
+free a later request, so a pulse taken about ten clocks after the last reset is never delivered. In
+``wb_axi:stray_response`` a B response that arrives while the first AW waits for ``AWREADY`` is counted.
+
+``mdp_fetch`` and ``mdp_pbuf`` as a whole are not proved: the 4 KB and surface window rules, the
+128-read limit and one ID per layer are checked by their simulation assertions and the memory unit tests
+only. ``WLAST`` is passed through from the write FIFO, so it is checked by the simulation assertion of
+``mdp_wb_axi`` and not by the proof.
+
 Cases not reached yet
 =====================
 

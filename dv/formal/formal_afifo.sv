@@ -202,7 +202,8 @@ module formal_afifo #(
       assert (32'(wr_quiet_r) != SETTLE || pop || rd_hold || (o_wr_ready == (count != FULL_LEVEL) &&
           o_wr_level == count));
       tagged_word_kept : assert (!tracking_r || ahead_r < pushed_r - popped_r);
-      tagged_word_in_order : assert (!(tracking_r && pop && ahead_r == '0) || rd_data_r == tag_data_r);
+      tagged_word_in_order :
+      assert (!(tracking_r && pop && ahead_r == '0) || rd_data_r == tag_data_r);
     end
   end
 

@@ -6,23 +6,23 @@ module formal_pbuf_ring
     localparam int unsigned ADDR_W = PBUF_WORD_AW,
     localparam int unsigned FILL_W = $clog2(PBUF_WORDS + 1)
 ) (
-    input logic            i_clk,
-    input logic            i_rst_n,
-    input ring_cfg_t       i_cfg,
-    input logic            i_load,
-    input logic            i_flush,
-    input logic            i_active,
-    input logic      [2:0] i_reserve,
-    input logic            i_push,
-    input logic      [3:0] i_publish,
-    input logic      [1:0] i_grant,
-    input logic      [1:0] i_release,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input ring_cfg_t              i_cfg,
+    input logic                   i_load,
+    input logic                   i_flush,
+    input logic                   i_active,
+    input logic      [       2:0] i_reserve,
+    input logic                   i_push,
+    input logic      [       3:0] i_publish,
+    input logic      [       1:0] i_grant,
+    input logic      [       1:0] i_release,
     // Ring state, tied to the ring's own registers by the proof script so
     // that induction can relate it to the reference
-    input logic [ADDR_W-1:0] i_state_base,
-    input logic [FILL_W-1:0] i_state_size,
-    input logic [FILL_W-1:0] i_state_wr,
-    input logic [FILL_W-1:0] i_state_rd
+    input logic      [ADDR_W-1:0] i_state_base,
+    input logic      [FILL_W-1:0] i_state_size,
+    input logic      [FILL_W-1:0] i_state_wr,
+    input logic      [FILL_W-1:0] i_state_rd
 );
 
   localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;

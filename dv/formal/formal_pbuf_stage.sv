@@ -122,23 +122,28 @@ module formal_pbuf_stage
   // Follow the tagged beat and the beats of its plane staged before it
   assign head_tagged = i_take && o_head_data[0];
   assign pair_tagged = i_take && o_pair_valid && o_pair_data[0];
-  assign head_same = i_take && !o_head_data[0] && o_head_plane == tag_plane_r;
-  assign pair_same = i_take && o_pair_valid && !o_pair_data[0] && o_pair_plane == tag_plane_r;
+  assign head_same   = i_take && !o_head_data[0] && o_head_plane == tag_plane_r;
+  assign pair_same   = i_take && o_pair_valid && !o_pair_data[0] && o_pair_plane == tag_plane_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tracking_r <= 1'b0;
       taken_r    <= 1'b0;
     end else if (tag_push) begin
-      tracking_r    <= 1'b1;
-      flushed_r     <= 1'b0;
-      tag_plane_r   <= i_plane;
-      tag_addr_r    <= i_addr;
+      tracking_r <= 1'b1;
+      flushed_r <= 1'b0;
+      tag_plane_r <= i_plane;
+      tag_addr_r <= i_addr;
       tag_publish_r <= i_publish;
-      tag_burst_r   <= i_burst;
-      takes_r       <= '0;
-      ahead_r       <= same_plane_staged(i_plane) - COUNT_W'(head_same_as(i_plane)) -
-          COUNT_W'(pair_same_as(i_plane));
+      tag_burst_r <= i_burst;
+      takes_r <= '0;
+      ahead_r <= same_plane_staged(
+          i_plane
+      ) - COUNT_W'(head_same_as(
+          i_plane
+      )) - COUNT_W'(pair_same_as(
+          i_plane
+      ));
     end else if (tracking_r) begin
       if (head_tagged || pair_tagged) begin
         tracking_r <= 1'b0;
@@ -211,7 +216,6 @@ module formal_pbuf_stage
 
   // Staged beats never pass the tagged one more than the depth allows
   tagged_in_time :
-  assert property (@(posedge i_clk) !i_rst_n || !started_r || !tracking_r ||
-      32'(takes_r) < DEPTH);
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || !tracking_r || 32'(takes_r) < DEPTH);
 
 endmodule

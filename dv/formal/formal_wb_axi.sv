@@ -6,61 +6,61 @@ module formal_wb_axi
 #(
     parameter bit STRAY_B = 1'b0
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input logic                       i_issue_en,
-    input logic      [          15:0] i_idle_cycles,
-    input logic      [ AXI_QOS_W-1:0] i_qos,
-    input logic                       i_burst_valid,
-    input wb_burst_t                  i_burst,
-    input logic                       i_word_valid,
-    input wb_word_t                   i_word,
-    input logic                       i_awready,
-    input logic                       i_wready,
-    input logic      [  AXI_ID_W-1:0] i_bid,
-    input logic      [           1:0] i_bresp,
-    input logic                       i_bvalid
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_issue_en,
+    input logic      [         15:0] i_idle_cycles,
+    input logic      [AXI_QOS_W-1:0] i_qos,
+    input logic                      i_burst_valid,
+    input wb_burst_t                 i_burst,
+    input logic                      i_word_valid,
+    input wb_word_t                  i_word,
+    input logic                      i_awready,
+    input logic                      i_wready,
+    input logic      [ AXI_ID_W-1:0] i_bid,
+    input logic      [          1:0] i_bresp,
+    input logic                      i_bvalid
 );
 
   localparam logic [WB_OUTSTANDING_W-1:0] MAX_WRITES = WB_OUTSTANDING_W'(WB_MAX_WRITES);
 
-  logic                        o_burst_ready;
-  logic                        o_release;
-  logic [ WB_BEAT_INDEX_W-1:0] o_release_len;
-  logic                        o_word_ready;
-  logic [        AXI_ID_W-1:0] o_awid;
-  logic [      AXI_ADDR_W-1:0] o_awaddr;
-  logic [       AXI_LEN_W-1:0] o_awlen;
-  logic [                 2:0] o_awsize;
-  logic [                 1:0] o_awburst;
-  logic                        o_awlock;
-  logic [                 3:0] o_awcache;
-  logic [                 2:0] o_awprot;
-  logic [       AXI_QOS_W-1:0] o_awqos;
-  logic                        o_awvalid;
-  logic [      AXI_DATA_W-1:0] o_wdata;
-  logic [      AXI_STRB_W-1:0] o_wstrb;
-  logic                        o_wlast;
-  logic                        o_wvalid;
-  logic                        o_bready;
-  logic                        o_error;
-  logic                        o_idle;
+  logic                             o_burst_ready;
+  logic                             o_release;
+  logic      [ WB_BEAT_INDEX_W-1:0] o_release_len;
+  logic                             o_word_ready;
+  logic      [        AXI_ID_W-1:0] o_awid;
+  logic      [      AXI_ADDR_W-1:0] o_awaddr;
+  logic      [       AXI_LEN_W-1:0] o_awlen;
+  logic      [                 2:0] o_awsize;
+  logic      [                 1:0] o_awburst;
+  logic                             o_awlock;
+  logic      [                 3:0] o_awcache;
+  logic      [                 2:0] o_awprot;
+  logic      [       AXI_QOS_W-1:0] o_awqos;
+  logic                             o_awvalid;
+  logic      [      AXI_DATA_W-1:0] o_wdata;
+  logic      [      AXI_STRB_W-1:0] o_wstrb;
+  logic                             o_wlast;
+  logic                             o_wvalid;
+  logic                             o_bready;
+  logic                             o_error;
+  logic                             o_idle;
 
-  logic                        started_r = 1'b0;
-  logic                        aw_done;
-  logic                        w_done;
-  logic                        b_done;
-  logic [WB_OUTSTANDING_W-1:0] writes_r;
-  logic                        aw_stall_r;
-  logic                        w_stall_r;
-  logic                        word_stall_r;
-  logic [      AXI_ADDR_W-1:0] awaddr_r;
-  logic [       AXI_LEN_W-1:0] awlen_r;
-  logic [       AXI_QOS_W-1:0] awqos_r;
-  wb_word_t                    word_r;
-  logic                        taken_r;
-  wb_burst_t                   taken_burst_r;
-  logic [                15:0] gap_r;
+  logic                             started_r = 1'b0;
+  logic                             aw_done;
+  logic                             w_done;
+  logic                             b_done;
+  logic      [WB_OUTSTANDING_W-1:0] writes_r;
+  logic                             aw_stall_r;
+  logic                             w_stall_r;
+  logic                             word_stall_r;
+  logic      [      AXI_ADDR_W-1:0] awaddr_r;
+  logic      [       AXI_LEN_W-1:0] awlen_r;
+  logic      [       AXI_QOS_W-1:0] awqos_r;
+  wb_word_t                         word_r;
+  logic                             taken_r;
+  wb_burst_t                        taken_burst_r;
+  logic      [                15:0] gap_r;
 
   mdp_wb_axi u_axi (
       .i_clk        (i_clk),

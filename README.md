@@ -41,14 +41,15 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Monitor: CRC-32 over a region per frame or field, expected-value check, frozen-frame detection | built, top-level tests |
 | Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
 | `make synth` on ASAP7 with the RAM macro tiling | set up, run on the design before the video layers, write-back and monitor were added, and on `mdp_scale` alone |
-| `make pnr`, `make coverage`, `make formal` | not set up |
+| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings, the buffer's ring and staging queue and the write-back AXI master, each also as simulation assertions | set up, 11 tasks, 4 of them fail (see Known issues) |
+| `make pnr`, `make coverage` | not set up |
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file, with the file list `rtl/mdp_top.f` and Verilator waivers `rtl/mdp_lint.vlt` |
-| `dv/` | testbenches: `dv/unit/` per unit, `dv/tb/model/` the transaction-level reference model, `dv/tb/harness/` and `dv/tests/top/` the top-level harness and tests, `dv/murphi/` the read ownership models, `dv/mutants/` the mutant table and scripts |
+| `dv/` | testbenches: `dv/unit/` per unit, `dv/tb/model/` the transaction-level reference model, `dv/tb/harness/` and `dv/tests/top/` the top-level harness and tests, `dv/murphi/` the read ownership models, `dv/mutants/` the mutant table and scripts, `dv/formal/` the SymbiYosys proofs and their harnesses |
 | `doc/` | the interface specification, the design guide, the implementation guide, the design review table, the test plan, the read ownership model |
 | `sw/include/` | the register header |
 | `syn/` | synthesis set-up: flow configuration, constraints, RAM macro tiling, timing script and report reader |
@@ -57,11 +58,12 @@ color converters, both blenders, both post units, both video ports, write-back a
 
 | Command | What it does |
 |---|---|
-| `make test` | the whole suite of `dv/tests.txt` (lint, elaboration, unit tests, top-level tests, mutants), in parallel, ending with `N passed, N failed` |
+| `make test` | the whole suite of `dv/tests.txt` (lint, elaboration, formal proofs, unit tests, top-level tests, mutants), in parallel, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the design and checks for latches, loops and undriven or multiply driven nets |
 | `make model` | the Murphi models of the read ownership protocol (outside CI; needs the Debian package rumur) |
 | `make mutants` | every row of the mutant table against its test |
+| `make formal`, `make formal PROOF=afifo:first_reset` | every SymbiYosys proof of `dv/formal`, or one proof or task, two at a time (see the test plan, section Formal proofs) |
 | `make harness` | builds the top-level testbench on every core (`make test` does this first) |
 | `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
 | `make test TESTS=vp_` | only the tests whose name contains `vp_` |
@@ -90,7 +92,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Synthesis of the design before the video layers, write-back and monitor were added, slow corner, before placement | 527,567 cells and 110 macros, worst setup slack +195 ps on the core clock and +2,065 ps on the port clocks | `make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
-| Test suite | 319 entries, 3 listed as known failures; 22.5 minutes on 8 cores | `make test` |
+| Test suite | 330 entries, 7 listed as known failures; 22.5 minutes on 8 cores before the 11 formal entries were added | `make test` |
 
 The per-unit synthesis figures and the constraints are in the implementation guide. The whole design with
 the video layers, write-back and monitor has not been synthesized yet, and no layout has been run.
@@ -107,7 +109,10 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design with the video layers, write-back and monitor has not been synthesized. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) are excepted in the constraints outside the crossing wrappers. |
-| `make coverage`, `make formal` | Not set up. |
+| `make coverage` | Not set up. |
+| Reset bridge (`formal_reset_sync_hold_shared`, `formal_afifo_any_reset`, `formal_pulse_sync_any_reset`, known failures) | After resets of one domain a few cycles apart, `mdp_reset_sync` can hold a side again after it was released while the other side runs on. An async FIFO can then read a word that its write side discarded, and a pulse crossing can lose a pulse sent about ten clocks after the last reset. |
+| Write-back stray response (`formal_wb_axi_stray_response`, known failure) | A B response that arrives while the first AW waits for `AWREADY` is counted and can raise `o_error`, where the specification ignores it. |
+| Formal proofs | `mdp_fetch` and `mdp_pbuf` as a whole are not proved, only the ring and the staging queue. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word). |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The checker does not limit `OUT_W` or a scaled source width to 3840. The harness does not predict write-back results under read errors, so no write-back test injects them. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
 | Use case 2 over the whole design | The 200 error seeds place video layers but not write-back, so write errors and write-back's checker rules are not mixed into them, and the reset tests of each domain do not yet run with write-back writing. |
