@@ -564,7 +564,11 @@ Tables
 ------
 
 Every table has a staging copy, written and read by APB, and an active copy used by the datapath. The
-active copy is filled from the staging copy by a sequencer at the commit of the table's owner.
+active copy is filled from the staging copy by a sequencer at the commit of the table's owner. The
+sequencer runs only for a table whose staging copy has been written since its last copy started, or since
+the end of a core reset, or whose copy is still running. Any other table's active copy already equals its
+staging copy, so the commit leaves it alone and its frame start does not wait for it. Write-back's scaler
+is copied at every write-back commit.
 
 .. list-table::
    :header-rows: 1

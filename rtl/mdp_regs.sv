@@ -262,6 +262,7 @@ module mdp_regs
       .i_layer_active (o_layer_cfg),
       .i_layer_change (layer_change),
       .i_wb_start     (wb_start),
+      .i_table_write  (table_write),
       .i_table_busy   (table_busy),
       .o_commit       (commit),
       .o_reject       (reject),

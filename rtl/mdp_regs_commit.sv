@@ -20,6 +20,7 @@ module mdp_regs_commit
     input  layer_cfg_t [ NUM_LAYERS-1:0]                 i_layer_active,
     input  logic       [ NUM_LAYERS-1:0]                 i_layer_change,
     input  logic                                         i_wb_start,
+    input  logic       [ NUM_TABLES-1:0]                 i_table_write,
     input  logic       [ NUM_TABLES-1:0]                 i_table_busy,
     output logic       [ NUM_OWNERS-1:0]                 o_commit,
     output logic       [ NUM_OWNERS-1:0]                 o_reject,
@@ -43,6 +44,8 @@ module mdp_regs_commit
   logic [NUM_OWNERS-1:0] done_pending_r;
   logic [NUM_OWNERS-1:0][31:0] cause_r;
   owner_e table_owner_r[NUM_TABLES];
+  logic [NUM_TABLES-1:0] dirty_r;
+  logic [NUM_TABLES-1:0] stale;
   logic wb_bank_r;
   logic [NUM_OUTPUTS-1:0] start_pending_r;
   logic [NUM_OUTPUTS-1:0] start_field_r;
@@ -89,17 +92,33 @@ module mdp_regs_commit
 
   assign commit_by_owner = {1'b0, o_commit};
 
+  // Track the tables written since their last copy started
+  // A write in the cycle of a commit is part of that commit's copy. Every
+  // table counts as written after a reset, since its active copy is unknown.
+  assign stale = dirty_r | i_table_write | i_table_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dirty_r <= '1;
+    end else begin
+      dirty_r <= (dirty_r | i_table_write) & ~o_copy_start;
+    end
+  end
+
   // Start the copies of each commit
-  // A commit restarts a table copy that an earlier commit left running. The
-  // new copy writes every entry again, and the frame start waits for it.
+  // A commit copies only a table that differs from its active copy, so that
+  // the frame start does not wait for copies that change nothing. It restarts
+  // a copy that an earlier commit left running. Write-back's scaler is copied
+  // at every commit, since a commit fills the copy that its running frame
+  // does not use.
   always_comb begin
     o_copy_start = '0;
     for (int t = 0; t < NUM_TABLES; t++) begin
       table_owner_next[t] = table_owner_r[t];
     end
     for (int k = 0; k < NUM_OUTPUTS; k++) begin
-      o_copy_start[TBL_GAMMA0+TABLE_ID_W'(k)] = o_commit[k];
-      if (o_commit[k]) begin
+      if (o_commit[k] && stale[TBL_GAMMA0+TABLE_ID_W'(k)]) begin
+        o_copy_start[TBL_GAMMA0+TABLE_ID_W'(k)] = 1'b1;
         table_owner_next[TBL_GAMMA0+TABLE_ID_W'(k)] = owner_e'(k);
       end
     end
@@ -108,7 +127,7 @@ module mdp_regs_commit
       table_owner_next[TBL_SCOEF_WB] = OWNER_WB;
     end
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (commit_by_owner[i_layer_shadow[l].owner]) begin
+      if (commit_by_owner[i_layer_shadow[l].owner] && stale[layer_table(l)]) begin
         o_copy_start[layer_table(l)] = 1'b1;
         table_owner_next[layer_table(l)] = i_layer_shadow[l].owner;
       end

@@ -33,6 +33,9 @@ module mdp_scale_horiz
 );
 
   localparam int unsigned LINE_WORDS = MAX_LINE_PIXELS / VIDEO_PPC;
+  localparam int unsigned HALF_WORDS = LINE_WORDS / 2;
+  localparam int unsigned HALF_AW = $clog2(HALF_WORDS);
+  localparam int unsigned HALVES = 2;
   localparam int unsigned INDEX_W = POS_W - STEP_FRAC_W;
   localparam int unsigned PHASE_LSB = STEP_FRAC_W - SCALE_PHASE_W;
   localparam int unsigned SHIFT = 12;
@@ -96,9 +99,24 @@ module mdp_scale_horiz
   logic                                         frame_r;
   logic                                         waiting;
   logic                                         stall;
-  logic                                         bank_read      [      BANKS];
-  logic                                         bank_write     [      BANKS];
-  value_word_t                                  bank_data      [      BANKS];
+  logic                                         need;
+  logic                                         ready_word;
+  logic                                         ready_last;
+  logic                                         skid_block;
+  logic        [      FETCH_W-1:0]              level_r        [      BANKS];
+  logic                                         half_read      [      BANKS] [HALVES];
+  logic                                         half_write     [      BANKS] [HALVES];
+  logic                                         half_skid      [      BANKS] [HALVES];
+  logic        [      HALF_AW-1:0]              half_addr      [      BANKS] [HALVES];
+  value_word_t                                  half_wdata     [      BANKS] [HALVES];
+  value_word_t                                  half_data      [      BANKS] [HALVES];
+
+  // Write skid: a row word whose half the fetch reads in the same cycle
+  logic                                         direct;
+  logic                                         skid_valid_r;
+  logic                                         skid_bank_r;
+  logic        [      WORD_AW-1:0]              skid_addr_r;
+  value_word_t                                  skid_data_r;
 
   // Stage 4: fetched word
   logic                                         s4_valid_r;
@@ -107,6 +125,7 @@ module mdp_scale_horiz
   hcoef_t                                       s4_coef_r      [        PPC];
   logic                                         s4_push_r;
   logic                                         s4_push_bank_r;
+  logic                                         s4_push_half_r;
   window_t                                      window_r;
 
   // Stage 5: tap selection
@@ -228,12 +247,19 @@ module mdp_scale_horiz
 
   // Fetch the words up to two past the pair's first tap word
   // The first tap of the pair moves at most eight columns a pair, so one word
-  // a pair is enough after the three words at the start of a row.
+  // a pair is enough after the three words at the start of a row. A word can
+  // be fetched once it is written, before its bank is full, so that a row
+  // overlaps the input row that completes it. The last pair of a row waits for
+  // the full bank, since it releases the bank.
   assign base_col = s3_cols_r[0][0];
   assign fetch = s3_first_r ? FETCH_W'(base_col >> 3) : fetch_r;
   assign fetch_end = FETCH_W'(base_col >> 3) + FETCH_W'(WINDOW_WORDS - 1);
-  assign waiting = s3_valid_r && !full_r[s3_tag_r.bank];
-  assign push = s3_valid_r && !waiting && (fetch <= fetch_end);
+  assign need = (fetch <= fetch_end);
+  assign ready_word = full_r[s3_tag_r.bank] || (fetch < level_r[s3_tag_r.bank]);
+  assign ready_last = full_r[s3_tag_r.bank] && !(skid_valid_r && (skid_bank_r == s3_tag_r.bank));
+  assign skid_block = skid_valid_r && (skid_bank_r == s3_tag_r.bank) && (skid_addr_r[0] == fetch[0]);
+  assign waiting = s3_valid_r && ((need && (!ready_word || skid_block)) || (s3_tag_r.last && !ready_last));
+  assign push = s3_valid_r && !waiting && need;
   assign stall = waiting || (push && (fetch != fetch_end));
   assign advance = !stall;
 
@@ -249,28 +275,85 @@ module mdp_scale_horiz
 
   // ---------------------------------------------------------------------------
   // Row buffer banks
-  // A bank fills from the vertical side and is read here after its last word.
-  // It is released when the last pair of its row has fetched.
+  // A bank fills from the vertical side and is read here from its first
+  // written word. Each bank is two single-port halves, even and odd words. A
+  // row word whose half is read in the same cycle waits one cycle in the skid,
+  // which then writes ahead of any read. Writes and reads step through
+  // consecutive words, so the skid drains while the next word goes to the
+  // other half, and the fetch stalls only when it reads one half twice in a
+  // row. A bank is released when the last pair of its row has fetched.
+
+  assign direct = i_write && !(push && (i_write_bank == s3_tag_r.bank) && (i_write_addr[0] == fetch[0]));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      skid_valid_r <= 1'b0;
+    end else begin
+      skid_valid_r <= i_write && !direct;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    skid_bank_r <= i_write_bank;
+    skid_addr_r <= i_write_addr;
+    skid_data_r <= i_write_data;
+  end
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_write[b] = i_write && (i_write_bank == 1'(b));
-      bank_read[b]  = push && (s3_tag_r.bank == 1'(b)) && (fetch <= FETCH_W'(i_last_word));
+      for (int h = 0; h < HALVES; h++) begin
+        half_skid[b][h] = skid_valid_r && (skid_bank_r == 1'(b)) && (skid_addr_r[0] == 1'(h));
+        half_write[b][h] = half_skid[b][h] ||
+            (direct && (i_write_bank == 1'(b)) && (i_write_addr[0] == 1'(h)));
+        half_read[b][h] = push && (s3_tag_r.bank == 1'(b)) && (fetch[0] == 1'(h)) &&
+            (fetch <= FETCH_W'(i_last_word));
+        half_wdata[b][h] = half_skid[b][h] ? skid_data_r : i_write_data;
+        if (half_skid[b][h]) begin
+          half_addr[b][h] = HALF_AW'(skid_addr_r >> 1);
+        end else if (half_write[b][h]) begin
+          half_addr[b][h] = HALF_AW'(i_write_addr >> 1);
+        end else begin
+          half_addr[b][h] = HALF_AW'(fetch >> 1);
+        end
+      end
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    mdp_ram_1p #(
-        .WORDS(LINE_WORDS),
-        .WIDTH($bits(value_word_t))
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (bank_read[b] || bank_write[b]),
-        .i_we   (bank_write[b]),
-        .i_addr (bank_write[b] ? i_write_addr : WORD_AW'(fetch)),
-        .i_wdata(i_write_data),
-        .o_rdata(bank_data[b])
-    );
+    for (genvar h = 0; h < HALVES; h++) begin : g_half
+      mdp_ram_1p #(
+          .WORDS(HALF_WORDS),
+          .WIDTH($bits(value_word_t))
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (half_read[b][h] || half_write[b][h]),
+          .i_we   (half_write[b][h]),
+          .i_addr (half_addr[b][h]),
+          .i_wdata(half_wdata[b][h]),
+          .o_rdata(half_data[b][h])
+      );
+    end
+  end
+
+  // Count the words of each bank in its RAM
+  // Words reach the RAM in order, the skid's word at the latest together with
+  // the next one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      for (int b = 0; b < BANKS; b++) begin
+        level_r[b] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (s3_valid_r && s3_tag_r.last && !stall && s3_tag_r.bank == 1'(b)) begin
+          level_r[b] <= '0;
+        end else if (direct && i_write_bank == 1'(b)) begin
+          level_r[b] <= FETCH_W'(i_write_addr) + 1'b1;
+        end else if (skid_valid_r && skid_bank_r == 1'(b)) begin
+          level_r[b] <= FETCH_W'(skid_addr_r) + 1'b1;
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -314,6 +397,7 @@ module mdp_scale_horiz
   always_ff @(posedge i_clk) begin
     s4_tag_r       <= s3_tag_r;
     s4_push_bank_r <= s3_tag_r.bank;
+    s4_push_half_r <= fetch[0];
     for (int p = 0; p < PPC; p++) begin
       for (int t = 0; t < SCALE_HTAPS; t++) begin
         s4_offset_r[p][t] <= OFFSET_W'(s3_cols_r[p][t] - {base_col[COORD_W-1:3], 3'b000});
@@ -325,7 +409,7 @@ module mdp_scale_horiz
   // Shift the fetched word into the window
   always_ff @(posedge i_clk) begin
     if (s4_push_r) begin
-      window_r <= {bank_data[s4_push_bank_r], window_r[WINDOW_COLS-1:VIDEO_PPC]};
+      window_r <= {half_data[s4_push_bank_r][s4_push_half_r], window_r[WINDOW_COLS-1:VIDEO_PPC]};
     end
   end
 
@@ -432,12 +516,27 @@ module mdp_scale_horiz
   horiz_queue_within_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_level_r <= inflight_r);
 
-  horiz_read_full_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> full_r[s3_tag_r.bank]);
-
-  horiz_bank_single_access :
+  horiz_read_written_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(bank_read[0] && bank_write[0]) && !(bank_read[1] && bank_write[1]));
+      push |-> full_r[s3_tag_r.bank] || fetch < level_r[s3_tag_r.bank]);
+
+  horiz_release_full_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && s3_tag_r.last && !stall |-> full_r[s3_tag_r.bank] &&
+      !(skid_valid_r && skid_bank_r == s3_tag_r.bank));
+
+  horiz_half_single_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(half_read[0][0] && half_write[0][0]) && !(half_read[0][1] && half_write[0][1]) &&
+      !(half_read[1][0] && half_write[1][0]) && !(half_read[1][1] && half_write[1][1]));
+
+  horiz_skid_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_valid_r |-> half_write[skid_bank_r][skid_addr_r[0]]);
+
+  horiz_writes_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_valid_r && i_write && i_write_bank == skid_bank_r |-> i_write_addr[0] != skid_addr_r[0]);
 
   horiz_window_covers_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
