@@ -193,10 +193,19 @@ Row buffer
 ----------
 
 Vertical results (16 bits per component, four fraction bits) go to one of two banks of 480 words of
-512 bits (``mdp_ram_1p``), alternating by output row. A bank is full from its last write until the
-horizontal side has fetched the last word it needs. The vertical side starts a pass into a bank only when
-the bank is neither full nor still waiting for the last word of an earlier pass, so the horizontal side
-emits row j while the vertical side takes the input rows of row j + 1.
+512 bits, alternating by output row. A bank is full from its last write until the horizontal side has
+fetched the last word it needs. The vertical side starts a pass into a bank only when the bank is neither
+full nor still waiting for the last word of an earlier pass, so the horizontal side emits row j while the
+vertical side takes the input rows of row j + 1.
+
+The horizontal side does not wait for the full bank. It counts the words of each bank already in the RAM
+and fetches any word below the count, so an output row overlaps the pass that fills its bank, and the
+first output row of a frame overlaps its newest input row. Only the last pair of a row waits for the full
+bank, since its fetch releases the bank. Each bank is two ``mdp_ram_1p`` halves of 240 words, one for the
+even and one for the odd words. A vertical write to the half that the fetch reads in the same cycle is
+held for one cycle in a skid register, and the skid's write goes ahead of any read in the next cycle.
+Both sides step through consecutive words, so the skid drains while the next word goes to the other half,
+and the fetch stalls only when it reads one half in two successive cycles.
 
 Horizontal side
 ---------------
@@ -206,7 +215,7 @@ Pairs of output columns issue one per cycle. The positions of the even and odd c
 window of the three row buffer words starting at the word of the pair's first tap. Since the first tap
 moves at most eight columns per pair, one word per pair keeps the window current, and every tap of the
 pair lies at most 16 columns past the window start. The first pair of a row waits at the fetch stage for
-its bank, then spends two extra cycles loading the window. Taps are selected from the window by
+its first words, then spends two extra cycles loading the window. Taps are selected from the window by
 multiplexers, and each lane multiplies (16 by 10 bits), adds in three stages and rounds and clamps.
 The two horizontal phases are looked up every cycle.
 
@@ -218,7 +227,7 @@ Throughput and latency
 
 With both sides always ready, an output row in steady state costs max(ceil(``src_w``/8) x R,
 ceil(``out_w``/2)) cycles plus at most about ten, where R is the number of new input rows it needs. The
-first output row cannot overlap its own input, since its bank is handed over whole.
+first output row costs the input rows before its newest one plus the same figure for its newest row.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +238,8 @@ first output row cannot overlap its own input, since its bank is handed over who
    * - ``i_start``
      - first input beat taken
      - 3
-   * - last input beat that an output row needs
+   * - first beat of the newest input row of an output row whose first pair needs the row's first three
+       words, with both sides always ready
      - first output beat of that row valid
      - 18
 

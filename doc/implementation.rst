@@ -154,8 +154,8 @@ assumes that a macro keeps its read data while it is not enabled, as the array m
 The tests ``lib_ram_asap7_*`` build the wrappers with ``MDP_ASAP7`` and behavioural models of the macros
 written by ``syn/macro_models.py``, and check them against a reference array for 640 x 10, 1920 x 60,
 480 x 384, 480 x 448 and 256 x 24. ``make lint`` and ``make elab`` check every top both ways. The scaler's
-row buffer (480 x 512), write-back's FIFO (256 x 289 and 256 x 29) and its chroma line (1920 x 26) are tiled
-by the same rule, but no wrapper test has checked those shapes yet.
+row buffer halves (240 x 512), write-back's FIFO (256 x 289 and 256 x 29) and its chroma line (1920 x 26)
+are tiled by the same rule, but no wrapper test has checked those shapes yet.
 
 Results
 =======

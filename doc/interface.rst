@@ -779,6 +779,15 @@ the new frame or field from the active banks. Each such layer's epoch advances a
 A commit that disables a layer, changes its owner or changes its rings also advances its epoch and empties
 its rings in the cycle of the commit. Therefore a frame is always composed from one active set.
 
+The first line of a frame must be composed whole before its first active pair (see Output data and
+underflow). The lead from the commit line to the first active line, (``VTOTAL0`` - ``COMMIT_LINE``) x
+``LINE_BUDGET`` core cycles in a progressive frame, must therefore cover the table copies of the commit
+(up to ``TABLE_COPY_MAX``), the memory latency of the first bursts, the source rows that each layer's first
+output line needs, and the composition of that line. A scaled video layer needs up to four source rows
+for its first output line (six in field 1), at ceil(``src_w`` / G) cycles each (G as in rule 7), and
+emits that line while it takes the last of them. The checker does not test the lead, and a shorter one can show underflow
+pixels in the first lines of the frame that follows the commit.
+
 Timing
 ======
 
@@ -1205,9 +1214,9 @@ copy has ended (``COMMIT_WB``) is not accepted.
 The written size W x H is ``OUT_W`` x ``OUT_H`` with ``SCALE_EN``. Without it, W = min(``OUT_W``,
 source width) and H = min(``OUT_H``, source height): source columns and rows beyond are dropped. The
 checker makes the two sizes equal at the commit, and they differ only when the source output is later
-committed with another size. W must not exceed 3840, and with ``SCALE_EN`` the source width must not
-either. The checker does not test this, and the written values are undefined beyond it. A frame with
-W or H of 0, or a source with no pixels, writes nothing.
+committed with another size. The checker limits ``OUT_W`` to 3840, and with ``SCALE_EN`` the source width
+too, since the scaler and the packer hold one row of at most 3840 pixels. A frame with W or H of 0, or a
+source with no pixels, writes nothing.
 
 Interlaced sources
 ------------------
@@ -1382,9 +1391,10 @@ the source and output sizes. A capture of a layer never overflows.
 
 Write-back's checker rules apply when its shadow ``ENABLE`` is 1: bit 0, ``SOURCE`` names a blender of an
 enabled output (judged on that output's shadow bank while its GO is pending, otherwise on its active
-bank) or a layer owned by write-back; bit 2, ``FORMAT`` is one of the write-back formats; bit 3, steps in
-[0x1000, 0x40000] with ``SCALE_EN``, and without it ``OUT_SIZE`` equals the source size; bit 4, the pitch
-holds a row of ``OUT_SIZE`` width; bit 5, bases and pitches are multiples of 32.
+bank) or a layer owned by write-back; bit 2, ``FORMAT`` is one of the write-back formats; bit 3, ``OUT_W``
+<= 3840, with ``SCALE_EN`` steps in [0x1000, 0x40000] and a source width of at most 3840, and without it
+``OUT_SIZE`` equals the source size; bit 4, the pitch holds a row of ``OUT_SIZE`` width; bit 5, bases and
+pitches are multiples of 32.
 
 Monitor
 =======

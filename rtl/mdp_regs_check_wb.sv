@@ -105,9 +105,11 @@ module mdp_regs_check_wb
       if (i_cfg.scale_en) begin
         o_fail[RULE_SCALE] <= (i_cfg.hstep < STEP_W'(STEP_MIN)) ||
             (i_cfg.hstep > STEP_W'(STEP_MAX)) || (i_cfg.vstep < STEP_W'(STEP_MIN)) ||
-            (i_cfg.vstep > STEP_W'(STEP_MAX));
+            (i_cfg.vstep > STEP_W'(STEP_MAX)) || (i_cfg.out_w > COORD_W'(MAX_LINE_PIXELS)) ||
+            (source_w_r > COORD_W'(MAX_LINE_PIXELS));
       end else begin
-        o_fail[RULE_SCALE] <= (i_cfg.out_w != source_w_r) || (i_cfg.out_h != source_h_r);
+        o_fail[RULE_SCALE] <= (i_cfg.out_w != source_w_r) || (i_cfg.out_h != source_h_r) ||
+            (i_cfg.out_w > COORD_W'(MAX_LINE_PIXELS));
       end
       o_fail[RULE_PITCH] <= (row0_r > ROW_W'(i_cfg.pitch0)) ||
           (two_plane_r && (row1_r > ROW_W'(i_cfg.pitch1)));

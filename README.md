@@ -77,6 +77,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Use case 1 with write-back storing port 0 as half-size NV12 | 0 underflow pixels on both ports (5 frames of port 0, 2 of port 1, bit-exact), 3 captures written completely and bit-exact, no overflow, at most 22 writes outstanding | `make test TESTS=top_wb_uc1` |
 | Use case 4: a 7680-wide surface downscaled to 3840 through write-back in four strips | the assembled 3840x8 result equals the model's whole-frame result (0 of 122,880 bytes differ) | `make test TESTS=top_wb_uc4` |
 | DR-7: 3840-wide NV12 downscaled by 1/2 on a 4K60 line | 0 underflow pixels, 6 frames bit-exact, 960 of 3,333 cycles of line work | `make test TESTS=top_dr7_downscale_half` |
+| First frame after a commit on a short line (598x4 output, 324-pair lines, five lines of lead, V0 becoming ARGB8888 921x3 scaled to 622x5, 800 ns memory latency) | 0 underflow pixels in the first frame and the three after it; underflow first appears at 1,600 ns latency | `make test TESTS=top_video_commit_lead` |
 | DR-18: 3840-wide NV12 downscaled by 1/4 | runs at `LINE_BUDGET` 1,920 with 0 underflow pixels (8 frames bit-exact), rejected at 1,919 | `make test TESTS=top_dr18_quarter_budget` |
 | DR-17: full-size 4K RGB565 captures through 4 us write stalls | 3 captures bit-exact, no overflow | `make test TESTS=top_wb_dr17` |
 | Use case 3, scaler against a double-precision model, all 64 phases, ratios 1/4 to 16 (target 1 LSB at 12 bits) | 0.535 LSB with scaling filters, 0.619 LSB with random normalized taps | `make test TESTS=uc3_scale` |
@@ -90,7 +91,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Synthesis of the design before the video layers, write-back and monitor were added, slow corner, before placement | 527,567 cells and 110 macros, worst setup slack +195 ps on the core clock and +2,065 ps on the port clocks | `make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
-| Test suite | 319 entries, 3 listed as known failures; 22.5 minutes on 8 cores | `make test` |
+| Test suite | 320 entries, 1 listed as a known failure; 22.5 minutes on 8 cores, measured with 319 entries | `make test` |
 
 The per-unit synthesis figures and the constraints are in the implementation guide. The whole design with
 the video layers, write-back and monitor has not been synthesized yet, and no layout has been run.
@@ -102,13 +103,13 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 
 | Item | Reason |
 |---|---|
-| Scaler, first output row (`scale_full_rate`, `scale_wide_rate`, known failures) | A frame's first output row whose newest tap is input row 3 or later cannot overlap its own input and output, so frames of one or two output rows, and frames whose phases sit at the top of their derived range, run over the testbench's whole-frame bound. Every later row stays within the line-work rule plus 32 cycles. |
-| Video layer after a commit on a short line (`top_errors_a`, known failure) | In error seed 245 the first frame of a new program with a scaled ARGB8888 V0, whose first output row needs five source rows, shows 598 underflow pixels on a short random line. The commit line's lead of four lines, sized for 4K lines, does not cover the memory latency and the scaler's first rows there. Later frames are clean. |
+| Scaler, first output row (`scale_full_rate`, known failure) | The first output row now overlaps its newest input row, so frames whose first row needs input rows 0 to 3 meet the testbench's bound. A first row whose newest tap is input row 4 or later cannot start before that row arrives at one beat per cycle, which the bound does not allow for: a 189x7 to 400x1 frame with its newest tap on row 6 needs at least 6 x 24 + 200 = 344 cycles against a bound of 304, and in seed 3 a 114x5 to 400x1 frame takes 280 cycles against 277, of which at least 4 x 15 + 200 = 260 go to input row 4 and the output. Derived phases never place the newest tap of a progressive frame's first row past row 3. |
+| Lead of a commit line | The first frame after a commit is free of underflow only when the lead from the commit line covers the table copies, the memory latency and the first line's source rows (the interface specification, section Frame start). The checker does not test it. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design with the video layers, write-back and monitor has not been synthesized. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) are excepted in the constraints outside the crossing wrappers. |
 | `make coverage`, `make formal` | Not set up. |
-| Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The checker does not limit `OUT_W` or a scaled source width to 3840. The harness does not predict write-back results under read errors, so no write-back test injects them. |
+| Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The harness does not predict write-back results under read errors, so no write-back test injects them. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
 | Use case 2 over the whole design | The 200 error seeds place video layers but not write-back, so write errors and write-back's checker rules are not mixed into them, and the reset tests of each domain do not yet run with write-back writing. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
