@@ -116,10 +116,10 @@ Pulses and banks
 ``mdp_regs`` updates an active bank in the cycle after its commit. ``o_port_cfg_send`` and the
 ``o_layer_start`` pulses of layers that a commit released, moved or re-ringed come in that same cycle. The
 frame start of an output comes two cycles after the last table write of its commit, or two cycles after
-the commit-line event when nothing was copied. ``mdp_regs_commit`` keeps one flag per table that is set
-by a completed staging write and by a core reset and cleared when a copy starts, and a commit starts only
-the copies whose flag is set (or that are still running), except write-back's scaler. The layer starts of the output's layers come in the same
-cycle as its frame start, with the field parity.
+the commit-line event when nothing was copied. ``mdp_regs_commit`` keeps one flag per table that is set by
+a completed staging write and by a core reset and cleared when a copy starts, and a commit starts only the
+copies whose flag is set (or that are still running), except write-back's scaler. The layer starts of the
+output's layers come in the same cycle as its frame start, with the field parity.
 
 A layer start advances the layer's epoch and empties its rings. The fetch walks a new frame only when the
 start comes with a frame start of the layer's owner (or write-back's start), so a release or a move empties

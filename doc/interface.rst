@@ -779,14 +779,14 @@ the new frame or field from the active banks. Each such layer's epoch advances a
 A commit that disables a layer, changes its owner or changes its rings also advances its epoch and empties
 its rings in the cycle of the commit. Therefore a frame is always composed from one active set.
 
-The first line of a frame must be composed whole before its first active pair (see Output data and
-underflow). The lead from the commit line to the first active line, (``VTOTAL0`` - ``COMMIT_LINE``) x
+The first line of a frame is shown only if its data has arrived by its first active pair (see Output data
+and underflow). The lead from the commit line to the first active line, (``VTOTAL0`` - ``COMMIT_LINE``) x
 ``LINE_BUDGET`` core cycles in a progressive frame, must therefore cover the table copies of the commit
-(up to ``TABLE_COPY_MAX``), the memory latency of the first bursts, the source rows that each layer's first
-output line needs, and the composition of that line. A scaled video layer needs up to four source rows
-for its first output line (six in field 1), at ceil(``src_w`` / G) cycles each (G as in rule 7), and
-emits that line while it takes the last of them. The checker does not test the lead, and a shorter one can show underflow
-pixels in the first lines of the frame that follows the commit.
+(up to ``TABLE_COPY_MAX``), the memory latency of the first bursts, the source rows that each layer's
+first output line needs, and the composition of that line. A scaled video layer needs up to four source
+rows for its first output line (six in field 1), at ceil(``src_w`` / G) cycles each (G as in rule 7), and
+emits that line while it takes the last of them. The checker does not test the lead, and a shorter one can
+show underflow pixels in the first lines of the frame that follows the commit.
 
 Timing
 ======
