@@ -89,7 +89,8 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Configuration checker verdict latency | ready 256 cycles after the last write | `make test TESTS=top_regs_check_latency` |
 | Read ownership models | 122,441 and 1,439,850 states, no violation | `make model` |
 | Synthesis of the design before the video layers, write-back and monitor were added, slow corner, before placement | 527,567 cells and 110 macros, worst setup slack +195 ps on the core clock and +2,065 ps on the port clocks | `make synth` |
-| Synthesis of `mdp_scale` alone, slow corner, before placement | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
+| Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
+| The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | Test suite | 320 entries, 1 listed as a known failure; 22.5 minutes on 8 cores, measured with 319 entries | `make test` |
 
