@@ -104,7 +104,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 
 | Item | Reason |
 |---|---|
-| Scaler, first output row (`scale_full_rate`, known failure) | The first output row now overlaps its newest input row. It still cannot start before the input beat that holds its first pair's newest tap, and the testbench's bound allows three input rows plus 32 cycles for that beat and the whole filter pipeline (21 cycles from the start pulse and the beat). Frames whose first row needs input row 4 or later, or whose first output column lies far into its newest input row (phases past the source), therefore run over it, some with any design: a 189x7 to 400x1 frame with its newest tap on row 6 needs at least 6 x 24 + 200 = 344 cycles against a bound of 304. In seed 3 a 114x5 to 400x1 frame takes 280 cycles against 277, of which 4 x 15 + 200 = 260 are input row 4 and the output. Derived phases never place the newest tap of a progressive frame's first row past row 3. |
+| Scaler, first output row (`scale_full_rate`, known failure) | The first output row now overlaps its newest input row. It still cannot start before the input beat that holds its first pair's newest tap, and the testbench's bound allows three input rows plus 32 cycles for that beat and the filter pipeline, which takes 3 cycles after the start pulse and 18 after the beat. Frames whose first row needs input row 4 or later, or whose first output column lies far into its newest input row (phases past the source), therefore run over it, some with any design: a 189x7 to 400x1 frame with its newest tap on row 6 needs at least 6 x 24 + 200 = 344 cycles against a bound of 304. In seed 3 a 114x5 to 400x1 frame takes 280 cycles against 277, of which 4 x 15 + 200 = 260 are input row 4 and the output. Derived phases never place the newest tap of a progressive frame's first row past row 3. |
 | Lead of a commit line | The first frame after a commit is free of underflow only when the lead from the commit line covers the table copies, the memory latency and the first line's source rows (the interface specification, section Frame start). The checker does not test it. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design with the video layers, write-back and monitor has not been synthesized. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
