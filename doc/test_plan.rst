@@ -52,6 +52,10 @@ video-layer programs and read errors on video planes.
    * - ``top_video_reject``
      - Twelve programs that break a video-layer checker rule, committed over running video layers
      - each rejected with the model's ``REJECT_CAUSE``, the shown frames unchanged
+   * - ``top_video_commit_lead``
+     - A program change at the commit line of a 598x4 output with 324-pair lines and five lines of lead,
+       where V0 becomes ARGB8888 921x3 scaled to 622x5 and the memory answers at 800 ns
+     - zero underflow pixels from the first frame after the commit, bit-exact
    * - ``uc3_ffmpeg``
      - NV12, NV21, UYVY, YUY2 and P010 surfaces converted with the BT.709 limited-range matrix
      - within 2 LSB at 8 bits of ffmpeg's conversion of the same surfaces
