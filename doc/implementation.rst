@@ -153,8 +153,8 @@ assumes that a macro keeps its read data while it is not enabled, as the array m
 
 The tests ``lib_ram_asap7_*`` build the wrappers with ``MDP_ASAP7`` and behavioural models of the macros
 written by ``syn/macro_models.py``, and check them against a reference array for every shape of the
-design (256 x 256, 1920 x 60, 1024 x 12, 640 x 10, 256 x 24, 256 x 96, 480 x 384, 480 x 512, 1920 x 26,
-256 x 289 and 256 x 29) and for 480 x 448. Each test builds both wrappers at its shape. ``make lint`` and
+design (256 x 256, 1920 x 60, 1024 x 12, 640 x 10, 256 x 24, 256 x 96, 480 x 384, 240 x 512, 1920 x 26,
+256 x 289 and 256 x 29) and for 480 x 448 and 480 x 512. Each test builds both wrappers at its shape. ``make lint`` and
 ``make elab`` check every top both ways.
 
 Results
