@@ -1244,6 +1244,8 @@ uint64_t Bench::on_ar(const ReadBurst& burst) {
     log().error("AR 0x%08x of layer %d %" PRIu64 " cycles after a bus error hit it", burst.addr, layer,
                 cycle_ - seq->hit_cycle);
   const auto& window = seq->plan.plane[plane];
+  if ((burst.addr & 0xFFFu) + 32u * uint32_t(burst.beats) > 0x1000u)
+    log().error("AR 0x%08x (%d beats) of layer %d crosses a 4 KB boundary", burst.addr, burst.beats, layer);
   if (burst.addr < window.window_lo || burst.addr + 32u * uint32_t(burst.beats) > window.window_hi)
     log().error("AR 0x%08x of layer %d outside its surface window 0x%08x-0x%08x", burst.addr, layer,
                 window.window_lo, window.window_hi);
@@ -1287,6 +1289,7 @@ int64_t Bench::first_missing_pixel(const FetchSeq& seq) const {
 }
 
 void Bench::record_hit(int port, uint64_t serial, const HitRecord& hit) {
+  wb_record_hit(port, serial, hit);
   for (auto& expect : expects_[port]) {
     if (expect->serial == serial) {
       expect->hits.push_back(hit);
@@ -1309,7 +1312,11 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
   if (burst && (burst->tag & kTagValid)) {
     seq = find_seq(layer, tag_serial(burst->tag));
   } else if (!burst) {
-    if (pending_[layer].valid && cycle > pending_[layer].start_cycle + std::max(pending_[layer].start_slack, kCommitLatency + kUnsure))
+    // A layer of write-back has no port frame for the stray to fall in
+    bool wb_pending = pending_[layer].valid && pending_[layer].owner >= kPorts;
+    if (pending_[layer].valid &&
+        (wb_pending ||
+         cycle > pending_[layer].start_cycle + std::max(pending_[layer].start_slack, kCommitLatency + kUnsure)))
       seq = &pending_[layer];
     else if (current_[layer].valid) seq = &current_[layer];
     else if (pending_[layer].valid) seq = &pending_[layer];
@@ -1331,6 +1338,13 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
   } else if (seq->owner >= kPorts) {
     // Write-back's layers are not shown on a port
     log().info("%s hits layer %d, owned by write-back", fault_name(kind), layer);
+    HitRecord hit;
+    hit.layer = layer;
+    hit.why = fault_name(kind);
+    uint64_t issued = burst ? burst->accept_cycle : cycle;
+    hit.certain = burst && issued > seq->start_cycle + seq->start_slack;
+    hit.limit = first_missing_pixel(*seq);
+    wb_layer_hit(*seq, hit);
     seq->hit = true;
     seq->hit_cycle = cycle;
   } else {
@@ -1377,8 +1391,8 @@ FaultPlan Bench::choose_fault(const ReadBurst& burst) {
   uint64_t serial = tag_serial(burst.tag);
   FetchSeq* seq = find_seq(layer, serial);
   if (!seq || seq->hit || last_fault_serial_[size_t(layer)] == serial + 1) return plan;
-  if (seq->owner >= kPorts) return plan;
-  if (serial != frame_serial_[seq->owner]) return plan;
+  if (seq->owner < kPorts && serial != frame_serial_[seq->owner]) return plan;
+  if (!wb_fault_allowed(*seq)) return plan;
 
   bool take = false;
   for (auto it = directed_.begin(); it != directed_.end(); ++it) {

@@ -105,10 +105,34 @@ struct WbFrame {
   uint64_t end_lo = 0;  // busy ends in [end_lo, end_hi]
   uint64_t end_hi = 0;
   uint64_t byte_errors = 0;
+  // Read errors on the source: the frame or layer frame it captures, the hits
+  // recorded for it and the model it started with, to find where fill begins
+  uint64_t source_serial = 0;
+  std::vector<HitRecord> hits;
+  std::shared_ptr<const mdp::Model> model;
   size_t bursts() const { return want.plane[0].bursts.size() + want.plane[1].bursts.size(); }
   size_t issued_all() const { return issued[0] + issued[1]; }
   bool abandoned() const { return ended && !done; }
 };
+
+// Write-back under read errors: the unknown pixel from which a hit layer of
+// the source shows its fill, at most high of its pixels
+struct FillUnknown {
+  int layer = 0;
+  int64_t pixels = 0;
+  int64_t high = 0;
+};
+struct FillMatch {
+  bool found = false;
+  std::vector<int64_t> from;
+  uint64_t wrong = 0;  // bytes of the nearest capture that differ
+  uint64_t evaluations = 0;
+  std::string first;
+};
+// The fill pixels with which the model's capture gives every byte got at addrs
+// (in address order)
+FillMatch match_fill(const mdp::Model& model, const mdp::Memory& mem, const std::vector<uint32_t>& addrs,
+                     const std::vector<uint8_t>& got, const std::vector<FillUnknown>& unknowns);
 
 class Bench : public SinkListener {
  public:
@@ -201,6 +225,9 @@ class Bench : public SinkListener {
     bool late_last = true;
     bool last_beat_only = false;
     std::array<bool, 4> layers{{true, true, true, true}};
+    // Also on the layers owned by write-back, and at most one hit layer in a
+    // captured frame, so that the capture can be matched
+    bool wb_layers = false;
   } faults;
   // A fault on the next burst of a layer accepted after a cycle, of one
   // plane or of either
@@ -320,6 +347,10 @@ class Bench : public SinkListener {
   void wb_reset();
   void wb_finish();
   WbFrame* wb_find(uint64_t serial);
+  void wb_record_hit(int source, uint64_t serial, const HitRecord& hit);
+  void wb_layer_hit(const FetchSeq& seq, const HitRecord& hit);
+  bool wb_fault_allowed(const FetchSeq& seq) const;
+  uint64_t wb_check_hit_memory(WbFrame& frame, bool complete);
 
   std::unique_ptr<Dut> dut_;
   std::array<Clock, kDomains> clock_;

@@ -18,6 +18,9 @@ constexpr uint64_t kWbEndMargin = 64;
 constexpr uint64_t kWbStartSlack = 16;
 // Bytes compared are reported in detail up to this count per frame
 constexpr uint64_t kWbByteReports = 4;
+// Frames that START gives a layer are numbered apart from its frames on a
+// port, so that a layer lent to write-back and back never meets an old number
+constexpr uint64_t kWbLayerSerials = 1ull << 30;
 
 uint64_t wb_tag(uint64_t serial, int plane, size_t index) {
   return kWbTag | (uint64_t(plane & 1) << 55) | ((uint64_t(index) & 0xFFFFFF) << 31) | (serial & 0x7FFFFFFF);
@@ -111,6 +114,8 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
   frame.start_cycle = cycle + slack;
   frame.cfg = cfg;
   frame.want = model().writeback(axi.mem);
+  frame.source_serial = layer_start ? pending_[size_t(cfg.source - 2)].serial : frame_serial_[size_t(source)];
+  frame.model = std::make_shared<const mdp::Model>(model());
   log().info("write-back frame %" PRIu64 ": %dx%d%s of format %d from source %d, %zu + %zu bursts, %zu bytes",
              frame.serial, frame.want.width, frame.want.height, interlaced ? " per field" : "", cfg.fmt, cfg.source,
              frame.want.plane[0].bursts.size(), frame.want.plane[1].bursts.size(), frame.want.bytes.size());
@@ -128,7 +133,7 @@ void Bench::wb_start_layers(uint64_t cycle) {
     seq.valid = true;
     seq.layer = layer;
     seq.owner = mdp::kOwnerWb;
-    seq.serial = ++wb_layer_serial_;
+    seq.serial = kWbLayerSerials + ++wb_layer_serial_;
     seq.start_cycle = cycle;
     seq.start_slack = kWbStartSlack;
     seq.plan = model().fetch(layer, 0);
@@ -193,6 +198,8 @@ void Bench::wb_on_aw(WriteBurst& burst) {
     return;
   }
   const mdp::WbPlane& want = frame->want.plane[size_t(plane)];
+  if ((burst.addr & 0xFFFu) + 32u * uint32_t(burst.beats) > 0x1000u)
+    log().error("AW 0x%08x (%d beats) of plane %d crosses a 4 KB boundary", burst.addr, burst.beats, plane);
   if (burst.addr < want.window_lo || burst.addr + 32u * uint32_t(burst.beats) > want.window_hi)
     log().error("AW 0x%08x of plane %d outside its surface window 0x%08x-0x%08x", burst.addr, plane, want.window_lo,
                 want.window_hi);
@@ -233,8 +240,8 @@ void Bench::wb_on_w(const WriteBurst& burst, int beat, const BeatData& data, uin
     log().error("W beat at 0x%08x (row %d of plane %d): WSTRB 0x%08x, expected 0x%08x", addr, want.row, plane, strobes,
                 want_strobes);
 
-  // Data of every strobed byte
-  for (int byte = 0; byte < 32; ++byte) {
+  // Data of every strobed byte; a capture whose source was hit is compared at its end
+  for (int byte = 0; byte < 32 && frame->hits.empty(); ++byte) {
     if (!((strobes >> byte) & 1u)) continue;
     uint8_t value = uint8_t(data[size_t(byte / 4)] >> (8 * (byte % 4)));
     uint8_t expected = 0;
@@ -300,7 +307,7 @@ void Bench::wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done) {
   frame.done = done;
   frame.end_lo = lo;
   frame.end_hi = hi;
-  uint64_t wrong = wb_check_memory(frame, done);
+  uint64_t wrong = frame.hits.empty() ? wb_check_memory(frame, done) : wb_check_hit_memory(frame, done);
   if (done) {
     ++wb_done_count_;
     if (wrong == 0 && frame.byte_errors == 0) ++wb_exact_count_;
@@ -361,6 +368,231 @@ uint64_t Bench::wb_check_memory(WbFrame& frame, bool complete) {
   else
     log().info("write-back frame %" PRIu64 ": %" PRIu64 " bytes in memory match the model", frame.serial, compared);
   return wrong;
+}
+
+// Read errors on a captured source
+
+void Bench::wb_record_hit(int source, uint64_t serial, const HitRecord& hit) {
+  for (auto& frame : wb_frames_) {
+    if (frame.ended || frame.cfg.source != source || frame.source_serial != serial) continue;
+    const mdp::LayerCfg& cfg = frame.model->active_layer(hit.layer);
+    if (cfg.owner != source || !cfg.vis) continue;
+    frame.hits.push_back(hit);
+    log().info("write-back frame %" PRIu64 ": layer %d of its source is hit (%s)", frame.serial, hit.layer,
+               hit.certain ? "certain" : "may fall in the next frame");
+  }
+}
+
+void Bench::wb_layer_hit(const FetchSeq& seq, const HitRecord& hit) {
+  for (auto& frame : wb_frames_) {
+    if (frame.ended || frame.cfg.source != seq.layer + 2) continue;
+    if (frame.source_serial != seq.serial && hit.certain) continue;
+    frame.hits.push_back(hit);
+    log().info("write-back frame %" PRIu64 ": its source layer %d is hit (%s)", frame.serial, seq.layer,
+               hit.certain ? "certain" : "near its START");
+  }
+}
+
+// A captured frame takes hits of one layer only, so that the capture can be matched
+bool Bench::wb_fault_allowed(const FetchSeq& seq) const {
+  if (seq.owner >= kPorts) {
+    if (!faults.wb_layers || wb_frames_.empty()) return false;
+    const WbFrame& frame = wb_frames_.back();
+    return !frame.ended && frame.cfg.source == seq.layer + 2 && frame.source_serial == seq.serial;
+  }
+  if (!faults.wb_layers) return true;
+  for (const auto& frame : wb_frames_) {
+    if (frame.ended || frame.cfg.source != seq.owner || frame.source_serial != seq.serial) continue;
+    for (const auto& hit : frame.hits) {
+      if (hit.layer != seq.layer) return false;
+    }
+    // A fault already planned on another layer of this frame
+    for (int layer = 0; layer < 4; ++layer) {
+      if (layer != seq.layer && last_fault_serial_[size_t(layer)] == seq.serial + 1 &&
+          frame.model->active_layer(layer).owner == seq.owner)
+        return false;
+    }
+  }
+  return true;
+}
+
+// The fill pixel of each hit layer that gives the written bytes: a bisection
+// on the count of bytes each layer's fill changes, which shrinks as the fill
+// starts later, then a scan of every pixel if that misses, since bytes can
+// change back and forth near the true pixel
+FillMatch match_fill(const mdp::Model& model, const mdp::Memory& mem, const std::vector<uint32_t>& addrs,
+                     const std::vector<uint8_t>& got, const std::vector<FillUnknown>& unknowns) {
+  FillMatch match;
+  size_t count = unknowns.size();
+
+  // Bytes of the model's capture with each layer filled from the given pixel
+  auto capture = [&](const std::vector<int64_t>& from) {
+    ++match.evaluations;
+    mdp::Hits hits;
+    for (size_t i = 0; i < count; ++i) hits.from[size_t(unknowns[i].layer)] = from[i];
+    mdp::WbResult result = model.writeback(mem, hits);
+    std::vector<uint8_t> values(addrs.size(), 0);
+    size_t at = 0;
+    for (size_t i = 0; i < addrs.size(); ++i) {
+      while (at < result.bytes.size() && result.bytes[at].addr < addrs[i]) ++at;
+      if (at < result.bytes.size() && result.bytes[at].addr == addrs[i]) values[i] = result.bytes[at].value;
+    }
+    return values;
+  };
+  auto differing = [&](const std::vector<uint8_t>& values) {
+    uint64_t n = 0;
+    for (size_t i = 0; i < values.size(); ++i) n += values[i] != got[i];
+    return n;
+  };
+
+  // Bisect each layer's pixel in turn
+  std::vector<int64_t> from(count);
+  for (size_t i = 0; i < count; ++i) from[i] = unknowns[i].high;
+  int passes = count > 1 ? 2 : 1;
+  for (int pass = 0; pass < passes; ++pass) {
+    for (size_t i = 0; i < count; ++i) {
+      auto with = [&](int64_t f) {
+        std::vector<int64_t> trial = from;
+        trial[i] = f;
+        return capture(trial);
+      };
+      const std::vector<uint8_t> own = with(unknowns[i].pixels);
+      const std::vector<uint8_t> fill = with(0);
+      std::vector<size_t> touched;
+      for (size_t n = 0; n < own.size(); ++n) {
+        if (own[n] != fill[n]) touched.push_back(n);
+      }
+      uint64_t target = 0;
+      for (size_t n : touched) target += got[n] != own[n];
+      auto changed = [&](int64_t f) {
+        const std::vector<uint8_t> values = with(f);
+        uint64_t c = 0;
+        for (size_t n : touched) c += values[n] != own[n];
+        return c;
+      };
+      int64_t lo = 0;
+      int64_t hi = unknowns[i].high;
+      while (lo < hi) {
+        int64_t mid = lo + (hi - lo) / 2;
+        if (changed(mid) <= target) hi = mid;
+        else lo = mid + 1;
+      }
+      from[i] = lo;
+    }
+  }
+
+  // Look for an exact match near the result
+  int reach = count == 1 ? 3 : count == 2 ? 2 : 1;
+  std::vector<int64_t> best = from;
+  uint64_t best_wrong = UINT64_MAX;
+  std::vector<int64_t> offset(count, -reach);
+  for (;;) {
+    std::vector<int64_t> trial(count);
+    bool inside = true;
+    for (size_t i = 0; i < count; ++i) {
+      trial[i] = from[i] + offset[i];
+      if (trial[i] < 0 || trial[i] > unknowns[i].high) inside = false;
+    }
+    if (inside) {
+      uint64_t wrong = differing(capture(trial));
+      if (wrong < best_wrong) {
+        best_wrong = wrong;
+        best = trial;
+      }
+      if (wrong == 0) break;
+    }
+    size_t i = 0;
+    while (i < count && ++offset[i] > reach) offset[i++] = -reach;
+    if (i == count) break;
+  }
+
+  // Scan every pixel of each layer in turn when that missed
+  for (int pass = 0; pass < 2 && best_wrong != 0; ++pass) {
+    for (size_t i = 0; i < count && best_wrong != 0; ++i) {
+      std::vector<int64_t> trial = best;
+      for (int64_t f = 0; f <= unknowns[i].high && best_wrong != 0; ++f) {
+        trial[i] = f;
+        uint64_t wrong = differing(capture(trial));
+        if (wrong < best_wrong) {
+          best_wrong = wrong;
+          best = trial;
+        }
+      }
+    }
+  }
+
+  match.found = best_wrong == 0;
+  match.from = best;
+  match.wrong = best_wrong;
+  if (!match.found) {
+    const std::vector<uint8_t> nearest = capture(best);
+    for (size_t n = 0; n < addrs.size() && match.first.empty(); ++n) {
+      if (nearest[n] != got[n]) match.first = strf("byte 0x%08x is 0x%02x, model 0x%02x", addrs[n], got[n], nearest[n]);
+    }
+  }
+  return match;
+}
+
+// Memory of a capture whose source was hit. The pixel from which a hit layer
+// shows its fill depends on how far the layer had got when the error came, so
+// it is searched for: the memory must equal the model's capture with each hit
+// layer filled from one pixel on, no later than the first pixel whose data
+// was lost.
+uint64_t Bench::wb_check_hit_memory(WbFrame& frame, bool complete) {
+  const mdp::Model& m = *frame.model;
+
+  // Collect the bytes written
+  std::vector<uint32_t> addrs;
+  if (complete) {
+    for (const auto& byte : frame.want.bytes) addrs.push_back(byte.addr);
+  } else {
+    for (int p = 0; p < 2; ++p) {
+      const auto& list = frame.want.plane[size_t(p)].bursts;
+      for (size_t n = 0; n < frame.written[size_t(p)] && n < list.size(); ++n) {
+        for (int beat = 0; beat < list[n].beats; ++beat) {
+          uint32_t addr = list[n].addr + 32u * uint32_t(beat);
+          uint32_t strobes = beat == list[n].beats - 1 ? list[n].last_strobe : 0xFFFFFFFFu;
+          for (int byte = 0; byte < 32; ++byte) {
+            uint8_t want = 0;
+            if (((strobes >> byte) & 1u) && frame.want.byte_at(addr + uint32_t(byte), &want))
+              addrs.push_back(addr + uint32_t(byte));
+          }
+        }
+      }
+    }
+    std::sort(addrs.begin(), addrs.end());
+  }
+  std::vector<uint8_t> got(addrs.size());
+  for (size_t i = 0; i < addrs.size(); ++i) got[i] = axi.mem.read8(addrs[i]);
+
+  // Name the unknown fill pixel of each hit layer and its latest value
+  std::vector<FillUnknown> unknowns;
+  for (const auto& hit : frame.hits) {
+    auto found = std::find_if(unknowns.begin(), unknowns.end(), [&](const FillUnknown& u) { return u.layer == hit.layer; });
+    if (found == unknowns.end()) {
+      const mdp::LayerCfg& cfg = m.active_layer(hit.layer);
+      int64_t pixels = cfg.vis_w() * cfg.vis_h();
+      unknowns.push_back({hit.layer, pixels, pixels});
+      found = unknowns.end() - 1;
+    }
+    if (hit.certain) found->high = std::min(found->high, hit.limit);
+  }
+
+  FillMatch match = match_fill(m, axi.mem, addrs, got, unknowns);
+  std::string where;
+  for (size_t i = 0; i < unknowns.size(); ++i)
+    where += strf("%slayer %d from pixel %" PRId64 " (at most %" PRId64 " of %" PRId64 ")", i ? ", " : "",
+                  unknowns[i].layer, match.from[i], unknowns[i].high, unknowns[i].pixels);
+  if (match.found) {
+    log().info("write-back frame %" PRIu64 ": %zu bytes in memory match the model with fill of %s (%" PRIu64
+               " captures modelled)",
+               frame.serial, addrs.size(), where.c_str(), match.evaluations);
+    return 0;
+  }
+  log().error("write-back frame %" PRIu64 ": no fill pixel of its hit source layers gives memory; nearest with %s: %" PRIu64
+              " of %zu bytes differ, first %s",
+              frame.serial, where.c_str(), match.wrong, addrs.size(), match.first.c_str());
+  return match.wrong;
 }
 
 // Each core cycle, after the memory has seen the edge

@@ -1,5 +1,6 @@
 // Containment of bus errors, mid-frame writes and rejected programs
 
+#include <algorithm>
 #include <cinttypes>
 
 #include "mdp_regs.h"
@@ -51,13 +52,23 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance)
   return program;
 }
 
-void write_program(Bench& bench, const Program& program) {
+// A layer lent to write-back keeps its program, owned by write-back and with
+// no fetch budget to meet, since its whole window is captured
+LayerSetup lent_setup(const LayerSetup& setup) {
+  LayerSetup lent = setup;
+  lent.owner = MDP_OWNER_WB;
+  lent.fetch_budget = 0xFFFFF;
+  return lent;
+}
+
+void write_program(Bench& bench, const Program& program, int lent = -1) {
   for (int port = 0; port < 2; ++port) bench.program_output(port, program.out[port]);
-  for (int layer = 0; layer < 4; ++layer) bench.program_layer(layer, program.layer[layer]);
+  for (int layer = 0; layer < 4; ++layer)
+    bench.program_layer(layer, layer == lent ? lent_setup(program.layer[layer]) : program.layer[layer]);
 }
 
 // One program that breaks a checker rule
-std::string write_bad_program(Bench& bench, const Program& good, int* owner) {
+std::string write_bad_program(Bench& bench, const Program& good, int* owner, int lent) {
   Rng& rng = bench.rng;
   Program bad = good;
   int layer = int(rng.range(0, 3));
@@ -131,15 +142,406 @@ std::string write_bad_program(Bench& bench, const Program& good, int* owner) {
       what = "line budget";
       break;
   }
-  write_program(bench, bad);
+  write_program(bench, bad, lent);
   return what;
+}
+
+
+// Write-back program
+struct Capture {
+  bool enable = false;
+  int source = 0;
+  int fmt = MDP_FMT_ARGB8888;
+  bool csc_en = false;
+  bool scale_en = false;
+  uint32_t base[2] = {0, 0};
+  uint32_t pitch[2] = {0, 0};
+  int out_w = 0;
+  int out_h = 0;
+  uint32_t hstep = 0x10000;
+  uint32_t vstep = 0x10000;
+  int32_t hphase = 0;
+  int32_t vphase = 0;
+  CscSetup csc;
+  int idle_cycles = 0;
+};
+
+std::string describe(const Capture& c) {
+  if (!c.enable) return "off";
+  std::string source = c.source < 2 ? strf("blender %d", c.source) : strf("layer %d", c.source - 2);
+  return strf("%s, format %d, %dx%d%s%s, idle %d", source.c_str(), c.fmt, c.out_w, c.out_h,
+              c.scale_en ? strf(" scaled by steps 0x%x 0x%x from phases %d %d", c.hstep, c.vstep, c.hphase, c.vphase).c_str()
+                         : "",
+              c.csc_en ? ", matrix" : "", c.idle_cycles);
+}
+
+void write_capture(Bench& bench, const Capture& c) {
+  bench.write(MDP_WB_FORMAT, uint32_t(c.fmt));
+  bench.write(MDP_WB_BASE0, c.base[0]);
+  bench.write(MDP_WB_BASE1, c.base[1]);
+  bench.write(MDP_WB_PITCH, MDP_PAIR(c.pitch[0], c.pitch[1]));
+  bench.write(MDP_WB_OUT_SIZE, MDP_PAIR(c.out_w, c.out_h));
+  bench.write(MDP_WB_HSTEP, c.hstep);
+  bench.write(MDP_WB_VSTEP, c.vstep);
+  bench.write(MDP_WB_HPHASE, uint32_t(c.hphase));
+  bench.write(MDP_WB_VPHASE, uint32_t(c.vphase));
+  for (uint32_t n = 0; n < 5; ++n) {
+    uint32_t low = uint16_t(c.csc.coef[2 * n]);
+    uint32_t high = n < 4 ? uint16_t(c.csc.coef[2 * n + 1]) : 0u;
+    bench.write(MDP_WB_CSC_C(n), MDP_PAIR(low, high));
+  }
+  for (uint32_t n = 0; n < 3; ++n)
+    bench.write(MDP_WB_CSC_OFF(n), MDP_OFFSETS(c.csc.offset[2 * n], c.csc.offset[2 * n + 1]));
+  bench.write(MDP_WB_IDLE_CYCLES, uint32_t(c.idle_cycles));
+  bench.write(MDP_WB_CTRL, (c.enable ? MDP_WB_CTRL_ENABLE : 0u) | (uint32_t(c.source) << MDP_WB_CTRL_SOURCE_SHIFT) |
+                               (c.csc_en ? MDP_WB_CTRL_CSC_EN : 0u) | (c.scale_en ? MDP_WB_CTRL_SCALE_EN : 0u));
+}
+
+// BT.709 limited range, R, G, B in to Cr, Y, Cb out
+CscSetup rgb_to_yuv() {
+  CscSetup c;
+  const int16_t coef[9] = {1799, -1634, -165, 748, 2516, 254, -412, -1387, 1799};
+  const int16_t offset[6] = {0, 0, 0, 2048, 256, 2048};
+  for (int n = 0; n < 9; ++n) c.coef[n] = coef[n];
+  for (int n = 0; n < 6; ++n) c.offset[n] = offset[n];
+  return c;
+}
+
+// A capture of a source of source_w x source_h onto fresh surfaces. Blender
+// captures are scaled down only, since a scaler that writes more pixels than
+// the blender delivers may overflow; a layer runs at write-back's pace.
+Capture random_capture(Bench& bench, Rng& rng, int source, int source_w, int source_h) {
+  static const int kFormats[7] = {MDP_FMT_ARGB8888, MDP_FMT_RGB565, MDP_FMT_UYVY, MDP_FMT_YUY2,
+                                  MDP_FMT_NV12,     MDP_FMT_NV21,   MDP_FMT_P010};
+  bool layer = source >= 2;
+  Capture c;
+  c.enable = true;
+  c.source = source;
+  c.fmt = kFormats[rng.range(0, 6)];
+  bool yuv = mdp::format_is_yuv(c.fmt);
+  c.csc_en = rng.chance(yuv ? 0.8 : 0.3);
+  if (c.csc_en && yuv) {
+    c.csc = rgb_to_yuv();
+  } else if (c.csc_en) {
+    for (int i = 0; i < 9; ++i) c.csc.coef[i] = int16_t((i % 4 == 0 ? 0x1000 : 0) + rng.range(-0x800, 0x800));
+    for (auto& offset : c.csc.offset) offset = int16_t(rng.range(-1024, 1023));
+  }
+  c.scale_en = rng.chance(layer ? 0.5 : 0.4);
+  if (c.scale_en) {
+    int max_w = layer ? std::min(4 * source_w, 400) : source_w;
+    int max_h = layer ? std::min(4 * source_h, 20) : source_h;
+    c.out_w = int(rng.range(std::max(1, (source_w + 3) / 4), std::max(1, max_w)));
+    c.out_h = int(rng.range(std::max(1, (source_h + 3) / 4), std::max(1, max_h)));
+    int64_t lowest = layer ? 0x1000 : 0x10000;
+    c.hstep = uint32_t(std::clamp<int64_t>((int64_t(source_w) << 16) / c.out_w + rng.range(-0x800, 0x800), lowest, 0x40000));
+    c.vstep = uint32_t(std::clamp<int64_t>((int64_t(source_h) << 16) / c.out_h + rng.range(-0x800, 0x800), lowest, 0x40000));
+    c.hphase = int32_t(rng.range(-0x18000, 0x18000));
+    c.vphase = int32_t(rng.range(-0x18000, 0x18000));
+  } else {
+    c.out_w = source_w;
+    c.out_h = source_h;
+  }
+  c.idle_cycles = int(rng.chance(0.8) ? rng.range(0, 3) : rng.range(4, 40));
+  for (int plane = 0; plane < 2; ++plane) {
+    int64_t row = mdp::wb_row_bytes(c.fmt, plane, c.out_w);
+    if (row <= 0) continue;
+    c.pitch[plane] = uint32_t((row + 31) & ~int64_t(31)) + 32u * uint32_t(rng.range(0, 1));
+    int rows = plane == 0 ? c.out_h : (c.out_h + 1) / 2;
+    c.base[plane] = bench.alloc(c.pitch[plane] * uint32_t(rows));
+  }
+  return c;
+}
+
+// Write-back state of a seed, drawn from its own stream so that the layer
+// programs of the seed do not depend on it
+struct WriteBack {
+  explicit WriteBack(uint64_t seed) : rng(seed * 0x9E3779B97F4A7C15ull + 0x5742) {}
+  Rng rng;
+  Capture capture;  // the committed program
+  int lent = -1;    // layer owned by write-back
+  int programs = 0;
+  int rejected = 0;
+  int bresp = 0;
+  int starts = 0;
+  bool table_written = false;
+};
+
+bool commit_wb(Bench& bench, const char* what) {
+  bench.flush();
+  bench.go(MDP_GO_WB);
+  if (!bench.wait_go_done(mdp::kOwnerWb)) {
+    log().error("write-back GO for %s never decided", what);
+    return false;
+  }
+  return bench.last_outcome(mdp::kOwnerWb) == mdp::Model::Outcome::kCommitted;
+}
+
+// Stop captures: a commit of a running capture waits for its end
+void wb_off(Bench& bench, WriteBack& wb) {
+  if (!wb.capture.enable) return;
+  wb.capture.enable = false;
+  write_capture(bench, wb.capture);
+  if (!commit_wb(bench, "stopping captures")) log().error("write-back: the program that stops captures was rejected");
+}
+
+// Poll until write-back is idle, which settles a frame whose end the traffic does not tell
+void wb_settle(Bench& bench) {
+  for (int poll = 0; poll < 400; ++poll) {
+    if (!(bench.read(MDP_WB_STATUS) & MDP_WB_STATUS_BUSY)) return;
+    bench.run_cycles(200);
+  }
+  log().error("write-back still busy after 80,000 cycles");
+}
+
+// The source size that write-back's checker sees for a source
+void source_size(const Program& program, int source, int* width, int* height) {
+  if (source < 2) {
+    *width = program.out[source].hact;
+    *height = program.out[source].vact;
+  } else {
+    *width = program.layer[source - 2].win_w;
+    *height = program.layer[source - 2].win_h;
+  }
+}
+
+// A blender is captured only when its port has at least one blank line
+// between the active area and the commit line, so that a capture's end and
+// the next frame start never fall together
+bool blender_capturable(const Program& program, int port) {
+  return program.out[port].commit_line > program.out[port].vact;
+}
+
+// Answer a random write burst of the running program with an error
+void plan_bresp(Bench& bench, WriteBack& wb) {
+  if (!wb.capture.enable) return;
+  mdp::WbResult want = bench.model().writeback(bench.axi.mem);
+  if (!want.valid) return;
+  int plane = want.plane[1].used && wb.rng.chance(0.4) ? 1 : 0;
+  size_t bursts = want.plane[size_t(plane)].bursts.size();
+  if (bursts == 0) return;
+  size_t index = size_t(wb.rng.range(0, int64_t(bursts) - 1));
+  uint32_t bresp = wb.rng.chance(0.5) ? 2u : 3u;
+  bench.wb_inject_bresp(plane, index, bresp);
+  ++wb.bresp;
+  log().info("write-back: %s on burst %zu of plane %d of a coming capture", bresp == 2 ? "SLVERR" : "DECERR", index,
+             plane);
+}
+
+// Hand a layer to write-back: its output releases it, then write-back takes it
+bool lend_layer(Bench& bench, WriteBack& wb, const Program& program, int layer) {
+  wb_off(bench, wb);
+  if (wb.lent >= 0) {
+    int back = wb.lent;
+    bench.program_layer(back, program.layer[back]);
+    commit_wb(bench, "releasing a layer");
+    bench.go(MDP_GO_OUT(uint32_t(program.layer[back].owner)));
+    bench.wait_go_done(program.layer[back].owner);
+    wb.lent = -1;
+    if (bench.model().active_layer(back).owner != program.layer[back].owner) {
+      log().info("write-back: layer %d stays off its output", back);
+    }
+  }
+  int owner = program.layer[layer].owner;
+  bench.program_layer(layer, lent_setup(program.layer[layer]));
+  bench.go(MDP_GO_OUT(uint32_t(owner)));
+  bench.wait_go_done(owner);
+  if (bench.model().active_layer(layer).owner != mdp::kOwnerNone) {
+    log().info("write-back: output %d kept layer %d", owner, layer);
+    bench.program_layer(layer, program.layer[layer]);
+    return false;
+  }
+  wb.lent = layer;
+  log().info("write-back: layer %d lent to write-back", layer);
+  return true;
+}
+
+// START of the lent layer when its capture writes something
+void wb_start(Bench& bench, WriteBack& wb) {
+  if (!wb.capture.enable || wb.capture.source < 2 || bench.wb_busy()) return;
+  if (!bench.model().writeback(bench.axi.mem).valid) {
+    log().info("write-back: layer %d gives no pixels, no START", wb.capture.source - 2);
+    return;
+  }
+  bench.write(MDP_WB_START, 1);
+  bench.flush();
+  ++wb.starts;
+  // A second START while the first frame surely runs cuts it or is skipped
+  if (wb.rng.chance(0.15)) {
+    bench.run_cycles(uint64_t(wb.rng.range(1, 600)));
+    const WbFrame* frame = bench.wb_frame();
+    if (!frame || frame->ended) return;
+    log().info("write-back: START again while busy");
+    bench.write(MDP_WB_START, 1);
+    bench.flush();
+    bench.run_cycles(400);
+    wb_settle(bench);
+  }
+}
+
+void new_capture(Bench& bench, WriteBack& wb, const Program& program) {
+  std::vector<int> blenders;
+  for (int port = 0; port < 2; ++port) {
+    if (blender_capturable(program, port)) blenders.push_back(port);
+  }
+  bool layer = blenders.empty() || wb.rng.chance(0.45);
+  int source = 0;
+  if (layer) {
+    int pick = wb.lent >= 0 && wb.rng.chance(0.7) ? wb.lent : int(wb.rng.range(0, 3));
+    if (pick != wb.lent && !lend_layer(bench, wb, program, pick)) return;
+    source = 2 + pick;
+  } else {
+    source = wb.rng.pick(blenders);
+    wb_off(bench, wb);
+  }
+  int width = 0;
+  int height = 0;
+  source_size(program, source, &width, &height);
+  Capture capture = random_capture(bench, wb.rng, source, width, height);
+  // Coefficients never written are unknown, so the first scaled capture writes a table
+  if (capture.scale_en && (!wb.table_written || wb.rng.chance(0.5))) {
+    wb.table_written = true;
+    std::string name;
+    write_scaler(bench, MDP_SCALER_WB, random_scaler(wb.rng, &name));
+    log().info("write-back: %s coefficients", name.c_str());
+  }
+  // A blender capture starts at a frame start, so it is committed just after one
+  if (source < 2) bench.run_to_line(source, program.out[source].commit_line + 1);
+  write_capture(bench, capture);
+  log().info("write-back: capture %s", describe(capture).c_str());
+  if (!commit_wb(bench, "a capture")) {
+    log().error("write-back: capture rejected, cause 0x%05x", bench.model().apb_read(MDP_REJECT_CAUSE(2)).data);
+    capture.enable = false;
+    write_capture(bench, capture);
+    return;
+  }
+  wb.capture = capture;
+  ++wb.programs;
+  if (wb.rng.chance(0.35)) plan_bresp(bench, wb);
+  wb_start(bench, wb);
+}
+
+// A write-back program that breaks one of write-back's rules
+void bad_capture(Bench& bench, WriteBack& wb, const Program& program) {
+  Capture bad = wb.capture;
+  if (!bad.enable) {
+    int source = wb.lent >= 0 ? 2 + wb.lent : int(wb.rng.range(0, 1));
+    int width = 0;
+    int height = 0;
+    source_size(program, source, &width, &height);
+    bad = random_capture(bench, wb.rng, source, width, height);
+  }
+  static const int kRules[6] = {0, 2, 3, 4, 5, 9};
+  int rule = kRules[wb.rng.range(0, 5)];
+  std::string what;
+  int taken = -1;
+  switch (rule) {
+    case 9: {
+      // A layer taken from its output without a release
+      std::vector<int> shown;
+      for (int layer = 0; layer < 4; ++layer) {
+        if (layer != wb.lent && bench.model().active_layer(layer).owner < 2) shown.push_back(layer);
+      }
+      if (shown.empty()) return;
+      taken = wb.rng.pick(shown);
+      bench.program_layer(taken, lent_setup(program.layer[taken]));
+      what = strf("layer %d still owned by output %d", taken, bench.model().active_layer(taken).owner);
+      break;
+    }
+    case 0: {
+      std::vector<int> others;
+      for (int layer = 0; layer < 4; ++layer) {
+        if (layer != wb.lent) others.push_back(layer);
+      }
+      bad.source = wb.rng.chance(0.5) ? int(wb.rng.range(6, 7)) : 2 + wb.rng.pick(others);
+      what = strf("source %d", bad.source);
+      break;
+    }
+    case 2: {
+      static const int kOthers[10] = {1, 2, 3, 4, 6, 7, 8, 9, 15, 31};
+      bad.fmt = kOthers[wb.rng.range(0, 9)];
+      what = strf("format %d", bad.fmt);
+      break;
+    }
+    case 3:
+      if (wb.rng.chance(0.5)) {
+        bad.scale_en = true;
+        (wb.rng.chance(0.5) ? bad.hstep : bad.vstep) = wb.rng.chance(0.5) ? 0xFFFu : 0x40001u;
+        what = "step out of range";
+      } else {
+        bad.scale_en = false;
+        (wb.rng.chance(0.5) ? bad.out_w : bad.out_h) += int(wb.rng.range(1, 3));
+        what = "size other than the source's";
+      }
+      break;
+    case 4:
+      bad.pitch[0] = uint32_t((mdp::wb_row_bytes(bad.fmt, 0, bad.out_w) - 1) & ~int64_t(31));
+      what = "pitch below the row";
+      break;
+    default:
+      if (wb.rng.chance(0.5)) bad.base[mdp::format_two_plane(bad.fmt) ? wb.rng.range(0, 1) : 0] += 16;
+      else bad.pitch[0] += 16;
+      what = "base or pitch not a multiple of 32";
+      break;
+  }
+  write_capture(bench, bad);
+  log().info("write-back: program with %s (rule %d): %s", what.c_str(), rule, describe(bad).c_str());
+  if (commit_wb(bench, "a bad program")) {
+    log().error("write-back: the program with %s was taken", what.c_str());
+    wb.capture = bad;
+    wb_off(bench, wb);
+  } else {
+    ++wb.rejected;
+    uint32_t cause = bench.read(MDP_REJECT_CAUSE(2));
+    if (!((cause >> rule) & 1u)) log().error("write-back: REJECT_CAUSE_WB 0x%05x without rule %d", cause, rule);
+  }
+  if (taken >= 0) bench.program_layer(taken, program.layer[taken]);
+  write_capture(bench, wb.capture);
+}
+
+// Random write-back shadow writes that no GO follows, then the program again
+void wb_shadow_writes(Bench& bench, WriteBack& wb) {
+  int count = int(wb.rng.range(1, 5));
+  for (int i = 0; i < count; ++i) bench.write(MDP_WB_BASE + 4u * uint32_t(wb.rng.range(0, 18)), wb.rng.u32());
+  log().info("write-back: %d shadow writes without GO", count);
+  bench.flush();
+  bench.run_cycles(uint64_t(wb.rng.range(0, 3000)));
+  write_capture(bench, wb.capture);
+}
+
+// Read and clear the event bits, which the bench checks against the traffic
+void wb_status(Bench& bench) {
+  uint32_t status = bench.read(MDP_WB_STATUS);
+  uint32_t irq = bench.read(MDP_IRQ_STATUS);
+  log().info("write-back: WB_STATUS 0x%02x, IRQ_STATUS 0x%08x", status, irq);
+  if (status & 0x1Eu) bench.write(MDP_WB_STATUS, status & 0x1Eu);
+  uint32_t events = irq & (MDP_IRQ_WB_DONE | MDP_IRQ_WB_OVERFLOW | MDP_IRQ_WB_ERROR | MDP_IRQ_WB_SKIP);
+  if (events) bench.write(MDP_IRQ_STATUS, events);
+  bench.flush();
+}
+
+void wb_step(Bench& bench, WriteBack& wb, const Program& program, int round) {
+  int pick = int(wb.rng.range(0, 9));
+  log().info("round %d: write-back step %d", round, pick);
+  if (pick < 3 || (!wb.capture.enable && pick < 6)) {
+    new_capture(bench, wb, program);
+  } else if (pick < 5) {
+    bad_capture(bench, wb, program);
+  } else if (pick < 6) {
+    wb_shadow_writes(bench, wb);
+  } else if (pick < 8) {
+    if (wb.rng.chance(0.3)) plan_bresp(bench, wb);
+    wb_start(bench, wb);
+  }
+  wb_status(bench);
 }
 
 }  // namespace
 
 // Each seed mixes read errors on random beats, stray IDs, random shadow writes
 // in mid-frame, rejected programs and new programs, with layers partly or
-// wholly off screen; every frame is checked under the containment rules
+// wholly off screen; every frame is checked under the containment rules.
+// Write-back captures a blender or a lent layer meanwhile, with write errors,
+// its own rejected programs and shadow writes, and every capture is checked.
 TOP_TEST(errors) {
   BenchOptions opt = args.options();
   Bench bench(opt);
@@ -164,12 +566,18 @@ TOP_TEST(errors) {
   bench.run_frames(0, 1);
 
   bench.faults.burst_probability = args.get_double("fault_rate", 0.1);
+  bool with_wb = args.get("wb", 1) != 0;
+  WriteBack wb(opt.seed);
+  bench.faults.wb_layers = with_wb;
   int rounds = int(args.get("rounds", 8));
   for (int round = 0; round < rounds; ++round) {
     int action = int(rng.range(0, 5));
     uint64_t frame_cycles = uint64_t(program.out[0].vtotal0) * uint64_t(program.out[0].htotal / 2) *
                             bench.opt.port_period_ps[0] / bench.opt.core_period_ps;
-    bench.run_cycles(uint64_t(rng.range(0, int64_t(frame_cycles))));
+    // Write-back's step runs within the wait before the round's action
+    uint64_t action_cycle = bench.cycle() + uint64_t(rng.range(0, int64_t(frame_cycles)));
+    if (with_wb) wb_step(bench, wb, program, round);
+    if (bench.cycle() < action_cycle) bench.run_cycles(action_cycle - bench.cycle());
     switch (action) {
       case 0: {
         // Shadow writes that no GO follows, then the good program again
@@ -184,25 +592,25 @@ TOP_TEST(errors) {
         log().info("round %d: %d shadow writes without GO", round, count);
         bench.flush();
         bench.run_cycles(uint64_t(rng.range(0, int64_t(frame_cycles))));
-        write_program(bench, program);
+        write_program(bench, program, wb.lent);
         break;
       }
       case 1: {
         int owner = 0;
-        std::string what = write_bad_program(bench, program, &owner);
+        std::string what = write_bad_program(bench, program, &owner, wb.lent);
         log().info("round %d: program with %s for output %d", round, what.c_str(), owner);
         bench.go(MDP_GO_OUT(uint32_t(owner)));
         bench.wait_go_done(owner);
         if (bench.last_outcome(owner) != mdp::Model::Outcome::kRejected)
           log().info("round %d: the model took the program", round);
-        write_program(bench, program);
+        write_program(bench, program, wb.lent);
         break;
       }
       case 2: {
         program = make_program(bench, &program, scale_chance);
         for (int layer = 0; layer < 4; ++layer)
           log().info("round %d: new %s%d: %s", round, layer < 2 ? "G" : "V", layer % 2, program.text[layer].c_str());
-        write_program(bench, program);
+        write_program(bench, program, wb.lent);
         bench.commit_each(MDP_GO_OUT(0) | MDP_GO_OUT(1));
         break;
       }
@@ -219,10 +627,23 @@ TOP_TEST(errors) {
     bench.run_frames(0, 1);
   }
 
-  // Clean frames after the last error
+  // Clean frames and a clean capture after the last error
   bench.faults.burst_probability = 0.0;
   bench.run_frames(0, 3);
   if (bench.sink[1]->running()) bench.run_frames(1, 1);
+  if (with_wb) {
+    wb_start(bench, wb);
+    bench.run_until([&] { return !bench.wb_busy(); }, 400000, "the last capture");
+    wb_status(bench);
+    log().info("write-back: %d programs, %d rejected, %d STARTs, %d bus errors planned; %" PRIu64
+               " captures started, %" PRIu64 " done (%" PRIu64 " bit-exact), %" PRIu64 " abandoned, %" PRIu64
+               " frame starts skipped",
+               wb.programs, wb.rejected, wb.starts, wb.bresp, bench.wb_frames_started(), bench.wb_frames_done(),
+               bench.wb_frames_exact(), bench.wb_frames_abandoned(), bench.wb_skips());
+    if (bench.wb_frames_done() != bench.wb_frames_exact())
+      log().error("write-back: %" PRIu64 " of %" PRIu64 " captures done are not bit-exact",
+                  bench.wb_frames_done() - bench.wb_frames_exact(), bench.wb_frames_done());
+  }
   bench.check_status();
   log().info("errors: %" PRIu64 " faults injected", bench.faults_injected());
   return bench.finish(args.name);

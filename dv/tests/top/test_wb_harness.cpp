@@ -3,6 +3,7 @@
 #include <cinttypes>
 
 #include "mdp_regs.h"
+#include "tb_bench.h"
 #include "tb_test.h"
 
 using namespace tb;
@@ -49,6 +50,93 @@ mdp::WbResult model_frame(const mdp::Memory& mem, int fmt) {
   if (m.commit_point(mdp::kOwnerWb) != mdp::Model::Outcome::kCommitted) log().error("self-test program rejected");
   m.wb_frame_start();
   return m.writeback(mem);
+}
+
+// G0 owned by write-back, 41 x 5, captured as fmt, scaled to 30 x 4 when asked
+mdp::Model fill_model(int fmt, bool scaled) {
+  mdp::Model m;
+  auto write = [&](uint32_t addr, uint32_t data) { m.apb_write(addr, data); };
+  write(MDP_LAYER_CTRL(0), MDP_OWNER_WB | (0xFFu << MDP_LAYER_CTRL_GALPHA_SHIFT));
+  write(MDP_LAYER_FORMAT(0), MDP_FMT_ARGB8888);
+  write(MDP_LAYER_BASE0(0), 0x1000);
+  write(MDP_LAYER_PITCH(0), MDP_PAIR(192, 0));
+  write(MDP_LAYER_CROP_SIZE(0), MDP_PAIR(41, 5));
+  write(MDP_LAYER_WIN_SIZE(0), MDP_PAIR(41, 5));
+  write(MDP_LAYER_FILL_COLOR(0), MDP_COLOR(900, 100, 500));
+  write(MDP_LAYER_RING(0, 0), MDP_RING(0, 2));
+  write(MDP_LAYER_THRESH(0, 0), MDP_THRESH(2, 8, 1));
+  write(MDP_LAYER_FETCH_BUDGET(0), 0xFFFFF);
+  mdp::ScalerTable table = scaler_linear();
+  for (uint32_t p = 0; p < uint32_t(mdp::kScalePhases); ++p) {
+    for (uint32_t t = 0; t < uint32_t(mdp::kScaleHTaps); ++t)
+      write(MDP_SCOEF_H(MDP_SCALER_WB, p, t), uint32_t(table.h[p][t]) & 0x3FFu);
+    for (uint32_t t = 0; t < uint32_t(mdp::kScaleVTaps); ++t)
+      write(MDP_SCOEF_V(MDP_SCALER_WB, p, t), uint32_t(table.v[p][t]) & 0x3FFu);
+  }
+  write(MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | (MDP_WB_SRC_LAYER(0) << MDP_WB_CTRL_SOURCE_SHIFT) |
+                         (scaled ? MDP_WB_CTRL_SCALE_EN : 0u));
+  write(MDP_WB_FORMAT, uint32_t(fmt));
+  write(MDP_WB_BASE0, 0x20000);
+  write(MDP_WB_BASE1, 0x30000);
+  write(MDP_WB_PITCH, MDP_PAIR(192, 64));
+  write(MDP_WB_OUT_SIZE, scaled ? MDP_PAIR(30, 4) : MDP_PAIR(41, 5));
+  write(MDP_WB_HSTEP, scaled ? 0x15DDDu : 0x10000u);
+  write(MDP_WB_VSTEP, scaled ? 0x14000u : 0x10000u);
+  write(MDP_GO, MDP_GO_WB);
+  if (m.commit_point(mdp::kOwnerWb) != mdp::Model::Outcome::kCommitted) log().error("self-test program rejected");
+  m.wb_frame_start();
+  return m;
+}
+
+// The search for a hit layer's fill pixel finds a single transition within
+// its bound, and refuses a corrupted byte, a late transition and fill that ends
+int check_fill_matcher(const mdp::Memory& mem) {
+  int errors_before = log().errors;
+  for (int fmt : {int(MDP_FMT_ARGB8888), int(MDP_FMT_NV12), int(MDP_FMT_UYVY)}) {
+    for (bool scaled : {false, true}) {
+      mdp::Model m = fill_model(fmt, scaled);
+      mdp::WbResult own = m.writeback(mem);
+      std::vector<uint32_t> addrs;
+      for (const auto& byte : own.bytes) addrs.push_back(byte.addr);
+      auto bytes = [&](int64_t from) {
+        mdp::Hits hits;
+        hits.from[0] = from;
+        mdp::WbResult result = m.writeback(mem, hits);
+        std::vector<uint8_t> values;
+        for (const auto& byte : result.bytes) values.push_back(byte.value);
+        return values;
+      };
+      std::string name = strf("format %d%s", fmt, scaled ? " scaled" : "");
+      const int64_t pixels = 41 * 5;
+      const int64_t truth = 97;
+
+      // Clean: the truth within the bound is found
+      std::vector<uint8_t> got = bytes(truth);
+      FillMatch clean = match_fill(m, mem, addrs, got, {{0, pixels, 120}});
+      if (!clean.found) log().error("self-test %s: fill from pixel %" PRId64 " not matched", name.c_str(), truth);
+      log().info("self-test %s: fill from pixel %" PRId64 " matched at %" PRId64 " in %" PRIu64 " captures",
+                 name.c_str(), truth, clean.from.empty() ? -1 : clean.from[0], clean.evaluations);
+
+      // Wrong: one byte changed, fill later than the bound, own pixels after fill
+      std::vector<uint8_t> corrupt = got;
+      corrupt[corrupt.size() / 3] ^= 0x10;
+      std::vector<uint8_t> resumed = bytes(truth);
+      std::vector<uint8_t> late = bytes(truth + 40);
+      std::vector<uint8_t> unfilled = bytes(pixels);
+      for (size_t n = resumed.size() * 3 / 4; n < resumed.size(); ++n) resumed[n] = unfilled[n];
+      struct Wrong {
+        const char* what;
+        const std::vector<uint8_t>* values;
+      };
+      for (const Wrong& wrong : {Wrong{"a changed byte", &corrupt}, Wrong{"fill later than the bound", &late},
+                                 Wrong{"own pixels after the fill", &resumed}}) {
+        FillMatch match = match_fill(m, mem, addrs, *wrong.values, {{0, pixels, 120}});
+        if (match.found)
+          log().error("self-test %s: %s matched with fill from pixel %" PRId64, name.c_str(), wrong.what, match.from[0]);
+      }
+    }
+  }
+  return log().errors - errors_before;
 }
 
 // Drive the bursts of a frame into the memory model as a design would, with one mistake
@@ -194,6 +282,8 @@ TOP_TEST(wb_harness_selftest) {
     log().errors = good;
     if (errors == 0) log().error("self-test: %s went unnoticed", mistake_name(m));
   }
+  int fill_errors = check_fill_matcher(mem);
+  if (fill_errors) log().error("self-test: the fill search made %d errors", fill_errors);
   std::printf("%s wb_harness_selftest: %d errors\n", log().errors ? "FAIL" : "PASS", log().errors);
   return log().errors ? 1 : 0;
 }

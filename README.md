@@ -108,9 +108,9 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Timing | The whole design with the video layers, write-back and monitor has not been synthesized. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) are excepted in the constraints outside the crossing wrappers. |
 | `make coverage`, `make formal` | Not set up. |
-| Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The checker does not limit `OUT_W` or a scaled source width to 3840. The harness does not predict write-back results under read errors, so no write-back test injects them. |
+| Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The checker does not limit `OUT_W` or a scaled source width to 3840. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
-| Use case 2 over the whole design | The 200 error seeds place video layers but not write-back, so write errors and write-back's checker rules are not mixed into them, and the reset tests of each domain do not yet run with write-back writing. |
+| Use case 2 over the whole design | The 200 error seeds run write-back with write errors, read errors on its source and its own rejected programs, but capture a blender only when its output's commit line lies below the active area, scale blender captures down only, and plan read errors on one layer of a captured frame at a time. The reset tests of each domain do not yet run with write-back writing. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
