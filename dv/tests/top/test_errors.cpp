@@ -264,13 +264,29 @@ struct WriteBack {
   int bresp = 0;
   int starts = 0;
   bool table_written = false;
+  bool stuck = false;  // a GO never decided: the seed ends
 };
 
-bool commit_wb(Bench& bench, const char* what) {
+// GO for write-back. A commit point must not meet a frame start of the
+// blender that is or will be captured, and a commit that turns captures on
+// must also end its table copy before it. When the next frame start is too
+// close, GO is written just after it, so that the commit point waits for
+// that capture's end or comes long before the following frame start.
+bool commit_wb(Bench& bench, WriteBack& wb, const char* what) {
   bench.flush();
+  const mdp::WbCfg& active = bench.model().active_wb();
+  const mdp::WbCfg shadow = bench.model().shadow_wb();
+  int port = active.enable && active.source < 2 ? active.source : shadow.enable && shadow.source < 2 ? shadow.source : -1;
+  if (port >= 0) {
+    int64_t next = bench.predicted_commit_cycle(port);
+    int64_t guard = shadow.enable ? 1800 : 600;
+    if (next < 0 || next - int64_t(bench.cycle()) < guard)
+      bench.run_to_line(port, bench.model().active_output(port).port.commit_line + 1);
+  }
   bench.go(MDP_GO_WB);
   if (!bench.wait_go_done(mdp::kOwnerWb)) {
     log().error("write-back GO for %s never decided", what);
+    wb.stuck = true;
     return false;
   }
   return bench.last_outcome(mdp::kOwnerWb) == mdp::Model::Outcome::kCommitted;
@@ -281,7 +297,8 @@ void wb_off(Bench& bench, WriteBack& wb) {
   if (!wb.capture.enable) return;
   wb.capture.enable = false;
   write_capture(bench, wb.capture);
-  if (!commit_wb(bench, "stopping captures")) log().error("write-back: the program that stops captures was rejected");
+  if (!commit_wb(bench, wb, "stopping captures") && !wb.stuck)
+    log().error("write-back: the program that stops captures was rejected");
 }
 
 // Poll until write-back is idle, which settles a frame whose end the traffic does not tell
@@ -333,7 +350,8 @@ bool lend_layer(Bench& bench, WriteBack& wb, const Program& program, int layer) 
   if (wb.lent >= 0) {
     int back = wb.lent;
     bench.program_layer(back, program.layer[back]);
-    commit_wb(bench, "releasing a layer");
+    commit_wb(bench, wb, "releasing a layer");
+    if (wb.stuck) return false;
     bench.go(MDP_GO_OUT(uint32_t(program.layer[back].owner)));
     bench.wait_go_done(program.layer[back].owner);
     wb.lent = -1;
@@ -341,6 +359,7 @@ bool lend_layer(Bench& bench, WriteBack& wb, const Program& program, int layer) 
       log().info("write-back: layer %d stays off its output", back);
     }
   }
+  if (wb.stuck) return false;
   int owner = program.layer[layer].owner;
   bench.program_layer(layer, lent_setup(program.layer[layer]));
   bench.go(MDP_GO_OUT(uint32_t(owner)));
@@ -365,9 +384,11 @@ void wb_start(Bench& bench, WriteBack& wb) {
   bench.write(MDP_WB_START, 1);
   bench.flush();
   ++wb.starts;
-  // A second START while the first frame surely runs cuts it or is skipped
+  // A second START while the first frame surely runs cuts it or is skipped.
+  // It waits until the first frame's fetch has surely begun, since the bench
+  // cannot tell the first burst of one frame from the other's.
   if (wb.rng.chance(0.15)) {
-    bench.run_cycles(uint64_t(wb.rng.range(1, 600)));
+    bench.run_cycles(uint64_t(wb.rng.range(200, 800)));
     const WbFrame* frame = bench.wb_frame();
     if (!frame || frame->ended) return;
     log().info("write-back: START again while busy");
@@ -408,7 +429,8 @@ void new_capture(Bench& bench, WriteBack& wb, const Program& program) {
   if (source < 2) bench.run_to_line(source, program.out[source].commit_line + 1);
   write_capture(bench, capture);
   log().info("write-back: capture %s", describe(capture).c_str());
-  if (!commit_wb(bench, "a capture")) {
+  if (!commit_wb(bench, wb, "a capture")) {
+    if (wb.stuck) return;
     log().error("write-back: capture rejected, cause 0x%05x", bench.model().apb_read(MDP_REJECT_CAUSE(2)).data);
     capture.enable = false;
     write_capture(bench, capture);
@@ -485,7 +507,9 @@ void bad_capture(Bench& bench, WriteBack& wb, const Program& program) {
   }
   write_capture(bench, bad);
   log().info("write-back: program with %s (rule %d): %s", what.c_str(), rule, describe(bad).c_str());
-  if (commit_wb(bench, "a bad program")) {
+  bool accepted = commit_wb(bench, wb, "a bad program");
+  if (wb.stuck) return;
+  if (accepted) {
     log().error("write-back: the program with %s was taken", what.c_str());
     wb.capture = bad;
     wb_off(bench, wb);
@@ -532,7 +556,7 @@ void wb_step(Bench& bench, WriteBack& wb, const Program& program, int round) {
     if (wb.rng.chance(0.3)) plan_bresp(bench, wb);
     wb_start(bench, wb);
   }
-  wb_status(bench);
+  if (!wb.stuck) wb_status(bench);
 }
 
 }  // namespace
@@ -577,6 +601,7 @@ TOP_TEST(errors) {
     // Write-back's step runs within the wait before the round's action
     uint64_t action_cycle = bench.cycle() + uint64_t(rng.range(0, int64_t(frame_cycles)));
     if (with_wb) wb_step(bench, wb, program, round);
+    if (wb.stuck) return bench.finish(args.name);
     if (bench.cycle() < action_cycle) bench.run_cycles(action_cycle - bench.cycle());
     switch (action) {
       case 0: {
