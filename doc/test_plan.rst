@@ -140,6 +140,9 @@ The seeds keep these limits, so that every frame stays predictable:
 
 - A blender is captured only when its output's commit line lies below the active area, so that a
   capture's end and the next frame start never fall in the same cycles.
+- Write-back's GO is written where its commit point cannot meet a frame start of a captured blender,
+  and a commit that turns captures on ends its table copy before the next frame start.
+- A second ``START`` comes at least 200 cycles after the first, once the first frame's fetch has begun.
 - Blender captures are scaled down only, since a scaler that writes more pixels than the blender
   delivers may overflow, as the specification allows.
 - While a blender frame is captured, read errors are planned on one of its layers only. A stray beat or an

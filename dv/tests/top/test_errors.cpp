@@ -252,8 +252,8 @@ Capture random_capture(Bench& bench, Rng& rng, int source, int source_w, int sou
   return c;
 }
 
-// Write-back state of a seed, drawn from its own stream so that the layer
-// programs of the seed do not depend on it
+// Write-back state of a seed, with its own random stream, so that write-back
+// takes no draws from the stream of the layer programs
 struct WriteBack {
   explicit WriteBack(uint64_t seed) : rng(seed * 0x9E3779B97F4A7C15ull + 0x5742) {}
   Rng rng;
@@ -407,7 +407,7 @@ void new_capture(Bench& bench, WriteBack& wb, const Program& program) {
   bool layer = blenders.empty() || wb.rng.chance(0.45);
   int source = 0;
   if (layer) {
-    int pick = wb.lent >= 0 && wb.rng.chance(0.7) ? wb.lent : int(wb.rng.range(0, 3));
+    int pick = wb.lent >= 0 && wb.rng.chance(0.85) ? wb.lent : int(wb.rng.range(0, 3));
     if (pick != wb.lent && !lend_layer(bench, wb, program, pick)) return;
     source = 2 + pick;
   } else {
@@ -546,11 +546,11 @@ void wb_status(Bench& bench) {
 void wb_step(Bench& bench, WriteBack& wb, const Program& program, int round) {
   int pick = int(wb.rng.range(0, 9));
   log().info("round %d: write-back step %d", round, pick);
-  if (pick < 3 || (!wb.capture.enable && pick < 6)) {
+  if (pick < 2 || (!wb.capture.enable && pick < 4)) {
     new_capture(bench, wb, program);
-  } else if (pick < 5) {
+  } else if (pick < 4) {
     bad_capture(bench, wb, program);
-  } else if (pick < 6) {
+  } else if (pick < 5) {
     wb_shadow_writes(bench, wb);
   } else if (pick < 8) {
     if (wb.rng.chance(0.3)) plan_bresp(bench, wb);
