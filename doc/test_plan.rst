@@ -160,3 +160,6 @@ Cases not reached yet
      - Check
    * - An early read and a late start injected into the top-level harness
      - the harness's checks on a port's first frame fire
+   * - A capture that overflows, an upscaled blender capture and a reset of any domain while write-back
+       writes, mixed into the error seeds (``top_wb_overflow`` and ``top_wb_reset`` cover them alone)
+     - the outcome and the display frames stay as predicted
