@@ -147,7 +147,7 @@ proc mdp_group {cells} {
 set level_stages [mdp_group [mdp_cells *meta_r* "($sync_names)\[./\]meta_r"]]
 set gray_stages [mdp_group [mdp_cells *meta_r* "($gray_names)\[./\]meta_r"]]
 set fifo_words [mdp_group [mdp_cells *mem_r* {u_vp[./]u_fifo[./]mem_r|^u_fifo[./]mem_r|^mem_r}]]
-set pulse_data [mdp_group [mdp_cells *_hold_r* {(cfg|evt|uf)_hold_r}]]
+set pulse_data [mdp_group [mdp_cells *hold_r* {(cfg|evt|uf)_hold_r|u_mon[./]hold_r}]]
 
 # First stage of a level synchronizer (mdp_sync in mdp_reset_sync,
 # mdp_pulse_sync and the port's running flag)
@@ -175,8 +175,8 @@ dict for {others cells} $fifo_words {
   set_false_path -from $cells -to [get_clocks $others]
 }
 
-# Data sent with an mdp_pulse_sync pulse (port settings, line events and the
-# underflow count)
+# Data sent with an mdp_pulse_sync pulse (port settings, line events, the
+# underflow count and the monitor's frame result)
 # The holding register is loaded only while the crossing is idle and keeps its
 # value until the pulse has been acknowledged, and the other side samples it
 # in the cycle of the pulse. It is not timed against the other clock.
