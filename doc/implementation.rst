@@ -160,12 +160,12 @@ design (256 x 256, 1920 x 60, 1024 x 12, 640 x 10, 256 x 24, 256 x 96, 480 x 384
 Results
 =======
 
-The table gives the figures of ``make synth`` on the whole design: ``mdp_top`` with the graphics layers,
-blenders, post-processing and video ports, and without the video layers, write-back and monitor, which were
-not yet instanced when it was run. The netlist is timed at the slow corner (WC) before placement, with ideal clocks and no
-wire load, so layout will use up part of this slack on wires and clock skew. Slack is the worst setup slack
-of the unit's endpoints, in ps, and a dash means the unit has no endpoint on that clock. The ``(ports)``
-row holds the outputs of ``mdp_top``.
+The table gives the figures of ``ABC_AREA=1 make synth`` on the whole design, with every unit instanced.
+The run used the RTL as it stood before the scaler's row buffer was split into halves (see below). The
+netlist is timed at the slow corner (WC) before placement, with ideal clocks and no wire load, so layout
+will use up part of this slack on wires and clock skew. Slack is the worst setup slack of the unit's
+endpoints, in ps, and a dash means the unit has no endpoint on that clock. The ``(ports)`` row holds the
+outputs of ``mdp_top``.
 
 .. list-table::
    :header-rows: 1
@@ -177,73 +177,109 @@ row holds the outputs of ``mdp_top``.
      - ``vp_clk0``
      - ``vp_clk1``
    * - ``u_regs``
-     - 90,674
+     - 93,001
      - 38
-     - 710
+     - 741
      - \-
      - \-
    * - ``u_fetch``
-     - 36,460
+     - 46,386
      - 0
-     - 355
+     - 357
      - \-
      - \-
    * - ``u_pbuf``
-     - 37,099
+     - 40,249
      - 12
-     - 195
+     - 348
      - \-
      - \-
    * - ``g_gfx[0].u_layer``
-     - 22,138
+     - 22,370
      - 2
-     - 1,156
+     - 1,151
      - \-
      - \-
    * - ``g_gfx[1].u_layer``
-     - 22,109
+     - 22,378
      - 2
-     - 1,156
+     - 1,142
+     - \-
+     - \-
+   * - ``g_video[2].u_layer``
+     - 543,622
+     - 36
+     - 823
+     - \-
+     - \-
+   * - ``g_video[3].u_layer``
+     - 543,839
+     - 36
+     - 799
      - \-
      - \-
    * - ``g_out[0].u_blend``
-     - 86,674
+     - 127,409
      - 0
-     - 916
+     - 1,223
      - \-
      - \-
    * - ``g_out[1].u_blend``
-     - 86,393
+     - 127,360
      - 0
-     - 916
+     - 1,223
      - \-
      - \-
    * - ``g_out[0].u_post``
-     - 37,485
+     - 62,936
      - 24
-     - 723
+     - 1,179
      - \-
      - \-
    * - ``g_out[1].u_post``
-     - 37,471
+     - 62,867
      - 24
-     - 723
+     - 1,179
      - \-
      - \-
    * - ``g_out[0].u_vp``
-     - 33,639
+     - 35,481
      - 4
-     - 1,359
+     - 1,504
      - 2,065
      - \-
    * - ``g_out[1].u_vp``
-     - 33,601
+     - 35,497
      - 4
-     - 1,318
+     - 1,492
      - \-
      - 2,065
+   * - ``g_mon[0].u_mon``
+     - 5,094
+     - 0
+     - 1,858
+     - 2,831
+     - \-
+   * - ``g_mon[1].u_mon``
+     - 5,062
+     - 0
+     - 1,858
+     - \-
+     - 2,820
+   * - ``u_starve``
+     - 767
+     - 0
+     - 1,497
+     - \-
+     - \-
+   * - ``u_wb``
+     - 548,144
+     - 45
+     - 1,095
+     - \-
+     - \-
    * - top-level glue
-     - 3,824
+     - 3,477
      - 0
      - \-
      - \-
@@ -251,33 +287,40 @@ row holds the outputs of ``mdp_top``.
    * - ``(ports)``
      - \-
      - \-
-     - 628
-     - 2,254
-     - 2,254
+     - 641
+     - 2,252
+     - 2,252
    * - Total
-     - 527,567
-     - 110
-     - 195
+     - 2,325,939
+     - 227
+     - 348
      - 2,065
      - 2,065
 
-Every endpoint meets setup on all three clocks. The worst core path starts at ``i_arready``, which arrives
-30 % into the cycle, and runs through the read-address arbitration of ``u_fetch`` into the free-space
-count of a plane ring in ``u_pbuf``. The worst port-clock paths are the Gray-code pointers of the port
-FIFO, which are bounded by 2,222 ps. The two unconstrained endpoints that ``check_setup`` reports are the
-input-enable flags of the port writers, whose only input is the core reset. The netlist still has slew and
-capacitance violations on nets of high fanout, which are left to the layout's repair step. Hold was not
-checked.
+Every endpoint meets setup on all three clocks. The first timing of this netlist failed by 150 ps on the
+core clock, from the monitor's result holding register (``hold_r``, port clock) into its core-side copy.
+That register is sent with an ``mdp_pulse_sync`` pulse exactly as the port's holding registers are, so the
+constraints now cut it with them, and the same netlist was timed again. The worst core path then lies in
+``u_pbuf``, and the worst port-clock paths are the Gray-code pointers of the port FIFO, which are bounded by
+2,222 ps. The three unconstrained endpoints that ``check_setup`` reports are ``o_bready`` and the
+input-enable flags of the port writers, whose only inputs are the core reset. The netlist still has slew
+and capacitance violations on nets of high fanout, which are left to the layout's repair step. Hold and the
+fast corner were not checked.
 
-The synthesis step took 92 minutes of wall time (47 minutes of processor time) on a shared machine, with a
-peak of 1.4 GB, and writing the database took another 5 minutes at 2.8 GB. Timing took under 3 minutes.
-``ABC_AREA=1 make synth`` gives 692,563 cells, also with no failing endpoint (worst core slack 348 ps), in
-about an hour.
+The three scalers and their filter lanes make up most of the area. Because read_slang gives every instance
+its own module, ABC maps each of the 120 filter lanes and each macro tile separately. The synthesis step
+took 114 minutes of wall time (70 minutes of processor time) on a shared machine, with a peak of 10.4 GB,
+and timing took about 4 minutes. The speed mapping of ``make synth`` was started on the same design but
+mapped only 16 of about 490 modules in 50 minutes and was stopped.
+
+The scaler's row buffer was later split into two halves per bank, so that the first output row can overlap
+its input. ``ABC_AREA=1 make synth TOP=mdp_scale`` on the changed scaler gives 398,315 cells and 32 macros
+with a worst slack of 753 ps, and ``mdp_scale_horiz`` alone 153,775 cells and 8 macros with 821 ps.
 
 Layout
 ======
 
-No layout has been run. At about 530,000 cells the whole design is far past what the flow can place and
+No layout has been run. At about 2.3 million cells the whole design is far past what the flow can place and
 route on this platform in a working session (about 30,000 cells route in an hour, and 60,000 cells take
 18 GB). Layout will therefore be run unit by unit, with each unit's hierarchy as kept by synthesis, from the
 same ``syn/config.mk`` and ``syn/mdp_top.sdc``. The largest units are split further along the sub-units in
