@@ -96,8 +96,8 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | Test suite | 331 entries, 5 listed as known failures; 22.5 minutes on 8 cores, measured with 319 entries | `make test` |
 
-The per-unit synthesis figures and the constraints are in the implementation guide. The whole design with
-the video layers, write-back and monitor has not been synthesized yet, and no layout has been run.
+The per-unit synthesis figures, the constraints and the plan for layout (unit by unit, from one
+configuration and one set of constraints) are in the implementation guide. No layout has been run.
 
 ## Known issues
 
