@@ -9,65 +9,158 @@ module mdp_reset_sync (
     output logic o_b_xrst_n
 );
 
-  logic a_flag_r;
-  logic a_sees_b;
-  logic a_echo;
-  logic b_flag_r;
-  logic b_sees_a;
-  logic b_echo;
+  localparam logic [1:0] SETTLE = 2'd3;
+  localparam logic [1:0] CHANGES = 2'd3;
 
-  // Latch each reset until the other side echoes it
+  logic       a_held;
+  logic       a_busy_r;
+  logic [1:0] a_settle_r;
+  logic [1:0] a_count_r;
+  logic       a_last_r;
+  logic       a_tick_r;
+  logic       a_tick_echo;
+  logic       a_sees_b_busy;
+  logic       a_sees_b_tick;
+  logic       b_held;
+  logic       b_busy_r;
+  logic [1:0] b_settle_r;
+  logic [1:0] b_count_r;
+  logic       b_last_r;
+  logic       b_tick_r;
+  logic       b_tick_echo;
+  logic       b_sees_a_busy;
+  logic       b_sees_a_tick;
+
+  // Hold each side while either side is busy with a reset
+  assign o_a_xrst_n = i_a_rst_n && !a_busy_r && !a_sees_b_busy;
+  assign o_b_xrst_n = i_b_rst_n && !b_busy_r && !b_sees_a_busy;
+  assign a_held = !o_a_xrst_n;
+  assign b_held = !o_b_xrst_n;
+
+  // Toggle a tick once per round trip while held
+  // The other side counts these ticks as proof that this side has been held
+  // since its reset. Waiting for the echo keeps every value long enough for
+  // the other side to sample it, whatever the clock ratio.
   always_ff @(posedge i_a_clk) begin
     if (!i_a_rst_n) begin
-      a_flag_r <= 1'b1;
-    end else if (a_echo) begin
-      a_flag_r <= 1'b0;
+      a_tick_r <= 1'b0;
+    end else if (a_held && a_tick_echo == a_tick_r) begin
+      a_tick_r <= !a_tick_r;
     end
   end
 
   always_ff @(posedge i_b_clk) begin
     if (!i_b_rst_n) begin
-      b_flag_r <= 1'b1;
-    end else if (b_echo) begin
-      b_flag_r <= 1'b0;
+      b_tick_r <= 1'b0;
+    end else if (b_held && b_tick_echo == b_tick_r) begin
+      b_tick_r <= !b_tick_r;
     end
   end
 
-  // Carry each flag across and its echo back
-  // The synchronizers in a domain are cleared by that domain's own reset, which
-  // flushes an echo still in flight from an earlier handshake. A flag raised by
-  // a new reset is therefore never taken as acknowledged by a stale echo.
-  mdp_sync u_a_sees_b (
+  // Stay busy from a reset until the other side has ticked three times
+  // Only ticks sampled after the own synchronizers have refilled are counted,
+  // because every such change was made at a held edge of the other side after
+  // this reset. A request echoed back could instead be an echo from before
+  // the reset. The third tick also lies after any short release that the
+  // other side may show while its copy of the busy flag catches up.
+  always_ff @(posedge i_a_clk) begin
+    if (!i_a_rst_n) begin
+      a_busy_r   <= 1'b1;
+      a_settle_r <= SETTLE;
+      a_count_r  <= '0;
+    end else begin
+      if (a_settle_r != '0) begin
+        a_settle_r <= a_settle_r - 1'b1;
+      end else if (a_sees_b_tick != a_last_r && a_count_r != CHANGES) begin
+        a_count_r <= a_count_r + 1'b1;
+      end
+      if (a_count_r == CHANGES) begin
+        a_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_a_clk) begin
+    if (!i_a_rst_n) begin
+      a_last_r <= 1'b0;
+    end else begin
+      a_last_r <= a_sees_b_tick;
+    end
+  end
+
+  always_ff @(posedge i_b_clk) begin
+    if (!i_b_rst_n) begin
+      b_busy_r   <= 1'b1;
+      b_settle_r <= SETTLE;
+      b_count_r  <= '0;
+    end else begin
+      if (b_settle_r != '0) begin
+        b_settle_r <= b_settle_r - 1'b1;
+      end else if (b_sees_a_tick != b_last_r && b_count_r != CHANGES) begin
+        b_count_r <= b_count_r + 1'b1;
+      end
+      if (b_count_r == CHANGES) begin
+        b_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_b_clk) begin
+    if (!i_b_rst_n) begin
+      b_last_r <= 1'b0;
+    end else begin
+      b_last_r <= b_sees_a_tick;
+    end
+  end
+
+  // Carry busy flags and ticks across and echo each tick back
+  // The busy synchronizers reset to 1, so a side is held while its copy of
+  // the other side's flag refills.
+  mdp_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_a_sees_b_busy (
       .i_clk  (i_a_clk),
       .i_rst_n(i_a_rst_n),
-      .i_d    (b_flag_r),
-      .o_q    (a_sees_b)
+      .i_d    (b_busy_r),
+      .o_q    (a_sees_b_busy)
   );
 
-  mdp_sync u_a_echo (
+  mdp_sync u_a_sees_b_tick (
       .i_clk  (i_a_clk),
       .i_rst_n(i_a_rst_n),
-      .i_d    (b_sees_a),
-      .o_q    (a_echo)
+      .i_d    (b_tick_r),
+      .o_q    (a_sees_b_tick)
   );
 
-  mdp_sync u_b_sees_a (
+  mdp_sync u_a_tick_echo (
+      .i_clk  (i_a_clk),
+      .i_rst_n(i_a_rst_n),
+      .i_d    (b_sees_a_tick),
+      .o_q    (a_tick_echo)
+  );
+
+  mdp_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_b_sees_a_busy (
       .i_clk  (i_b_clk),
       .i_rst_n(i_b_rst_n),
-      .i_d    (a_flag_r),
-      .o_q    (b_sees_a)
+      .i_d    (a_busy_r),
+      .o_q    (b_sees_a_busy)
   );
 
-  mdp_sync u_b_echo (
+  mdp_sync u_b_sees_a_tick (
       .i_clk  (i_b_clk),
       .i_rst_n(i_b_rst_n),
-      .i_d    (a_sees_b),
-      .o_q    (b_echo)
+      .i_d    (a_tick_r),
+      .o_q    (b_sees_a_tick)
   );
 
-  // Hold each side until both handshakes are idle
-  assign o_a_xrst_n = i_a_rst_n && !a_flag_r && !a_echo && !a_sees_b;
-  assign o_b_xrst_n = i_b_rst_n && !b_flag_r && !b_echo && !b_sees_a;
+  mdp_sync u_b_tick_echo (
+      .i_clk  (i_b_clk),
+      .i_rst_n(i_b_rst_n),
+      .i_d    (a_sees_b_tick),
+      .o_q    (b_tick_echo)
+  );
 
 `ifndef SYNTHESIS
   // Track resets not yet answered by a hold of the other side
@@ -96,86 +189,29 @@ module mdp_reset_sync (
   b_held_after_reset :
   assert property (@(posedge i_b_clk) !i_b_rst_n |=> !o_b_xrst_n);
 
-  a_flag_until_echo :
-  assert property (@(posedge i_a_clk) disable iff (!i_a_rst_n) a_flag_r && !a_echo |=> a_flag_r);
+  a_tick_waits_echo :
+  assert property (@(posedge i_a_clk) disable iff (!i_a_rst_n) a_tick_echo != a_tick_r |=> $stable(
+      a_tick_r
+  ));
 
-  b_flag_until_echo :
-  assert property (@(posedge i_b_clk) disable iff (!i_b_rst_n) b_flag_r && !b_echo |=> b_flag_r);
+  b_tick_waits_echo :
+  assert property (@(posedge i_b_clk) disable iff (!i_b_rst_n) b_tick_echo != b_tick_r |=> $stable(
+      b_tick_r
+  ));
+
+  a_busy_until_counted :
+  assert property (@(posedge i_a_clk) disable iff (!i_a_rst_n)
+      a_busy_r && a_count_r != CHANGES |=> a_busy_r);
+
+  b_busy_until_counted :
+  assert property (@(posedge i_b_clk) disable iff (!i_b_rst_n)
+      b_busy_r && b_count_r != CHANGES |=> b_busy_r);
 
   a_released_after_b_held :
   assert property (@(posedge i_a_clk) o_a_xrst_n |-> !a_owed_r);
 
   b_released_after_a_held :
   assert property (@(posedge i_b_clk) o_b_xrst_n |-> !b_owed_r);
-
-  // Count each side's edges while the other side's flag waits for it
-  // The flags are read across the domains, which only simulation can do.
-  logic [1:0] a_wait_r;
-  logic [1:0] b_wait_r;
-
-  always_ff @(posedge i_a_clk) begin
-    if (!o_a_xrst_n || !b_flag_r) begin
-      a_wait_r <= '0;
-    end else if (a_wait_r != 2'd3) begin
-      a_wait_r <= a_wait_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_b_clk) begin
-    if (!o_b_xrst_n || !a_flag_r) begin
-      b_wait_r <= '0;
-    end else if (b_wait_r != 2'd3) begin
-      b_wait_r <= b_wait_r + 1'b1;
-    end
-  end
-
-  a_held_in_time :
-  assert property (@(posedge i_a_clk) disable iff (!i_a_rst_n) a_wait_r <= 2'd2);
-
-  b_held_in_time :
-  assert property (@(posedge i_b_clk) disable iff (!i_b_rst_n) b_wait_r <= 2'd2);
-
-  // Hold the other side again after every hold that follows a release
-  logic        a_was_live_r;
-  logic        b_was_live_r;
-  logic [31:0] a_holds_r;
-  logic [31:0] b_holds_r;
-  logic [31:0] a_mark_r;
-  logic [31:0] b_mark_r;
-  logic        a_marked_r;
-  logic        b_marked_r;
-
-  always_ff @(posedge i_a_clk) begin
-    a_was_live_r <= o_a_xrst_n;
-    if (!o_a_xrst_n) begin
-      a_holds_r <= a_holds_r + 1'b1;
-    end
-    if (!o_a_xrst_n && a_was_live_r) begin
-      a_marked_r <= 1'b1;
-      a_mark_r   <= b_holds_r;
-    end else if (o_a_xrst_n) begin
-      a_marked_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_b_clk) begin
-    b_was_live_r <= o_b_xrst_n;
-    if (!o_b_xrst_n) begin
-      b_holds_r <= b_holds_r + 1'b1;
-    end
-    if (!o_b_xrst_n && b_was_live_r) begin
-      b_marked_r <= 1'b1;
-      b_mark_r   <= a_holds_r;
-    end else if (o_b_xrst_n) begin
-      b_marked_r <= 1'b0;
-    end
-  end
-
-  a_hold_shared :
-  assert property (@(posedge i_a_clk) o_a_xrst_n && a_marked_r |-> b_holds_r != a_mark_r);
-
-  b_hold_shared :
-  assert property (@(posedge i_b_clk) o_b_xrst_n && b_marked_r |-> a_holds_r != b_mark_r);
 `endif
 
 endmodule

@@ -117,8 +117,10 @@ module mdp_wb_axi
   end
 
   // Count responses
+  // The burst still waiting on AWREADY is in the count but not yet written,
+  // so a response needs more than that one outstanding.
   assign o_bready = i_rst_n;
-  assign b_done   = i_bvalid && o_bready && (outstanding_r != '0);
+  assign b_done   = i_bvalid && o_bready && (outstanding_r > WB_OUTSTANDING_W'(awvalid_r));
   assign o_error  = b_done && (i_bresp != AXI_RESP_OKAY);
 
   always_ff @(posedge i_clk) begin
