@@ -19,6 +19,7 @@ module mdp_reset_sync (
   logic       a_last_r;
   logic       a_tick_r;
   logic       a_tick_echo;
+  logic       a_busy_echo;
   logic       a_sees_b_busy;
   logic       a_sees_b_tick;
   logic       b_held;
@@ -28,12 +29,15 @@ module mdp_reset_sync (
   logic       b_last_r;
   logic       b_tick_r;
   logic       b_tick_echo;
+  logic       b_busy_echo;
   logic       b_sees_a_busy;
   logic       b_sees_a_tick;
 
   // Hold each side while either side is busy with a reset
-  assign o_a_xrst_n = i_a_rst_n && !a_busy_r && !a_sees_b_busy;
-  assign o_b_xrst_n = i_b_rst_n && !b_busy_r && !b_sees_a_busy;
+  // A side that was reset also waits until the other side no longer sees its
+  // busy flag, so that the other side is always released first.
+  assign o_a_xrst_n = i_a_rst_n && !a_busy_r && !a_busy_echo && !a_sees_b_busy;
+  assign o_b_xrst_n = i_b_rst_n && !b_busy_r && !b_busy_echo && !b_sees_a_busy;
   assign a_held = !o_a_xrst_n;
   assign b_held = !o_b_xrst_n;
 
@@ -113,9 +117,9 @@ module mdp_reset_sync (
     end
   end
 
-  // Carry busy flags and ticks across and echo each tick back
-  // The busy synchronizers reset to 1, so a side is held while its copy of
-  // the other side's flag refills.
+  // Carry busy flags and ticks across and echo both back
+  // The busy synchronizers reset to 1, so a side is held while its copies
+  // refill.
   mdp_sync #(
       .RESET_VALUE(1'b1)
   ) u_a_sees_b_busy (
@@ -123,6 +127,15 @@ module mdp_reset_sync (
       .i_rst_n(i_a_rst_n),
       .i_d    (b_busy_r),
       .o_q    (a_sees_b_busy)
+  );
+
+  mdp_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_a_busy_echo (
+      .i_clk  (i_a_clk),
+      .i_rst_n(i_a_rst_n),
+      .i_d    (b_sees_a_busy),
+      .o_q    (a_busy_echo)
   );
 
   mdp_sync u_a_sees_b_tick (
@@ -146,6 +159,15 @@ module mdp_reset_sync (
       .i_rst_n(i_b_rst_n),
       .i_d    (a_busy_r),
       .o_q    (b_sees_a_busy)
+  );
+
+  mdp_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_b_busy_echo (
+      .i_clk  (i_b_clk),
+      .i_rst_n(i_b_rst_n),
+      .i_d    (a_sees_b_busy),
+      .o_q    (b_busy_echo)
   );
 
   mdp_sync u_b_sees_a_tick (
