@@ -72,6 +72,36 @@ module tb_mdp_afifo_lane #(
     end
   endfunction
 
+  // A side held again after it ran owes a hold of the other side before it
+  // may run again, so that the two sides are always cleared together.
+  bit wr_was_held = 1'b1;
+  bit rd_was_held = 1'b1;
+  bit wr_owes_hold = 1'b0;
+  bit rd_owes_hold = 1'b0;
+  int lone_holds = 0;
+
+  always @(posedge wr_clk) begin
+    if (wr_held && !wr_was_held) wr_owes_hold = 1'b1;
+    if (wr_held) rd_owes_hold = 1'b0;
+    if (!wr_held && wr_owes_hold) begin
+      fail("write side released again before the read side was held");
+      wr_owes_hold = 1'b0;
+      lone_holds++;
+    end
+    wr_was_held = wr_held;
+  end
+
+  always @(posedge rd_clk) begin
+    if (rd_held && !rd_was_held) rd_owes_hold = 1'b1;
+    if (rd_held) wr_owes_hold = 1'b0;
+    if (!rd_held && rd_owes_hold) begin
+      fail("read side released again before the write side was held");
+      rd_owes_hold = 1'b0;
+      lone_holds++;
+    end
+    rd_was_held = rd_held;
+  end
+
   // Write side
   always @(posedge wr_clk) begin
     flush_if_both_held();

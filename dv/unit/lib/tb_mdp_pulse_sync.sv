@@ -187,6 +187,62 @@ module tb_mdp_pulse_sync;
     dst_rst_n = 1'b1;
   endtask
 
+  // Two resets of one side in quick succession with pulses asked for
+  // throughout. Once the source has been held for the second reset and runs
+  // again, every pulse it takes must arrive exactly once.
+  int sent_mark = 0;
+  int received_after = 0;
+
+  bit watch_holds = 1'b0;
+  int late_holds = 0;
+
+  always @(posedge dst_clk) begin
+    if (dst_pulse && sent > sent_mark) received_after++;
+  end
+
+  always @(posedge src_clk or posedge dst_clk) begin
+    if (watch_holds && (!u_dut.src_xrst_n || !u_dut.dst_xrst_n)) late_holds++;
+  end
+
+  task automatic double_resets(input int rounds);
+    int gap;
+    int sent_start;
+    for (int i = 0; i < rounds; i++) begin
+      gap = 1 + (i % 24);
+      sent_mark = 1 << 30;
+      pulse_pct = 100;
+      if (i % 2 == 0) begin
+        reset_src(((i % 6 >= 4) ? 1 + $urandom_range(2) : 1));
+        repeat (gap) @(negedge src_clk);
+        reset_src(((i % 6 >= 4) ? 1 + $urandom_range(2) : 1));
+      end else begin
+        reset_dst(((i % 6 >= 4) ? 1 + $urandom_range(2) : 1));
+        repeat (gap) @(negedge dst_clk);
+        reset_dst(((i % 6 >= 4) ? 1 + $urandom_range(2) : 1));
+      end
+
+      // The source sees a destination reset within three of its clocks
+      repeat (4) @(posedge src_clk);
+      while (!u_dut.src_xrst_n) @(posedge src_clk);
+      sent_start = sent;
+      sent_mark = sent_start;
+      received_after = 0;
+      while (!u_dut.dst_xrst_n) @(posedge dst_clk);
+      late_holds = 0;
+      watch_holds = 1'b1;
+      while (sent - sent_start < 12) @(posedge src_clk);
+      pulse_pct = 0;
+      settle();
+      watch_holds = 1'b0;
+      if (late_holds != 0) fail($sformatf("round %0d, gap %0d: a side held again", i, gap));
+      if (received_after != sent - sent_start) begin
+        fail($sformatf("round %0d, gap %0d: %0d pulses sent after the holds, %0d received", i,
+                       gap, sent - sent_start, received_after));
+      end
+    end
+    $display("phase double resets: %0d rounds, %0d pulses received in all", rounds, received);
+  endtask
+
   initial begin
     int quiet_count;
     int slow_period;
@@ -203,6 +259,17 @@ module tb_mdp_pulse_sync;
     src_rst_n = 1'b1;
     dst_rst_n = 1'b1;
     settle();
+
+    if ($test$plusargs("double_reset")) begin
+      double_resets(96);
+      if (errors == 0) begin
+        $display("PASS: tb_mdp_pulse_sync, %0d pulses received", received);
+        $finish;
+      end else begin
+        $display("FAIL: tb_mdp_pulse_sync, %0d errors", errors);
+        $fatal(1);
+      end
+    end
 
     traffic("steady", 40, 300);
     if (last_seen != sent) fail($sformatf("%0d pulses sent, last one seen %0d", sent, last_seen));
