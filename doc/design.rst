@@ -382,7 +382,16 @@ Crossings
 =========
 
 Every crossing goes through ``mdp_sync``, ``mdp_pulse_sync``, ``mdp_reset_sync`` or ``mdp_afifo``.
-``mdp_reset_sync`` latches each domain's reset and holds it until the other domain has echoed it, so both
-sides' crossing logic is held in reset together after a reset of either side, whatever its length.
+``mdp_reset_sync`` sets a busy flag in a domain on every reset of that domain and holds the crossing logic
+of both sides while either side's flag is seen, whatever the length of the reset. A side that is held
+toggles a tick once per round trip through the other side. The reset side clears its flag after it has
+counted three changes of the other side's tick, sampled once its own synchronizers have refilled after
+the reset. Each counted change was made at a held edge of the other side after the reset, so an echo left
+from an earlier reset is never taken as an acknowledgement, and the third change lies after any short
+release that the other side shows while its copy of the flag catches up. The reset side is released only
+when the other side no longer sees its flag, so the other side always runs first and neither side is held
+again without a new reset of either side. A single reset holds the crossing for about 11 clocks of each
+domain (19 clocks at equal clocks).
+
 ``mdp_pulse_sync`` uses a four-phase request and acknowledge, so a reset only ever lowers a request and never
 makes a pulse.
