@@ -9,6 +9,7 @@ module mdp_reset_sync (
     output logic o_b_xrst_n
 );
 
+  // Two synchronizer stages and the stored last tick refill after a reset
   localparam logic [1:0] SETTLE = 2'd3;
   localparam logic [1:0] CHANGES = 2'd3;
 
