@@ -265,7 +265,7 @@ way, so that induction can relate them to its reference.
        when full or given when empty; the tagged word stays queued and leaves in its turn with its value
      - abc pdr
      - full
-     - 1 s each
+     - 2 s
      - proved
    * - ``afifo``, task ``first_reset``
      - ``mdp_afifo``, WIDTH 1, DEPTH 4, reset of both sides at the start
@@ -274,54 +274,54 @@ way, so that induction can relate them to its reference.
        receiving clock; the tagged word in order
      - abc pdr
      - full
-     - 154 s
+     - 240 s
      - proved
    * - ``afifo``, task ``any_reset``
      - as above, resets of either side at any time
      - the same except the exact flags, checked once both sides have run since the last hold of either
      - abc pdr
-     - counterexample at step 41
-     - 3 s
-     - fails (known failure)
+     - full
+     - 240 s
+     - proved
    * - ``pulse_sync``, task ``first_reset``
      - ``mdp_pulse_sync``, reset of both sides at the start
      - a destination pulse only for a source pulse; every pulse delivered exactly once, by the third
        destination edge after the source edge that took it; a new pulse taken only after delivery
      - abc pdr
      - full
-     - 4 s
+     - 15 s
      - proved
    * - ``pulse_sync``, task ``any_reset``
      - as above, resets of either side at any time
      - no pulse without a pulse that may still arrive; a pulse taken with nothing pending and no hold of
        either side until delivery is delivered once, within the same bound
      - abc pdr
-     - counterexample at step 38
-     - 1 s
-     - fails (known failure)
+     - full
+     - 15 s
+     - proved
    * - ``reset_sync``, task ``reset_seen``
      - ``mdp_reset_sync``
      - a reset of either domain holds the other side by its third edge, and its own side is not released
        before that hold
      - abc pdr
      - full
-     - 1 s
+     - 3 s
      - proved
    * - ``reset_sync``, task ``hold_shared``
      - ``mdp_reset_sync``
      - every hold of a side that follows a release is followed by a hold of the other side before the
        first side is released again
      - abc pdr
-     - counterexample at step 32
-     - 1 s
-     - fails (known failure)
+     - full
+     - 3 s
+     - proved
    * - ``pbuf_ring``
      - ``mdp_pbuf_ring``, package sizes
      - data level and free space within the ring; beats written at consecutive words of their own ring
        from its base, reads likewise; unread words never more than the ring holds
      - smtbmc yices, k-induction
      - full
-     - 65 s
+     - 57 s
      - proved
    * - ``pbuf_stage``, tasks ``depth3`` and ``depth4``
      - ``mdp_pbuf_stage``, DEPTH 3 and 4
@@ -330,7 +330,7 @@ way, so that induction can relate them to its reference.
        its plane and within DEPTH takes
      - abc pdr
      - full
-     - 12 s and 30 s
+     - 41 s
      - proved
    * - ``wb_axi``, task ``legal_slave``
      - ``mdp_wb_axi``
@@ -340,15 +340,15 @@ way, so that induction can relate them to its reference.
        no W during the idle gap; ``o_error`` only for a counted error response
      - abc pdr
      - full
-     - 27 s
+     - 42 s
      - proved
    * - ``wb_axi``, task ``stray_response``
      - ``mdp_wb_axi``, any B response
      - a B response with no write past its AW handshake is ignored
      - abc pdr
-     - counterexample at step 4
-     - 1 s
-     - fails (known failure)
+     - full
+     - 42 s
+     - proved
 
 The harnesses assume what the neighbouring units guarantee, and those guarantees are checked by
 assertions in simulation. The ring proof assumes that a ring is loaded only with a flush and with a ring
@@ -359,13 +359,14 @@ pushes only into room and never into a plane flushed in the same cycle. The writ
 a word is held until it is taken and, in ``legal_slave``, that the slave responds only to writes past
 their AW handshake.
 
-The failing tasks are kept in the suite and listed as known failures. The whole set takes about 2.7
-minutes with ``make formal`` on two cores. In ``reset_sync:hold_shared``, resets
-of one domain a few cycles apart can leave one side held again after it was released while the other
-side runs on. In ``afifo:any_reset`` this lets the read side take a word that the write side has
-discarded, after which the two pointers disagree. In ``pulse_sync:any_reset`` it lets a stale acknowledge
-free a later request, so a pulse taken about ten clocks after the last reset is never delivered. In
-``wb_axi:stray_response`` a B response that arrives while the first AW waits for ``AWREADY`` is counted.
+Every task is proved. The run times above are the wall times of one ``make formal`` run on two cores of
+a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks
+``reset_sync:hold_shared``, ``afifo:any_reset``, ``pulse_sync:any_reset`` and ``wb_axi:stray_response``
+first failed on the RTL. Resets of one domain a few cycles apart could hold one side of the reset bridge
+again after it was released while the other side ran on, which let an async FIFO read a discarded word
+and a pulse crossing lose a pulse, and write-back counted a B response that came before its AW handshake.
+Both were fixed in the RTL (see the design guide, section Crossings), and the ``lib_afifo_double_*`` and
+``lib_pulse_double_*`` tests repeat the double reset in simulation.
 
 ``mdp_fetch`` and ``mdp_pbuf`` as a whole are not proved: the 4 KB and surface window rules, the
 128-read limit and one ID per layer are checked by their simulation assertions and the memory unit tests

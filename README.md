@@ -41,7 +41,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Monitor: CRC-32 over a region per frame or field, expected-value check, frozen-frame detection | built, top-level tests |
 | Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping) and on `mdp_scale` alone |
-| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings, the buffer's ring and staging queue and the write-back AXI master, each also as simulation assertions | set up, 11 tasks, 4 of them fail (see Known issues) |
+| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings, the buffer's ring and staging queue and the write-back AXI master, each also as simulation assertions | set up, 13 tasks, all proved |
 | `make pnr`, `make coverage` | not set up |
 
 ## Layout
@@ -112,9 +112,8 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Timing | The whole design was synthesized with area mapping only, on the RTL before the scaler's row buffer was split into halves (the split scaler was synthesized alone). The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) and `mdp_mon` (`hold_r`) are excepted in the constraints outside the crossing wrappers. |
 | `make coverage` | Not set up. |
-| Reset bridge (`formal_reset_sync_hold_shared`, `formal_afifo_any_reset`, `formal_pulse_sync_any_reset`, known failures) | After resets of one domain a few cycles apart, `mdp_reset_sync` can hold a side again after it was released while the other side runs on. An async FIFO can then read a word that its write side discarded, and a pulse crossing can lose a pulse sent about ten clocks after the last reset. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. |
-| Formal proofs | `mdp_fetch` and `mdp_pbuf` as a whole are not proved, only the ring and the staging queue. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word). |
+| Formal proofs | `mdp_fetch` and `mdp_pbuf` as a whole are not proved, only the ring and the staging queue. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
 | Use case 2 over the whole design | The 200 error seeds run write-back with write errors, read errors on its source and its own rejected programs, but capture a blender only when its output's commit line lies below the active area, scale blender captures down only, and plan read errors on one layer of a captured frame at a time. Each domain's reset runs alone in mid-traffic with both video layers scaling, write-back writing and both monitors checking (`top_reset_core_full`, `top_reset_port0_full`, `top_reset_port1_full` and four variants), on progressive outputs only, and resets are not mixed into the error seeds. A port is reset while its own blender is captured only before the blender can have composed the whole frame. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
