@@ -238,7 +238,10 @@ int format_bytes(int fmt) {
   }
 }
 
-int LayerCfg::planes() const { return format_two_plane(fmt) ? 2 : 1; }
+int LayerCfg::planes() const {
+  if (!format_defined(fmt)) return 0;
+  return format_two_plane(fmt) ? 2 : 1;
+}
 
 // Bank decoding
 
@@ -779,15 +782,16 @@ void Model::check_layers(int owner, Verdict& v) const {
       fail(l, 3);
     }
 
-    // Check the used planes of any format, even one the layer may not take.
-    // A code outside the format table has no byte ranges, so it gets no pitch rule.
+    // Check the used planes of any defined format, even one the layer may not
+    // take. An undefined code uses no plane, so it fetches nothing and fails
+    // rule 2 alone among the plane rules.
     for (int n = 0; n < c.planes(); ++n) {
-      if (format_defined(c.fmt) && crop_row_end(c, n) > int64_t(c.pitch[n])) fail(l, 4);
+      if (crop_row_end(c, n) > int64_t(c.pitch[n])) fail(l, 4);
       if ((c.base[n] & 31u) != 0 || (c.pitch[n] & 31u) != 0) fail(l, 5);
     }
 
     // Fetch budget and line work of a visible layer
-    if (c.vis) {
+    if (c.vis && c.planes() > 0) {
       const FetchPlan plan = fetch_plan(c, 0, false);
       v.fetch_bytes[l] = plan.bytes_per_line;
       if (plan.bytes_per_line > int64_t(c.fetch_budget)) fail(l, 6);
@@ -940,19 +944,23 @@ void Model::commit(int owner) {
   if (owner < kOwnerWb) {
     active_out_[owner] = shadow_output(owner);
     active_gamma_[owner] = staging_gamma_[owner];
+    active_gamma_written_[owner] = gamma_written_[owner];
   } else {
     active_wb_ = shadow_wb();
     active_scaler_[2] = staging_scaler_[2];
     wb_filled_ = 1 - wb_running_;
     wb_copy_[size_t(wb_filled_)] = staging_scaler_[2];
+    wb_copy_written_[size_t(wb_filled_)] = scaler_written_[2];
   }
   for (int l = 0; l < kLayers; ++l) {
     if (v.in_set[l]) {
       active_layer_[l] = v.layer[l];
       if (l < 2) {
         active_clut_[l] = staging_clut_[l];
+        active_clut_written_[l] = clut_written_[l];
       } else {
         active_scaler_[l - 2] = staging_scaler_[l - 2];
+        active_scaler_written_[l - 2] = scaler_written_[l - 2];
       }
     } else if (active_layer_[l].owner == owner) {
       active_layer_[l].owner = kOwnerNone;

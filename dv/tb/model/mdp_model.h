@@ -264,6 +264,12 @@ struct ScalerTable {
   int16_t h[kScalePhases][kScaleHTaps];
   int16_t v[kScalePhases][kScaleVTaps];
 };
+// Entries of one scaler instance written since power-up: the horizontal taps, then the vertical ones
+using ScalerWritten = std::array<std::array<bool, kScaleHTaps + kScaleVTaps>, kScalePhases>;
+// First entry that a scaled image of out_w x out_h takes from an unwritten
+// phase, described, or an empty string
+std::string unwritten_scaler_entry(const ScalerWritten& written, int out_w, int out_h, int64_t hphase, int64_t vphase,
+                                   uint32_t hstep, uint32_t vstep);
 
 // Stage arithmetic
 
@@ -506,6 +512,12 @@ class Model {
   // Memory side of an active layer
   FetchPlan fetch(int layer, int parity) const { return fetch_plan(active_layer_[layer], parity); }
 
+  // A table entry undefined since power-up that a composition or write-back
+  // result above depended on, described, or an empty string. Only the first
+  // is kept. The result is not defined, so the caller reports it as an error
+  // of the test.
+  const std::string& unwritten_use() const { return unwritten_; }
+
   // Write-back frame start accepted: the frame takes the scaler copy filled
   // by the latest write-back commit
   void wb_frame_start() { wb_running_ = wb_filled_; }
@@ -558,6 +570,15 @@ class Model {
   std::array<std::array<bool, kClutDepth>, 2> clut_written_{};
   std::array<std::array<std::array<bool, kScaleHTaps + kScaleVTaps>, kScalePhases>, kScalers> scaler_written_{};
   std::array<std::array<std::array<bool, kGammaDepth>, 3>, kOutputs> gamma_written_{};
+  // The same marks carried into the active copies
+  std::array<std::array<bool, kClutDepth>, 2> active_clut_written_{};
+  std::array<ScalerWritten, 2> active_scaler_written_{};
+  std::array<ScalerWritten, 2> wb_copy_written_{};
+  std::array<std::array<std::array<bool, kGammaDepth>, 3>, kOutputs> active_gamma_written_{};
+  mutable std::string unwritten_;
+  void note_unwritten(const std::string& what) const {
+    if (unwritten_.empty()) unwritten_ = what;
+  }
 };
 
 // Bank decoding from register words (offset / 4)

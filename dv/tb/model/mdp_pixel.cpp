@@ -359,6 +359,25 @@ Image scale_image(const Image& in, int out_w, int out_h, int64_t hphase, int64_t
   return out;
 }
 
+std::string unwritten_scaler_entry(const ScalerWritten& written, int out_w, int out_h, int64_t hphase, int64_t vphase,
+                                   uint32_t hstep, uint32_t vstep) {
+  for (int j = 0; j < out_h; ++j) {
+    const int phase = int(((vphase + int64_t(j) * vstep) >> 10) & 63);
+    for (int t = 0; t < kScaleVTaps; ++t) {
+      if (!written[size_t(phase)][size_t(kScaleHTaps + t)])
+        return "vertical phase " + std::to_string(phase) + " tap " + std::to_string(t);
+    }
+  }
+  for (int i = 0; i < out_w; ++i) {
+    const int phase = int(((hphase + int64_t(i) * hstep) >> 10) & 63);
+    for (int t = 0; t < kScaleHTaps; ++t) {
+      if (!written[size_t(phase)][size_t(t)])
+        return "horizontal phase " + std::to_string(phase) + " tap " + std::to_string(t);
+    }
+  }
+  return std::string();
+}
+
 // Blending
 
 Pixel blend_pixel(const LayerCfg& layer, const Pixel& s, const Pixel& d) {
@@ -410,10 +429,28 @@ Image Model::layer_output(int layer, int parity, const Memory& mem, int64_t hit_
   const uint32_t* clut = c.graphics ? active_clut_[layer].data() : nullptr;
   Image src = source_image(c, mem, parity, clut);
 
+  // Check that every CLUT entry the source rectangle names was written
+  if (clut && c.fmt == kIndex8) {
+    for (int64_t r = 0; r < src.height && unwritten_.empty(); ++r) {
+      const int64_t y = c.field_fetch ? c.src_y + 2 * r + parity : c.src_y + r;
+      for (int64_t i = 0; i < src.width; ++i) {
+        const uint8_t index = read8(mem, int64_t(c.base[0]) + y * int64_t(c.pitch[0]) + c.src_x + i);
+        if (active_clut_written_[size_t(layer)][index]) continue;
+        note_unwritten("CLUT entry " + std::to_string(index) + " of G" + std::to_string(layer));
+        break;
+      }
+    }
+  }
+
   Image out;
   if (c.scale_en) {
     // Field 1 starts half a step lower
     const int64_t vphase = c.src_vphase + (parity ? int64_t(c.vstep / 2) : 0);
+    if (src.width > 0 && src.height > 0) {
+      const std::string entry = unwritten_scaler_entry(active_scaler_written_[size_t(layer - 2)], vis_w, vis_h,
+                                                       c.src_hphase, vphase, c.hstep, c.vstep);
+      if (!entry.empty()) note_unwritten("V" + std::to_string(layer - 2) + " scaler " + entry);
+    }
     out = scale_image(src, vis_w, vis_h, c.src_hphase, vphase, c.hstep, c.vstep, active_scaler_[layer - 2]);
   } else {
     out = std::move(src);
@@ -477,6 +514,12 @@ uint32_t Model::post_pixel(int out, const Pixel& p, int x, int y) const {
   Pixel v = p;
   if (o.csc_en) v = apply_csc(o.csc, v);
   if (o.gamma_en) {
+    const uint16_t index[3] = {uint16_t(v.c0 >> 2), uint16_t(v.c1 >> 2), uint16_t(v.c2 >> 2)};
+    for (int channel = 0; channel < 3 && unwritten_.empty(); ++channel) {
+      if (!active_gamma_written_[size_t(out)][size_t(channel)][index[channel]])
+        note_unwritten("gamma entry " + std::to_string(index[channel]) + " of c" + std::to_string(channel) +
+                       " of output " + std::to_string(out));
+    }
     v.c0 = active_gamma_[out][0][v.c0 >> 2];
     v.c1 = active_gamma_[out][1][v.c1 >> 2];
     v.c2 = active_gamma_[out][2][v.c2 >> 2];
@@ -555,6 +598,9 @@ Image Model::writeback_pixels(int field, const Memory& mem, const Hits& hits) co
     if (w.out_w <= 0 || w.out_h <= 0) return Image();
     // Field 1 starts half a step lower, less half a source row
     const int64_t vphase = w.vphase + (field ? int64_t(w.vstep / 2) - 32768 : 0);
+    const std::string entry = unwritten_scaler_entry(wb_copy_written_[size_t(wb_running_)], w.out_w, w.out_h,
+                                                     w.hphase, vphase, w.hstep, w.vstep);
+    if (!entry.empty()) note_unwritten("write-back scaler " + entry);
     img = scale_image(src, w.out_w, w.out_h, w.hphase, vphase, w.hstep, w.vstep, wb_copy_[size_t(wb_running_)]);
   } else {
     const int width = std::min(w.out_w, src.width);

@@ -170,6 +170,8 @@ int main() {
   setup::write(m, MDP_LAYER_VSTEP(2), 0x8000);
   setup::write(m, MDP_LAYER_RANGE_MAP(2), 1);
   for (int p = 0; p < 64; ++p) {
+    for (int t = 0; t < kScaleHTaps; ++t) setup::write(m, MDP_SCOEF_H(MDP_SCALER_V0, p, t), 0);
+    for (int t = 0; t < kScaleVTaps; ++t) setup::write(m, MDP_SCOEF_V(MDP_SCALER_V0, p, t), 0);
     setup::write(m, MDP_SCOEF_H(MDP_SCALER_V0, p, 2), uint32_t(256 - 4 * p));
     setup::write(m, MDP_SCOEF_H(MDP_SCALER_V0, p, 3), uint32_t(4 * p));
     setup::write(m, MDP_SCOEF_V(MDP_SCALER_V0, p, 1), uint32_t(256 - 4 * p));
@@ -224,6 +226,79 @@ int main() {
   check::equal("field 0 line 1 from row 2", field0.at(1, 1), g0_port(1, 2));
   check::equal("field 1 line 0 from row 1", field1.at(1, 0), g0_port(1, 1));
   check::equal("field 1 line 1 from row 3", field1.at(1, 1), g0_port(1, 3));
+  check::equal("no unwritten table entry used so far", m.unwritten_use().empty() && field_model.unwritten_use().empty(), 1);
+
+  // Tables are undefined until written: a frame that needs an unwritten
+  // active entry names it, and a staging write counts from the next commit
+  check::section("table entries never written");
+  MemoryImage indices(0, 0x10000);
+  for (int y = 0; y < 2; ++y) {
+    for (int x = 0; x < 4; ++x) indices.write8(0x1000 + 64 * y + x, uint8_t(x == 3 && y == 1 ? 7 : x));
+  }
+  Model table_model;
+  setup::output(table_model, 0, small_timing());
+  setup::Layer index_layer;
+  index_layer.fmt = MDP_FMT_INDEX8;
+  index_layer.crop_w = 4;
+  index_layer.crop_h = 2;
+  index_layer.win_w = 4;
+  index_layer.win_h = 2;
+  setup::layer(table_model, 0, index_layer);
+  for (int i = 0; i < 4; ++i) setup::write(table_model, MDP_CLUT(0, i), 0x102030u * uint32_t(i));
+  setup::write(table_model, MDP_GO, MDP_GO_OUT(0));
+  check::equal("INDEX8 commit", int(table_model.commit_point(0)), int(Model::Outcome::kCommitted));
+  Model copy = table_model;
+  copy.compose(0, 0, indices);
+  check::truth("CLUT entry 7 named: " + copy.unwritten_use(), copy.unwritten_use() == "CLUT entry 7 of G0");
+  setup::write(table_model, MDP_CLUT(0, 7), 0x405060);
+  copy = table_model;
+  copy.compose(0, 0, indices);
+  check::truth("staging entry 7 not yet active: " + copy.unwritten_use(), copy.unwritten_use() == "CLUT entry 7 of G0");
+  setup::write(table_model, MDP_GO, MDP_GO_OUT(0));
+  table_model.commit_point(0);
+  copy = table_model;
+  copy.compose(0, 0, indices);
+  check::truth("CLUT entry 7 committed", copy.unwritten_use().empty());
+
+  // Gamma: the background 0x100 of c0 needs entry 0x100 << 2 >> 2 = 256
+  setup::write(table_model, MDP_OUT_CTRL(0), MDP_OUT_CTRL_ENABLE | MDP_OUT_CTRL_GAMMA_EN);
+  setup::write(table_model, MDP_OUT_BG_COLOR(0), MDP_COLOR(0x100, 0x200, 0x3FF));
+  for (int c = 0; c < 3; ++c) {
+    for (int i = 0; i < 1024; ++i) {
+      if (!(c == 0 && i == 256)) setup::write(table_model, MDP_GAMMA(0, c, i), uint32_t(i));
+    }
+  }
+  setup::write(table_model, MDP_GO, MDP_GO_OUT(0));
+  table_model.commit_point(0);
+  copy = table_model;
+  copy.compose(0, 0, indices);
+  check::truth("gamma entry 256 of c0 named: " + copy.unwritten_use(),
+               copy.unwritten_use() == "gamma entry 256 of c0 of output 0");
+  setup::write(table_model, MDP_GAMMA(0, 0, 256), 256);
+  setup::write(table_model, MDP_GO, MDP_GO_OUT(0));
+  table_model.commit_point(0);
+  copy = table_model;
+  copy.compose(0, 0, indices);
+  check::truth("every gamma entry written", copy.unwritten_use().empty());
+
+  // V0 scaled 2x from phase 0 takes phases 0 and 32 only, so phase 5 may stay unwritten
+  Model fresh;
+  for (int p = 0; p < 64; ++p) {
+    for (int t = 0; t < kScaleHTaps; ++t) {
+      if (p != 5 && !(p == 32 && t == 5)) setup::write(fresh, MDP_SCOEF_H(MDP_SCALER_V0, p, t), 0);
+    }
+    for (int t = 0; t < kScaleVTaps; ++t) setup::write(fresh, MDP_SCOEF_V(MDP_SCALER_V0, p, t), 64);
+  }
+  setup::output(fresh, 1, small_timing());
+  setup::layer(fresh, 2, v0);
+  setup::write(fresh, MDP_LAYER_HSTEP(2), 0x8000);
+  setup::write(fresh, MDP_LAYER_VSTEP(2), 0x8000);
+  setup::write(fresh, MDP_GO, MDP_GO_OUT(1));
+  check::equal("V0 commit with horizontal phase 32 tap 5 unwritten", int(fresh.commit_point(1)),
+               int(Model::Outcome::kCommitted));
+  fresh.compose(1, 0, mem);
+  check::truth("V0 phase 32 tap 5 named: " + fresh.unwritten_use(),
+               fresh.unwritten_use() == "V0 scaler horizontal phase 32 tap 5");
 
   return check::finish("test_compose");
 }

@@ -89,11 +89,37 @@ int main() {
   setup::verdict("G0 NV12 on a disabled output, line work 32 over 31", m.check(0),
                  MDP_RULE_FORMAT | MDP_RULE_LINE_WORK, 0x1);
 
-  // A code outside the format table still gets the alignment rule
+  // A code outside the format table uses no plane, so bad planes add nothing to rule 2
+  check::section("undefined format codes");
   m = nv12_model(0);
   setup::write(m, MDP_LAYER_FORMAT(0), 15);
   setup::write(m, MDP_LAYER_BASE0(0), 0x1010);
-  setup::verdict("G0 code 15, BASE0 off 32 bytes", m.check(0), MDP_RULE_FORMAT | MDP_RULE_ALIGN, 0x1);
+  setup::verdict("G0 code 15, BASE0 off 32 bytes", m.check(0), MDP_RULE_FORMAT, 0x1);
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(8, 0));
+  setup::write(m, MDP_LAYER_RING(0, 0), MDP_RING(47, 4));
+  setup::write(m, MDP_LAYER_THRESH(0, 0), MDP_THRESH(9, 3, 10));
+  setup::verdict("G0 code 15, pitch 8, ring 47 + 4, LOW over HIGH", m.check(0), MDP_RULE_FORMAT, 0x1);
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 0);
+  setup::verdict("G0 code 15, fetch budget 0", m.check(0), MDP_RULE_FORMAT, 0x1);
+  setup::write(m, MDP_LAYER_FORMAT(0), MDP_FMT_ARGB8888);
+  setup::verdict("G0 ARGB8888 with the same planes", m.check(0),
+                 MDP_RULE_PITCH | MDP_RULE_ALIGN | MDP_RULE_FETCH_BUDGET | MDP_RULE_RINGS | MDP_RULE_THRESHOLDS, 0x1);
+
+  // A video layer with code 31 on G0's ring: only V0 fails, on rule 2
+  m = Model();
+  setup::output(m, 0, setup::Timing());
+  setup::layer(m, 0, setup::Layer());
+  setup::Layer undefined;
+  undefined.zorder = 1;
+  undefined.fmt = 31;
+  undefined.base0 = 0x2004;
+  undefined.pitch0 = 4;
+  undefined.ring0_base = 1;
+  undefined.ring0_size = 2;
+  setup::layer(m, 2, undefined);
+  setup::verdict("V0 code 31 on G0's ring, BASE0 and pitch 4", m.check(0), MDP_RULE_FORMAT, 0x4);
+  setup::write(m, MDP_LAYER_FORMAT(2), MDP_FMT_YUY2);
+  setup::verdict("V0 YUY2 on the same planes", m.check(0), MDP_RULE_PITCH | MDP_RULE_ALIGN | MDP_RULE_RINGS, 0x5);
 
   // Write-back's size and alignment rules hold apart from its source and format rules
   check::section("write-back rules apart");

@@ -344,6 +344,41 @@ int main() {
     commit_wb(s, "copy A again");
     r = s.writeback(src);
     expect_row("copy A again, running frame on B", r, 0x20000, {0, 0x48, 0, 0xFF, 0, 0x88, 0, 0xFF});
+    check::truth("every scaler entry written", s.unwritten_use().empty());
+  }
+
+  // A write-back frame names an unwritten entry of its running copy only
+  check::section("unwritten scaler entries");
+  {
+    Model u;
+    setup::layer(u, 0, g0);
+    for (int p = 0; p < kScalePhases; ++p) {
+      for (int t = 0; t < kScaleHTaps; ++t) setup::write(u, MDP_SCOEF_H(MDP_SCALER_WB, p, t), t == 2 ? 256 : 0);
+      for (int t = 0; t < kScaleVTaps; ++t) {
+        if (!(p == 0 && t == 3)) setup::write(u, MDP_SCOEF_V(MDP_SCALER_WB, p, t), t == 1 ? 256 : 0);
+      }
+    }
+    setup::write(u, MDP_WB_CTRL,
+                 MDP_WB_CTRL_ENABLE | MDP_WB_CTRL_SCALE_EN | (MDP_WB_SRC_LAYER(0) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::write(u, MDP_WB_FORMAT, MDP_FMT_ARGB8888);
+    setup::write(u, MDP_WB_BASE0, 0x20000);
+    setup::write(u, MDP_WB_PITCH, MDP_PAIR(32, 0));
+    setup::write(u, MDP_WB_OUT_SIZE, MDP_PAIR(2, 2));
+    commit_wb(u, "phase 0 vertical tap 3 unwritten");
+    u.wb_frame_start();
+    Model copy = u;
+    copy.writeback(mem);
+    check::truth("vertical phase 0 tap 3 named: " + copy.unwritten_use(),
+                 copy.unwritten_use() == "write-back scaler vertical phase 0 tap 3");
+    setup::write(u, MDP_SCOEF_V(MDP_SCALER_WB, 0, 3), 0);
+    commit_wb(u, "every entry written");
+    copy = u;
+    copy.writeback(mem);
+    check::truth("running frame still on the copy without it", !copy.unwritten_use().empty());
+    u.wb_frame_start();
+    copy = u;
+    copy.writeback(mem);
+    check::truth("next frame on the full copy", copy.unwritten_use().empty());
   }
 
   // Written size without scaling when the source output changed size
