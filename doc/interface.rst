@@ -240,7 +240,8 @@ the shadow bank. The datapath reads only the active bank. A commit copies a shad
 bank in one cycle. Registers marked *immediate* act at once, *status* registers are read-only, and
 *counter* registers are read-only except that a write of any value, whatever its strobes, clears them
 (the write completes without error). ``START`` reads as 0. Scaler coefficients read back in [9:0] with
-the upper bits 0. Table contents are not changed by a reset.
+the upper bits 0. A table entry is undefined from power-up until it is written, and a reset does not change
+table contents.
 
 Global registers
 ----------------

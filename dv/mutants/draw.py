@@ -64,26 +64,26 @@ def replace_line(lines, row, text):
     return index
 
 
-def read_table():
-    """Return the rows of the mutant table as dictionaries."""
-    lines = TABLE.read_text().splitlines()
+def read_table(path=TABLE):
+    """Return the rows of a mutant table as dictionaries."""
+    lines = path.read_text().splitlines()
     if not lines or lines[0].split("\t") != FIELDS:
-        sys.exit(f"mutants.tsv: the header must be: {' '.join(FIELDS)}")
+        sys.exit(f"{path.name}: the header must be: {' '.join(FIELDS)}")
     rows = []
     for number, line in enumerate(lines[1:], 2):
         if not line.strip():
             continue
         cells = line.split("\t")
         if len(cells) != len(FIELDS):
-            sys.exit(f"mutants.tsv:{number}: expected {len(FIELDS)} columns")
+            sys.exit(f"{path.name}:{number}: expected {len(FIELDS)} columns")
         rows.append(dict(zip(FIELDS, cells)))
     return rows
 
 
-def write_table(rows):
-    """Write the mutant table, header first."""
+def write_table(rows, path=TABLE):
+    """Write a mutant table, header first."""
     lines = ["\t".join(FIELDS)] + ["\t".join(row[field] for field in FIELDS) for row in rows]
-    TABLE.write_text("\n".join(lines) + "\n")
+    path.write_text("\n".join(lines) + "\n")
 
 
 def read_shares():

@@ -14,7 +14,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.dont_write_bytecode = True
-from draw import ROOT, read_table, read_tests, replace_line, write_table  # noqa: E402
+from draw import ROOT, TABLE, read_table, read_tests, replace_line, write_table  # noqa: E402
 
 MAX_WAIVED = 2
 
@@ -64,8 +64,19 @@ def builds(copy, file, log):
     return all(run_command(check, copy, log, 300) == 0 for check in checks)
 
 
-def run_mutant(row, files, command, timeout):
-    """Build one mutant copy and run its test; return (result, seconds)."""
+def harness_builds(copy, command, log):
+    """Build the top-level testbench of a copy ahead of a top-level test."""
+    if not command.startswith("dv/tests/top/run.sh"):
+        return True
+    return run_command("HARNESS_JOBS=2 dv/tests/top/run.sh --build-only", copy, log, 3600) == 0
+
+
+def run_mutant(row, files, command, timeout, message):
+    """Build one mutant copy and run its test; return (result, seconds).
+
+    With message set, the test must fail with that text in its log, so that
+    a probe shows the check it was written for.
+    """
     start = time.monotonic()
     copy = ROOT / "build" / "mutants" / row["id"]
     log_path = ROOT / "build" / "mutants" / f"{row['id']}.log"
@@ -88,13 +99,24 @@ def run_mutant(row, files, command, timeout):
         path.write_text("".join(lines))
         log.write(f"{row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
 
-        if not builds(copy, row["file"], log):
+        if row["file"].endswith(".sv") and not builds(copy, row["file"], log):
             return "NO-BUILD", time.monotonic() - start
+        if not harness_builds(copy, command, log):
+            return "NO-BUILD", time.monotonic() - start
+        log.flush()
+        test_start = log.tell()
         code = run_command(command, copy, log, timeout)
     seconds = time.monotonic() - start
     if code is None:
         return "TIME-OUT", seconds
-    return ("SURVIVED" if code == 0 else "KILLED"), seconds
+    if code == 0:
+        return "SURVIVED", seconds
+    if message:
+        with open(log_path, "rb") as text:
+            text.seek(test_start)
+            if message not in text.read().decode(errors="replace"):
+                return "MISSED", seconds
+    return "KILLED", seconds
 
 
 def main():
@@ -105,23 +127,29 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--update", action="store_true",
                         help="record results in the table and drop rows that do not build or whose line is gone")
+    parser.add_argument("--table", type=Path, default=TABLE,
+                        help="table of changes to run (the mutant table by default)")
+    parser.add_argument("--message", action="store_true",
+                        help="the kind column holds a text that the failing test must print (probe tables)")
     args = parser.parse_args()
+    table = args.table if args.table.is_absolute() else Path.cwd() / args.table
+    name = "probes" if args.message else "mutants"
 
-    rows = read_table()
+    rows = read_table(table)
     tests = read_tests()
     known_ids = {row["id"] for row in rows}
     unknown = [name for name in args.ids if name not in known_ids]
     if unknown:
-        print(f"mutants: no row {' '.join(unknown)}")
+        print(f"{name}: no row {' '.join(unknown)}")
         return 1
     selected = [row for row in rows if not args.ids or row["id"] in args.ids]
     if not selected:
-        print("mutants: the table has no rows to run")
+        print(f"{name}: the table has no rows to run")
         return 1
     waived = [row for row in rows if row["status"].startswith("waived:")]
     missing = sorted({row["test"] for row in selected if row["test"] not in tests})
     if missing:
-        print(f"mutants: tests not in dv/tests.txt: {' '.join(missing)}")
+        print(f"{name}: tests not in dv/tests.txt: {' '.join(missing)}")
         return 1
 
     files = tracked_files()
@@ -137,10 +165,11 @@ def main():
             print(f"EQUIVALENT {row['id']} {row['file']}:{row['line']} {row['status'][11:].strip()}")
         else:
             to_run.append(row)
-    print(f"mutants: running {len(to_run)} mutants, {args.jobs} at a time", flush=True)
+    print(f"{name}: running {len(to_run)} {name}, {args.jobs} at a time", flush=True)
 
     with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        futures = {pool.submit(run_mutant, row, files, tests[row["test"]], args.timeout): row
+        futures = {pool.submit(run_mutant, row, files, tests[row["test"]], args.timeout,
+                               row["kind"] if args.message else ""): row
                    for row in to_run}
         for future in as_completed(futures):
             row = futures[future]
@@ -157,15 +186,15 @@ def main():
         for row in rows:
             result = results.get(row["id"])
             if result in ("NO-BUILD", "LINE-GONE"):
-                print(f"mutants: {row['id']} leaves the table ({result.lower()})")
+                print(f"{name}: {row['id']} leaves the table ({result.lower()})")
                 continue
-            if result in ("KILLED", "SURVIVED"):
+            if result in ("KILLED", "SURVIVED", "MISSED"):
                 row["status"] = result.lower()
             kept.append(row)
-        write_table(kept)
-    print("mutants: " + ", ".join(f"{count} {name.lower()}" for name, count in sorted(counts.items())))
+        write_table(kept, table)
+    print(f"{name}: " + ", ".join(f"{count} {name.lower()}" for name, count in sorted(counts.items())))
     if len(waived) > MAX_WAIVED:
-        print(f"mutants: {len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+        print(f"{name}: {len(waived)} rows are waived, at most {MAX_WAIVED} may be")
         return 1
     return 0 if all(result in ("KILLED", "WAIVED", "EQUIVALENT") for result in results.values()) else 1
 

@@ -565,13 +565,32 @@ int64_t Bench::predicted_commit_cycle(int port) const {
          int64_t(kCommitLatency);
 }
 
-bool Bench::commits_at_events(int owner) const { return owner < kPorts && port_running_[owner]; }
+// A starting port counts from its arming: it runs from its first commit line,
+// which lies too close to the commit or reset that armed it for a verdict to
+// turn ready before it
+bool Bench::commits_at_events(int owner) const {
+  return owner < kPorts && (port_running_[owner] || start_[owner].armed);
+}
 
 // Commits
 
 void Bench::idle_commits() {
   uint32_t mask = 0;
   const mdp::Model& first = model();
+
+  // A verdict turning ready before a starting port's first commit line meets
+  // both kinds of commit point, each cycle while idle and the event once running
+  for (int port = 0; port < kPorts; ++port) {
+    const PortStart& start = start_[port];
+    if (!start.armed || start.unsure_reported || !first.go_pending(port)) continue;
+    uint64_t event_latest = start.latest_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
+    if (first.verdict_ready_cycle() > event_latest + kUnsure) continue;
+    start_[port].unsure_reported = true;
+    log().error("GO of output %d turns ready at cycle %" PRIu64 ", before its port's first commit line at cycle %" PRIu64
+                " at the latest: outcome unpredictable",
+                port, first.verdict_ready_cycle(), event_latest);
+  }
+
   for (int owner = 0; owner < 3; ++owner) {
     if (commits_at_events(owner) || !first.go_pending(owner)) continue;
     // A write-back commit waits until write-back is idle
@@ -619,11 +638,12 @@ void Bench::commit_point(int owner, uint64_t cycle, bool at_event) {
   bool deferred_any = false;
   for (auto& alt : alts_) deferred_any |= !alt.deferred.empty();
   if (!any_go && !deferred_any) return;
-  if (any_go && cycle < copy_end_[size_t(owner)])
-    log().error("commit point of owner %d while its table copy may still run: outcome not specified", owner);
   // The verdict turns ready too close to this point to tell (the estimate of
   // the commit point is good to a few cycles; the guard keeps accesses further away)
   int64_t ready = int64_t(model().verdict_ready_cycle());
+  // A verdict not ready leaves GO pending whether the copy runs or not
+  if (any_go && cycle < copy_end_[size_t(owner)] && ready <= int64_t(cycle + kUnsure))
+    log().error("commit point of owner %d while its table copy may still run: outcome not specified", owner);
   if (any_go && std::llabs(ready - int64_t(cycle)) < int64_t(kUnsure)) {
     log().error("commit point of owner %d %" PRId64 " cycles from its verdict turning ready: outcome unpredictable",
                 owner, int64_t(cycle) - ready);
@@ -754,6 +774,7 @@ void Bench::arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, u
   start.latest_cycle =
       cycle_ + port_to_core(port, port_clocks + kStartMarginPort) + core_clocks + kStartMarginCore;
   start.serial = 0;
+  start.unsure_reported = false;
   if (core_reset_active_) return;
 
   // Frame start at the latest
@@ -776,10 +797,21 @@ void Bench::place_start(int port, uint64_t time_ps) {
                 " and arrive by cycle %" PRIu64,
                 port, event_cycle, start.armed_cycle, start.latest_cycle);
 
-  // A GO pending at the first event commits there
+  start.event_cycle = event_cycle;
+  start.seen_cycle = cycle_;
+
+  // A GO pending here has a verdict that was not ready at the event (checked
+  // every cycle while the start was armed), so it waits for the next commit
+  // line, and the accesses since the event need no reordering
+  bool go_pending = false;
+  for (auto& alt : alts_) go_pending |= alt.model.go_pending(port);
+  if (go_pending)
+    log().info("port %d: GO pending when its first commit line is placed, verdict ready at cycle %" PRIu64 ", kept for the next",
+               port, model().verdict_ready_cycle());
   uint64_t commits = commits_seen_;
   commit_point(port, event_cycle + kCommitLatency, true);
   committed_at_event_[port] = commits_seen_ != commits;
+  if (committed_at_event_[port]) log().error("port %d: a GO committed at its first commit line after the fact", port);
   uint64_t event_latest = event_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
   uint64_t slack = std::max(event_latest, copy_end_[size_t(port)]) - event_cycle;
   if (committed_at_event_[port] || start.serial == 0) {
@@ -1078,6 +1110,7 @@ bool Bench::check_against(const mdp::Model& model, int port, FrameExpect& expect
 
   if (layers.empty()) {
     mdp::Frame want = model.compose(port, expect.parity, mem);
+    check_table_use(model);
     mdp::FrameCheck result = mdp::check_frame(want, frame, underflow_color);
     *underflow = result.underflow_pixels;
     if (!result.ok) *why = result.message + describe_difference(model, port, want, frame);
@@ -1095,6 +1128,7 @@ bool Bench::check_against(const mdp::Model& model, int port, FrameExpect& expect
     }
     wants[combo] = model.compose(port, expect.parity, mem, hits);
   }
+  check_table_use(model);
   std::vector<uint32_t> with_layer(count, 0);
   for (size_t i = 0; i < count; ++i) {
     for (size_t combo = 0; combo < combos; ++combo) {
@@ -1536,6 +1570,14 @@ void Bench::write_clut(int layer, const std::vector<uint32_t>& entries) {
 }
 
 void Bench::go(uint32_t mask) { write(MDP_GO, mask); }
+
+void Bench::check_table_use(const mdp::Model& model) {
+  const std::string& entry = model.unwritten_use();
+  if (entry.empty()) return;
+  if (std::find(unwritten_reported_.begin(), unwritten_reported_.end(), entry) != unwritten_reported_.end()) return;
+  unwritten_reported_.push_back(entry);
+  log().error("the test used an unwritten table entry: %s, whose contents are undefined", entry.c_str());
+}
 
 bool Bench::wait_go_done(int owner, uint64_t max_cycles) {
   flush();

@@ -222,6 +222,14 @@ class Bench : public SinkListener {
 
   // Core cycle of the next commit point of a running port, or -1
   int64_t predicted_commit_cycle(int port) const;
+  // The latest start of a port: core cycle of its first commit-line event,
+  // and the cycle its first levels showed it
+  bool port_starting(int port) const { return start_[port].armed; }
+  uint64_t start_event_cycle(int port) const { return start_[port].event_cycle; }
+  uint64_t start_seen_cycle(int port) const { return start_[port].seen_cycle; }
+
+  // Error for a result the model predicted from a table entry never written
+  void check_table_use(const mdp::Model& model);
 
   // Write-back
   uint64_t wb_frames_started() const { return wb_serial_; }
@@ -376,6 +384,9 @@ class Bench : public SinkListener {
     uint64_t armed_cycle = 0;
     uint64_t latest_cycle = 0;  // latest core cycle of the event at the port
     uint64_t serial = 0;        // frame started for the event, 0 if none
+    bool unsure_reported = false;
+    uint64_t event_cycle = 0;  // placed event of the latest start, and the cycle it was seen
+    uint64_t seen_cycle = 0;
   };
   std::array<PortStart, kPorts> start_{};
 
@@ -420,6 +431,7 @@ class Bench : public SinkListener {
   };
   std::vector<BrespPlan> wb_bresp_plans_;
 
+  std::vector<std::string> unwritten_reported_;
   bool urgent_reported_ = false;
   bool window_noted_ = false;
   uint32_t next_surface_ = 0x40000000;

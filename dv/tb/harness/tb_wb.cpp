@@ -111,6 +111,7 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
   frame.start_cycle = cycle + slack;
   frame.cfg = cfg;
   frame.want = model().writeback(axi.mem);
+  check_table_use(model());
   log().info("write-back frame %" PRIu64 ": %dx%d%s of format %d from source %d, %zu + %zu bursts, %zu bytes",
              frame.serial, frame.want.width, frame.want.height, interlaced ? " per field" : "", cfg.fmt, cfg.source,
              frame.want.plane[0].bursts.size(), frame.want.plane[1].bursts.size(), frame.want.bytes.size());

@@ -112,6 +112,7 @@ uint32_t predicted_crc(Bench& bench, int port, int parity = 0) {
   mdp::Model next = bench.model();
   next.commit(port);
   mdp::Frame frame = next.compose(port, parity, bench.axi.mem);
+  bench.check_table_use(next);
   return mdp::crc_region(frame, next.active_output(port).port);
 }
 

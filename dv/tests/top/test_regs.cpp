@@ -166,6 +166,34 @@ TOP_TEST(regs_checker) {
       bench.read(addr);
     if (bench.model().active_output(owner).port.enable) bench.run_frames(owner, 1);
   }
+
+  // Undefined format codes use no plane: with every plane rule broken
+  // besides, REJECT_CAUSE shows rule 2 and the layer alone
+  log().info("undefined format codes over bad planes");
+  OutputSetup out = random_timing(rng, 256, 5, opt.core_period_ps, opt.port_period_ps[0]);
+  out.gamma_en = false;
+  bench.program_output(0, out);
+  LayerSetup none;
+  bench.program_layer(0, none);
+  for (int layer : {0, 2}) {
+    LayerSetup s = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 0x10000000, 64, 4, 0, 0, ring_of(0, 2));
+    s.fmt = int(rng.range(15, 31));
+    s.base0 |= 8;
+    s.pitch0 = 8;
+    s.ring[0].base = 47;
+    s.ring[0].size = 4;
+    s.ring[0].low = s.ring[0].high + 1;
+    s.fetch_budget = 0;
+    log().info("%s with code %d, BASE0 0x%08x, pitch 8, ring 47 + 4, LOW over HIGH, fetch budget 0",
+               layer == 0 ? "G0" : "V0", s.fmt, s.base0);
+    bench.program_layer(layer, s);
+    bench.go(MDP_GO_OUT(0));
+    bench.wait_go_done(0, 3000000);
+    uint32_t cause = bench.read(MDP_REJECT_CAUSE(0));
+    uint32_t want = MDP_RULE_FORMAT | (1u << (16 + layer));
+    if (cause != want) log().error("REJECT_CAUSE0 reads 0x%05x, expected 0x%05x", cause, want);
+    bench.program_layer(layer, none);
+  }
   bench.check_status();
   return bench.finish(args.name);
 }

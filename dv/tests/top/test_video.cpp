@@ -511,6 +511,7 @@ TOP_TEST(video_bus_errors) {
       mdp::Hits hits;
       hits.from[size_t(hit.layer)] = cfg.vis_w() * cfg.vis_h() - 1;
       mdp::Frame want = model.compose(0, expect.parity, bench.axi.mem, hits);
+      bench.check_table_use(model);
       int x = int(cfg.vis_x1 - 1);
       int y = int(cfg.vis_y1 - 1);
       ++filled_checked;

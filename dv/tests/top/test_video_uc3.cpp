@@ -110,6 +110,7 @@ TOP_TEST(uc3_capture) {
     // Surface, port frame and the model's frame
     std::string stem = dump->second + "/" + format.name;
     mdp::Frame model_frame = bench.model().compose(0, 0, bench.axi.mem);
+    bench.check_table_use(bench.model());
     bool ok = write_file(stem + ".yuv", rawvideo(bench, surface)) && write_file(stem + ".port", frame_bytes(captured)) &&
               write_file(stem + ".model", frame_bytes(model_frame));
     if (!ok) {

@@ -621,6 +621,7 @@ TOP_TEST(wb_dr15) {
     with_old.commit(mdp::kOwnerWb);
     with_old.wb_frame_start();
     mdp::WbResult old_copy = with_old.writeback(bench.axi.mem);
+    bench.check_table_use(with_old);
     const WbFrame* frame = bench.wb_frame();
     if (frame && old_copy.bytes.size() == frame->want.bytes.size()) {
       size_t differ = 0;
