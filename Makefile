@@ -20,7 +20,7 @@ JOBS ?=
 TESTS ?=
 RUNNER_ARGS := $(if $(JOBS),-j $(JOBS)) $(TESTS)
 
-.PHONY: all lint elab harness test ci model mutants synth pnr clean
+.PHONY: all lint elab harness test ci model mutants probes synth pnr clean
 
 all: ci
 
@@ -75,6 +75,12 @@ model:
 mutants:
 	@python3 dv/mutants/run.py $(if $(JOBS),-j $(JOBS))
 	@python3 dv/mutants/proofs/prove.py $$(awk -F'\t' '$$8 ~ /^equivalent:/ {print $$1}' dv/mutants/mutants.tsv)
+
+# Deliberate test bugs, each of which a named check must report; outside CI
+# except for the unit-level ones, since every top-level probe builds its own
+# top-level testbench
+probes:
+	@python3 dv/mutants/run.py --table dv/mutants/probes.tsv --message -j 1
 
 # Synthesis and slow-corner timing on ASAP7, outside CI
 # TOP names the module to build (the whole design by default).

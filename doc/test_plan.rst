@@ -63,6 +63,69 @@ moves a filter that reaches past the bottom edge instead of repeating the last c
 surfaces are given to ffmpeg with their last rows repeated, and only the surface's own rows are compared.
 The port's 10-bit values are rounded to 8 bits.
 
+Port starts and table contents
+==============================
+
+A port that starts, from an idle port's commit or from the end of its reset, runs from its first
+commit-line event, so the harness takes that event as the output's only commit point while the port
+starts. An APB access completing between the event and the port's first visible sync is applied after
+it. A GO whose verdict turns ready between the settings and the first commit line meets both kinds of
+commit point, and the harness reports it as an unpredictable outcome, so a test must keep it out of that
+window. ``top_start_go_pending`` starts port 0 on a 1080p line, whose first sync comes 1,004 pairs into
+the commit line. In the first round GO and two shadow writes follow the commit that starts the port. In
+the second GO is written in the last cycles of a port reset, so it is pending at the first commit line,
+and two shadow writes land after that line. Each time the test checks where every access landed, that GO
+is still pending when the first sync shows, and every frame against the model. The GO and the writes
+commit together at the next commit line.
+
+Table entries are undefined from power-up until written. The model marks the entries written and
+carries the marks into the active copies at each commit. A frame or write-back result that needs an
+unwritten entry (a CLUT index in a layer's source rectangle, a scaler phase in use, a gamma entry) is
+reported by the harness as an error of the test, so every test writes the tables it uses.
+
+Harness checks shown by probes
+==============================
+
+A probe is a deliberate test bug: one line of a copy of the tree is replaced, in the RTL or in a test,
+and the named test must then fail with the message of the check the probe was written for. The probes
+are listed in ``dv/mutants/probes.tsv`` in the format of the mutant table, with the check's message in
+the kind column. They never change the shipped files. You run them with ``make probes``, which applies
+each one to its own copy under ``build/mutants/`` and reports ``KILLED`` when the message appears,
+``MISSED`` when the test fails without it, and ``NO-BUILD`` or ``TIME-OUT`` when the copy does not build
+or the test runs past its wall-clock limit (neither counts as a kill).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe
+     - Deliberate bug
+     - Test
+     - Check that must fire
+   * - p01
+     - An idle port starts its timing one line before ``COMMIT_LINE``
+     - ``top_smoke``
+     - the port left idle too early for a start at the commit line
+   * - p02
+     - Settings reach an idle port only when the commit's table copies have ended
+     - ``top_smoke``
+     - the first commit-line event came later than the settings transfer allows
+   * - p03
+     - The pixel buffer's staging margin cut from 3 to 1
+     - ``memory_staging_margin``
+     - the staging queue check of the memory testbench
+   * - p04
+     - ``o_urgent`` held high
+     - ``top_smoke``
+     - ``o_urgent`` high with no layer enabled
+   * - p05
+     - ``AWVALID`` held high out of reset
+     - ``top_smoke``
+     - the write channel active with write-back never enabled
+   * - p06
+     - A test writes only the first 128 CLUT entries of an INDEX8 layer
+     - ``top_dr1_table_copy``
+     - the test used an unwritten table entry
+
 Cases not reached yet
 =====================
 
@@ -71,5 +134,6 @@ Cases not reached yet
 
    * - Case
      - Check
-   * - An early read and a late start injected into the top-level harness
-     - the harness's checks on a port's first frame fire
+   * - A layer reading its first frame before the port's first commit-line event
+     - the harness's early-read check fires (no probe reaches it, because the frame start waits for the
+       commit's table copies, which end long after that event)

@@ -48,7 +48,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file, with the file list `rtl/mdp_top.f` and Verilator waivers `rtl/mdp_lint.vlt` |
-| `dv/` | testbenches: `dv/unit/` per unit, `dv/tb/model/` the transaction-level reference model, `dv/tb/harness/` and `dv/tests/top/` the top-level harness and tests, `dv/murphi/` the read ownership models, `dv/mutants/` the mutant table and scripts |
+| `dv/` | testbenches: `dv/unit/` per unit, `dv/tb/model/` the transaction-level reference model, `dv/tb/harness/` and `dv/tests/top/` the top-level harness and tests, `dv/murphi/` the read ownership models, `dv/mutants/` the mutant table, the probe table of deliberate test bugs and their scripts |
 | `doc/` | the interface specification, the design guide, the implementation guide, the design review table, the test plan, the read ownership model |
 | `sw/include/` | the register header |
 | `syn/` | synthesis set-up: flow configuration, constraints, RAM macro tiling, timing script and report reader |
@@ -62,6 +62,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make elab` | Yosys reads the design and checks for latches, loops and undriven or multiply driven nets |
 | `make model` | the Murphi models of the read ownership protocol (outside CI; needs the Debian package rumur) |
 | `make mutants` | every row of the mutant table against its test |
+| `make probes` | every deliberate test bug of the probe table against its test, which must fail with the message of the check the probe was written for (outside CI, see Known issues) |
 | `make harness` | builds the top-level testbench on every core (`make test` does this first) |
 | `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
 | `make test TESTS=vp_` | only the tests whose name contains `vp_` |
@@ -114,6 +115,6 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
-| Top-level harness | A GO pending at a port's very first commit line is decided after the fact, and APB writes between that event and the first visible sync would be applied in the wrong order; no test does this. The checks that a port's first frame is neither early nor late were read but not shown to fire on an injected fault. |
+| Top-level harness | A GO whose verdict turns ready while its port starts (between the settings and the first commit line) is reported as an unpredictable outcome, because the specification does not say when the core sees the port running. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. The top-level probes of `make probes` each build their own top-level testbench (about 9 minutes on two cores), so they run outside CI, and only the unit-level probe runs in `make test`. |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from random initial state, so the testbenches turn assertions on after the first reset. |
-| Reference model | For an undefined format code the model also applies rules 5, 10 and 11 to plane 0, where the specification applies rule 2 only. Frames built from table entries never written are predicted as if the entries were zero. |
+| Reference model | A frame is reported as using an unwritten table entry when any CLUT index of a layer's source rectangle, or any scaler phase of its window, was never written, even where a key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format code is given no plane, so it passes rules 6 and 7 as well as the plane rules. |
