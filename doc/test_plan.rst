@@ -86,8 +86,8 @@ reported by the harness as an error of the test, so every test writes the tables
 Harness checks shown by probes
 ==============================
 
-A probe is a deliberate test bug: one line of a copy of the tree is replaced, in the RTL or in a test,
-and the named test must then fail with the message of the check the probe was written for. The probes
+A probe is a deliberate test bug: one line of a copy of the tree is replaced, in the RTL, the harness or
+a test, and the named test must then fail with the message of the check the probe was written for. The probes
 are listed in ``dv/mutants/probes.tsv`` in the format of the mutant table, with the check's message in
 the kind column. They never change the shipped files. You run them with ``make probes``, which applies
 each one to its own copy under ``build/mutants/`` and reports ``KILLED`` when the message appears,
@@ -125,6 +125,10 @@ or the test runs past its wall-clock limit (neither counts as a kill).
      - A test writes only the first 128 CLUT entries of an INDEX8 layer
      - ``top_dr1_table_copy``
      - the test used an unwritten table entry
+   * - p07
+     - The harness commits a starting port's GO as soon as its verdict is ready, as if the port were idle
+     - ``top_start_go_pending``
+     - a write landed outside the window between the first commit line and the first sync
 
 Cases not reached yet
 =====================

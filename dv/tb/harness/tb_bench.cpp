@@ -565,9 +565,9 @@ int64_t Bench::predicted_commit_cycle(int port) const {
          int64_t(kCommitLatency);
 }
 
-// A starting port counts from its arming: it runs from its first commit line,
-// which lies too close to the commit or reset that armed it for a verdict to
-// turn ready before it
+// A starting port commits at its first commit line at the earliest, from the
+// cycle its start is armed; a verdict turning ready before that line is
+// reported by idle_commits()
 bool Bench::commits_at_events(int owner) const {
   return owner < kPorts && (port_running_[owner] || start_[owner].armed);
 }

@@ -908,9 +908,11 @@ Verdict Model::check_wb_owner() const {
   // Format
   if (!wb_format_valid(wb.fmt)) v.rules |= 1u << 2;
 
-  // Steps or size
+  // Steps or size; the scaler and the packer hold rows of 3840 pixels at most
+  if (wb.out_w > 3840) v.rules |= 1u << 3;
   if (wb.scale_en) {
     if (wb.hstep < 0x1000 || wb.hstep > 0x40000 || wb.vstep < 0x1000 || wb.vstep > 0x40000) v.rules |= 1u << 3;
+    if (source_w > 3840) v.rules |= 1u << 3;
   } else if (source_w < 0 || wb.out_w != source_w || wb.out_h != source_h) {
     v.rules |= 1u << 3;
   }

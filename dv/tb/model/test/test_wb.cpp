@@ -437,5 +437,35 @@ int main() {
     setup::rule("output 1 shadow disabled with GO pending", q.check(kOwnerWb), 0, true);
   }
 
+  // OUT_W, and with scaling the source width, are limited to 3840
+  check::section("row limit");
+  {
+    Model w;
+    setup::Timing t;
+    t.hact = 3840;
+    t.htotal = 4400;
+    t.hsync_start = 3900;
+    t.hsync_end = 3950;
+    t.line_budget = 2000;
+    setup::output(w, 1, t);
+    setup::write(w, MDP_GO, MDP_GO_OUT(1));
+    setup::write(w, MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | (MDP_WB_SRC_BLEND(1) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::write(w, MDP_WB_FORMAT, MDP_FMT_ARGB8888);
+    setup::write(w, MDP_WB_PITCH, MDP_PAIR(16384, 0));
+    setup::write(w, MDP_WB_OUT_SIZE, MDP_PAIR(3840, 8));
+    setup::verdict("3840 wide, unscaled", w.check(kOwnerWb), 0, 0);
+    setup::write(w, MDP_WB_CTRL,
+                 MDP_WB_CTRL_ENABLE | MDP_WB_CTRL_SCALE_EN | (MDP_WB_SRC_BLEND(1) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::verdict("3840 wide from 3840, scaled", w.check(kOwnerWb), 0, 0);
+    setup::write(w, MDP_WB_OUT_SIZE, MDP_PAIR(3842, 8));
+    setup::verdict("OUT_W 3842 from 3840, scaled", w.check(kOwnerWb), MDP_RULE_SCALE, 0);
+    setup::write(w, MDP_WB_OUT_SIZE, MDP_PAIR(1920, 4));
+    setup::write(w, MDP_OUT_HTIMING0(1), MDP_PAIR(3842, 4400));
+    setup::verdict("1920 wide from a shadow HACT of 3842, scaled", w.check(kOwnerWb), MDP_RULE_SCALE, 0);
+    setup::write(w, MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | (MDP_WB_SRC_BLEND(1) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::write(w, MDP_WB_OUT_SIZE, MDP_PAIR(3842, 8));
+    setup::verdict("3842 wide from 3842, unscaled", w.check(kOwnerWb), MDP_RULE_SCALE, 0);
+  }
+
   return check::finish("test_wb");
 }
