@@ -106,13 +106,14 @@ or the test runs past its wall-clock limit (neither counts as a kill).
      - ``top_smoke``
      - the port left idle too early for a start at the commit line
    * - p02
-     - Settings reach an idle port only when the commit's table copies have ended
+     - The checker's verdict takes 1,024 cycles instead of 256, so an idle port gets its settings and
+       starts long after the commit that the model predicts
      - ``top_smoke``
      - the first commit-line event came later than the settings transfer allows
    * - p03
      - The pixel buffer's staging margin cut from 3 to 1
      - ``memory_staging_margin``
-     - the staging queue check of the memory testbench
+     - ``RREADY`` high with 6 beats staged, against the margin of 3 that the memory testbench expects
    * - p04
      - ``o_urgent`` held high
      - ``top_smoke``

@@ -595,6 +595,16 @@ void Bench::idle_commits() {
     if (commits_at_events(owner) || !first.go_pending(owner)) continue;
     // A write-back commit waits until write-back is idle
     if (owner == mdp::kOwnerWb && wb_busy()) continue;
+    // The copies of the previous commit end anywhere up to copy_end_, and
+    // sooner when its tables were not written, so a verdict ready before then
+    // meets a commit point the harness cannot place
+    if (cycle_ >= first.verdict_ready_cycle() && cycle_ < copy_end_[size_t(owner)] &&
+        copy_end_[size_t(owner)] != copy_unsure_reported_[size_t(owner)]) {
+      copy_unsure_reported_[size_t(owner)] = copy_end_[size_t(owner)];
+      log().error("GO of owner %d has its verdict ready at cycle %" PRIu64 ", while the table copies of its last commit "
+                  "may run until cycle %" PRIu64 ": commit point unpredictable",
+                  owner, first.verdict_ready_cycle(), copy_end_[size_t(owner)]);
+    }
     if (cycle_ >= first.verdict_ready_cycle() && cycle_ >= copy_end_[size_t(owner)]) mask |= 1u << owner;
   }
   if (!mask) return;

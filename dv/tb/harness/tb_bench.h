@@ -373,6 +373,7 @@ class Bench : public SinkListener {
   uint64_t idle_commit_cycle_ = 0;
   uint64_t event_commit_until_ = 0;
   std::array<uint64_t, 3> copy_end_{};
+  std::array<uint64_t, 3> copy_unsure_reported_{};
   uint64_t commits_seen_ = 0;
   std::array<bool, kPorts> committed_at_event_{};
   std::array<mdp::Model::Outcome, 3> outcome_{};
