@@ -5,8 +5,9 @@ Test plan
 The block is verified by unit testbenches for the hardest units and by the top-level C++ harness, which
 checks every port against the transaction-level reference model. Both are written from the interface
 specification. The project's test list names every test that runs today, and the design review table names
-the tests that cover each review finding. This plan describes the top-level tests of the video layers and
-lists the cases that no test reaches yet.
+the tests that cover each review finding. This plan describes the top-level tests of the video layers, the
+harness's rules for port starts and table contents, the probes that show the harness's own checks firing,
+and the cases that no test reaches yet.
 
 Video layers at the top level
 =============================
@@ -130,6 +131,9 @@ or the test runs past its wall-clock limit (neither counts as a kill).
      - The harness commits a starting port's GO as soon as its verdict is ready, as if the port were idle
      - ``top_start_go_pending``
      - a write landed outside the window between the first commit line and the first sync
+
+Every probe is reported by its check. A top-level probe takes 6 to 13 minutes, most of it the build of its
+own top-level testbench, and the unit-level probe p03 takes 40 seconds. Only p03 runs in ``make test``.
 
 Cases not reached yet
 =====================

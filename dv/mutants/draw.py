@@ -71,7 +71,7 @@ def read_table(path=TABLE):
         sys.exit(f"{path.name}: the header must be: {' '.join(FIELDS)}")
     rows = []
     for number, line in enumerate(lines[1:], 2):
-        if not line.strip():
+        if not line.strip() or line.startswith("#"):
             continue
         cells = line.split("\t")
         if len(cells) != len(FIELDS):
@@ -81,8 +81,9 @@ def read_table(path=TABLE):
 
 
 def write_table(rows, path=TABLE):
-    """Write a mutant table, header first."""
-    lines = ["\t".join(FIELDS)] + ["\t".join(row[field] for field in FIELDS) for row in rows]
+    """Write a mutant table, header first, keeping its comment lines below the header."""
+    comments = [line for line in path.read_text().splitlines() if line.startswith("#")] if path.is_file() else []
+    lines = ["\t".join(FIELDS)] + comments + ["\t".join(row[field] for field in FIELDS) for row in rows]
     path.write_text("\n".join(lines) + "\n")
 
 

@@ -91,7 +91,8 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Synthesis of the design before the video layers, write-back and monitor were added, slow corner, before placement | 527,567 cells and 110 macros, worst setup slack +195 ps on the core clock and +2,065 ps on the port clocks | `make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
-| Test suite | 319 entries, 3 listed as known failures; 22.5 minutes on 8 cores | `make test` |
+| Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
+| Test suite | 321 entries, 3 listed as known failures; 22.5 minutes on 8 cores, measured at 319 entries | `make test` |
 
 The per-unit synthesis figures and the constraints are in the implementation guide. The whole design with
 the video layers, write-back and monitor has not been synthesized yet, and no layout has been run.
@@ -115,6 +116,6 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
-| Top-level harness | A GO whose verdict turns ready while its port starts (between the settings and the first commit line) is reported as an unpredictable outcome, because the specification does not say when the core sees the port running. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. The top-level probes of `make probes` each build their own top-level testbench (about 9 minutes on two cores), so they run outside CI, and only the unit-level probe runs in `make test`. |
+| Top-level harness | A GO whose verdict turns ready while its port starts (between the settings and the first commit line), or while the table copies of its owner's last commit may still run, is reported as an unpredictable outcome, because the specification does not say when the core sees the port running or when a copy ends. Tests keep GO out of those windows. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. Each top-level probe of `make probes` builds its own top-level testbench (6 to 13 minutes on two cores), so these probes run outside CI, and only the unit-level probe runs in `make test`. |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from random initial state, so the testbenches turn assertions on after the first reset. |
 | Reference model | A frame is reported as using an unwritten table entry when any CLUT index of a layer's source rectangle, or any scaler phase of its window, was never written, even where a key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format code is given no plane, so it passes rules 6 and 7 as well as the plane rules. |
