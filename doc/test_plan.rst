@@ -67,17 +67,18 @@ The port's 10-bit values are rounded to 8 bits.
 Port starts and table contents
 ==============================
 
-A port that starts, from an idle port's commit or from the end of its reset, runs from its first
-commit-line event, so the harness takes that event as the output's only commit point while the port
-starts. An APB access completing between the event and the port's first visible sync is applied after
-it. A GO whose verdict turns ready between the settings and the first commit line meets both kinds of
-commit point, and the harness reports it as an unpredictable outcome, so a test must keep it out of that
-window. ``top_start_go_pending`` starts port 0 on a 1080p line, whose first sync comes 1,004 pairs into
-the commit line. In the first round GO and two shadow writes follow the commit that starts the port. In
-the second GO is written in the last cycles of a port reset, so it is pending at the first commit line,
-and two shadow writes land after that line. Each time the test checks where every access landed, that GO
-is still pending when the first sync shows, and every frame against the model. The GO and the writes
-commit together at the next commit line.
+A port that starts, from an idle port's commit or from the end of its reset, runs from its first commit-line
+event, so the harness takes that event as the output's only commit point while the port starts. An APB
+access completing between the event and the port's first visible sync is applied after it. A GO whose
+verdict turns ready between the settings and the first commit line meets both kinds of commit point, and the
+harness reports it as an unpredictable outcome, so a test must keep it out of that window. It does the same
+for an idle owner whose verdict turns ready while the table copies of its last commit may still run, since a
+copy can end anywhere up to 1,056 cycles after its commit. ``top_start_go_pending`` starts port 0 on a 1080p
+line, whose first sync comes 1,004 pairs into the commit line. In the first round GO and two shadow writes
+follow the commit that starts the port. In the second GO is written in the last cycles of a port reset, so
+it is pending at the first commit line, and two shadow writes land after that line. Each time the test
+checks where every access landed, that GO is still pending when the first sync shows, and every frame
+against the model. The GO and the writes commit together at the next commit line.
 
 Table entries are undefined from power-up until written. The model marks the entries written and
 carries the marks into the active copies at each commit. A frame or write-back result that needs an
@@ -88,9 +89,9 @@ Harness checks shown by probes
 ==============================
 
 A probe is a deliberate test bug: one line of a copy of the tree is replaced, in the RTL, the harness or
-a test, and the named test must then fail with the message of the check the probe was written for. The probes
-are listed in ``dv/mutants/probes.tsv`` in the format of the mutant table, with the check's message in
-the kind column. They never change the shipped files. You run them with ``make probes``, which applies
+a test, and the named test must then fail with the message of the check the probe was written for. The
+probes are listed in ``dv/mutants/probes.tsv`` in the format of the mutant table, with the check's message
+in the kind column. They never change the shipped files. You run them with ``make probes``, which applies
 each one to its own copy under ``build/mutants/`` and reports ``KILLED`` when the message appears,
 ``MISSED`` when the test fails without it, and ``NO-BUILD`` or ``TIME-OUT`` when the copy does not build
 or the test runs past its wall-clock limit (neither counts as a kill).
