@@ -5,9 +5,9 @@ Test plan
 The block is verified by unit testbenches for the hardest units and by the top-level C++ harness, which
 checks every port against the transaction-level reference model. Both are written from the interface
 specification. The project's test list names every test that runs today, and the design review table names
-the tests that cover each review finding. This plan describes the top-level tests of the video layers and
-of use case 2 (containment), the resets and the formal proofs, and lists the cases that no test
-reaches yet.
+the tests that cover each review finding. This plan describes the top-level tests of the video layers, the
+harness's rules for port starts and table contents, the probes that show the harness's own checks firing,
+use case 2 (containment), the resets and the formal proofs, and lists the cases that no test reaches yet.
 
 Video layers at the top level
 =============================
@@ -67,6 +67,78 @@ and ``in_v_chr_pos=0`` (chroma on the even luma columns and rows) and ``flags=bi
 moves a filter that reaches past the bottom edge instead of repeating the last chroma row, the 4:2:0
 surfaces are given to ffmpeg with their last rows repeated, and only the surface's own rows are compared.
 The port's 10-bit values are rounded to 8 bits.
+
+Port starts and table contents
+==============================
+
+A port that starts, from an idle port's commit or from the end of its reset, runs from its first commit-line
+event, so the harness takes that event as the output's only commit point while the port starts. An APB
+access completing between the event and the port's first visible sync is applied after it. A GO whose
+verdict turns ready between the settings and the first commit line meets both kinds of commit point, and the
+harness reports it as an unpredictable outcome, so a test must keep it out of that window. It does the same
+for an idle owner whose verdict turns ready while the table copies of its last commit may still run, since a
+copy can end anywhere up to 1,056 cycles after its commit. ``top_start_go_pending`` starts port 0 on a 1080p
+line, whose first sync comes 1,004 pairs into the commit line. In the first round GO and two shadow writes
+follow the commit that starts the port. In the second GO is written in the last cycles of a port reset, so
+it is pending at the first commit line, and two shadow writes land after that line. Each time the test
+checks where every access landed, that GO is still pending when the first sync shows, and every frame
+against the model. The GO and the writes commit together at the next commit line.
+
+Table entries are undefined from power-up until written. The model marks the entries written and
+carries the marks into the active copies at each commit. A frame or write-back result that needs an
+unwritten entry (a CLUT index in a layer's source rectangle, a scaler phase in use, a gamma entry) is
+reported by the harness as an error of the test, so every test writes the tables it uses.
+
+Harness checks shown by probes
+==============================
+
+A probe is a deliberate test bug: one line of a copy of the tree is replaced, in the RTL, the harness or
+a test, and the named test must then fail with the message of the check the probe was written for. The
+probes are listed in ``dv/mutants/probes.tsv`` in the format of the mutant table, with the check's message
+in the kind column. They never change the shipped files. You run them with ``make probes``, which applies
+each one to its own copy under ``build/mutants/`` and reports ``KILLED`` when the message appears,
+``MISSED`` when the test fails without it, and ``NO-BUILD`` or ``TIME-OUT`` when the copy does not build
+or the test runs past its wall-clock limit (neither counts as a kill).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe
+     - Deliberate bug
+     - Test
+     - Check that must fire
+   * - p01
+     - An idle port starts its timing one line before ``COMMIT_LINE``
+     - ``top_smoke``
+     - the port left idle too early for a start at the commit line
+   * - p02
+     - The checker's verdict takes 1,024 cycles instead of 256, so an idle port gets its settings and
+       starts long after the commit that the model predicts
+     - ``top_smoke``
+     - the first commit-line event came later than the settings transfer allows
+   * - p03
+     - The pixel buffer's staging margin cut from 3 to 1
+     - ``memory_staging_margin``
+     - ``RREADY`` high with 6 beats staged, against the margin of 3 that the memory testbench expects
+   * - p04
+     - ``o_urgent`` held high
+     - ``top_smoke``
+     - ``o_urgent`` high with no layer enabled
+   * - p05
+     - ``AWVALID`` held high out of reset
+     - ``top_smoke``
+     - the write channel active with write-back never enabled
+   * - p06
+     - A test writes only the first 128 CLUT entries of an INDEX8 layer
+     - ``top_dr1_table_copy``
+     - the test used an unwritten table entry
+   * - p07
+     - The harness commits a starting port's GO as soon as its verdict is ready, as if the port were idle
+     - ``top_start_go_pending``
+     - a write landed outside the window between the first commit line and the first sync
+
+Every probe is reported by its check. A top-level probe takes 6 to 13 minutes, most of it the build of its
+own top-level testbench, and the unit-level probe p03 takes 40 seconds. Only p03 runs in ``make test``.
 
 Use case 2 at the top level
 ===========================
@@ -381,8 +453,9 @@ Cases not reached yet
 
    * - Case
      - Check
-   * - An early read and a late start injected into the top-level harness
-     - the harness's checks on a port's first frame fire
+   * - A layer reading its first frame before the port's first commit-line event
+     - the harness's early-read check fires (no probe reaches it, because the frame start waits for the
+       commit's table copies, which end long after that event)
    * - Full-traffic resets with an interlaced output, and resets of two domains that overlap
      - as for the progressive outputs above
    * - A capture that overflows, an upscaled blender capture and a reset of any domain while write-back

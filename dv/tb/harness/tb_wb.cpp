@@ -114,6 +114,7 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
   frame.start_cycle = cycle + slack;
   frame.cfg = cfg;
   frame.want = model().writeback(axi.mem);
+  check_table_use(model());
   frame.source_serial = layer_start ? pending_[size_t(cfg.source - 2)].serial : frame_serial_[size_t(source)];
   frame.model = std::make_shared<const mdp::Model>(model());
   log().info("write-back frame %" PRIu64 ": %dx%d%s of format %d from source %d, %zu + %zu bursts, %zu bytes",

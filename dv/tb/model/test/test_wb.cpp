@@ -344,6 +344,41 @@ int main() {
     commit_wb(s, "copy A again");
     r = s.writeback(src);
     expect_row("copy A again, running frame on B", r, 0x20000, {0, 0x48, 0, 0xFF, 0, 0x88, 0, 0xFF});
+    check::truth("every scaler entry written", s.unwritten_use().empty());
+  }
+
+  // A write-back frame names an unwritten entry of its running copy only
+  check::section("unwritten scaler entries");
+  {
+    Model u;
+    setup::layer(u, 0, g0);
+    for (int p = 0; p < kScalePhases; ++p) {
+      for (int t = 0; t < kScaleHTaps; ++t) setup::write(u, MDP_SCOEF_H(MDP_SCALER_WB, p, t), t == 2 ? 256 : 0);
+      for (int t = 0; t < kScaleVTaps; ++t) {
+        if (!(p == 0 && t == 3)) setup::write(u, MDP_SCOEF_V(MDP_SCALER_WB, p, t), t == 1 ? 256 : 0);
+      }
+    }
+    setup::write(u, MDP_WB_CTRL,
+                 MDP_WB_CTRL_ENABLE | MDP_WB_CTRL_SCALE_EN | (MDP_WB_SRC_LAYER(0) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::write(u, MDP_WB_FORMAT, MDP_FMT_ARGB8888);
+    setup::write(u, MDP_WB_BASE0, 0x20000);
+    setup::write(u, MDP_WB_PITCH, MDP_PAIR(32, 0));
+    setup::write(u, MDP_WB_OUT_SIZE, MDP_PAIR(2, 2));
+    commit_wb(u, "phase 0 vertical tap 3 unwritten");
+    u.wb_frame_start();
+    Model copy = u;
+    copy.writeback(mem);
+    check::truth("vertical phase 0 tap 3 named: " + copy.unwritten_use(),
+                 copy.unwritten_use() == "write-back scaler vertical phase 0 tap 3");
+    setup::write(u, MDP_SCOEF_V(MDP_SCALER_WB, 0, 3), 0);
+    commit_wb(u, "every entry written");
+    copy = u;
+    copy.writeback(mem);
+    check::truth("running frame still on the copy without it", !copy.unwritten_use().empty());
+    u.wb_frame_start();
+    copy = u;
+    copy.writeback(mem);
+    check::truth("next frame on the full copy", copy.unwritten_use().empty());
   }
 
   // Written size without scaling when the source output changed size
@@ -400,6 +435,36 @@ int main() {
     setup::verdict("output 1 active, shadow disabled without GO", q.check(kOwnerWb), 0, 0);
     setup::write(q, MDP_GO, MDP_GO_OUT(1));
     setup::rule("output 1 shadow disabled with GO pending", q.check(kOwnerWb), 0, true);
+  }
+
+  // OUT_W, and with scaling the source width, are limited to 3840
+  check::section("row limit");
+  {
+    Model w;
+    setup::Timing t;
+    t.hact = 3840;
+    t.htotal = 4400;
+    t.hsync_start = 3900;
+    t.hsync_end = 3950;
+    t.line_budget = 2000;
+    setup::output(w, 1, t);
+    setup::write(w, MDP_GO, MDP_GO_OUT(1));
+    setup::write(w, MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | (MDP_WB_SRC_BLEND(1) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::write(w, MDP_WB_FORMAT, MDP_FMT_ARGB8888);
+    setup::write(w, MDP_WB_PITCH, MDP_PAIR(16384, 0));
+    setup::write(w, MDP_WB_OUT_SIZE, MDP_PAIR(3840, 8));
+    setup::verdict("3840 wide, unscaled", w.check(kOwnerWb), 0, 0);
+    setup::write(w, MDP_WB_CTRL,
+                 MDP_WB_CTRL_ENABLE | MDP_WB_CTRL_SCALE_EN | (MDP_WB_SRC_BLEND(1) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::verdict("3840 wide from 3840, scaled", w.check(kOwnerWb), 0, 0);
+    setup::write(w, MDP_WB_OUT_SIZE, MDP_PAIR(3842, 8));
+    setup::verdict("OUT_W 3842 from 3840, scaled", w.check(kOwnerWb), MDP_RULE_SCALE, 0);
+    setup::write(w, MDP_WB_OUT_SIZE, MDP_PAIR(1920, 4));
+    setup::write(w, MDP_OUT_HTIMING0(1), MDP_PAIR(3842, 4400));
+    setup::verdict("1920 wide from a shadow HACT of 3842, scaled", w.check(kOwnerWb), MDP_RULE_SCALE, 0);
+    setup::write(w, MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | (MDP_WB_SRC_BLEND(1) << MDP_WB_CTRL_SOURCE_SHIFT));
+    setup::write(w, MDP_WB_OUT_SIZE, MDP_PAIR(3842, 8));
+    setup::verdict("3842 wide from 3842, unscaled", w.check(kOwnerWb), MDP_RULE_SCALE, 0);
   }
 
   return check::finish("test_wb");
