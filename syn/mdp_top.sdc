@@ -126,7 +126,7 @@ proc mdp_cells {pattern regex} {
   return $cells
 }
 
-set sync_names {u_a_sees_b|u_a_echo|u_b_sees_a|u_b_echo|u_dst_req|u_src_ack|u_running_sync}
+set sync_names {u_a_sees_b_busy|u_a_busy_echo|u_a_sees_b_tick|u_a_tick_echo|u_b_sees_a_busy|u_b_busy_echo|u_b_sees_a_tick|u_b_tick_echo|u_dst_req|u_src_ack|u_running_sync}
 set gray_names {u_rd_gray_sync|u_wr_gray_sync|u_count_sync}
 
 # Group the crossing cells by the clocks of the other domains
