@@ -20,7 +20,7 @@ JOBS ?=
 TESTS ?=
 RUNNER_ARGS := $(if $(JOBS),-j $(JOBS)) $(TESTS)
 
-.PHONY: all lint elab harness test ci model mutants synth pnr clean
+.PHONY: all lint elab harness test ci coverage model mutants synth pnr clean
 
 all: ci
 
@@ -61,7 +61,15 @@ harness:
 test: harness
 	@python3 dv/scripts/run_tests.py $(RUNNER_ARGS)
 
-ci: test
+# Every test of CI runs on coverage builds, so the figures come without a second run
+ci:
+	@rm -rf build/coverage
+	@MDP_COVERAGE=1 $(MAKE) test
+	@$(MAKE) coverage
+
+# Line, branch and cover-point figures of the last run with MDP_COVERAGE=1
+coverage:
+	@python3 dv/coverage/report.py $(if $(HOLES),--holes)
 
 # Murphi models, outside CI
 model:
@@ -89,4 +97,4 @@ pnr:
 	@exit 1
 
 clean:
-	rm -rf build/lint build/elab build/unit build/logs build/mutants
+	rm -rf build/lint build/elab build/unit build/logs build/mutants build/coverage build/coverage_report

@@ -33,8 +33,10 @@ def run_command(command, cwd, log, timeout):
     """Run a shell command into a log, return its exit code or None on a time-out."""
     log.write(f"$ {command}\n")
     log.flush()
+    # Keep mutated copies out of the coverage data
+    env = {key: value for key, value in os.environ.items() if key != "MDP_COVERAGE"}
     proc = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                            stdin=subprocess.DEVNULL, start_new_session=True)
+                            stdin=subprocess.DEVNULL, start_new_session=True, env=env)
     try:
         return proc.wait(timeout=timeout)
     except subprocess.TimeoutExpired:

@@ -45,6 +45,7 @@ def run_one(name, command, log_path, timeout):
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
             start_new_session=True,
+            env={**os.environ, "MDP_TEST_NAME": name},
         )
         try:
             code = proc.wait(timeout=timeout)

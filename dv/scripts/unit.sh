@@ -11,12 +11,13 @@ top=$2
 shift 2
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
-build=build/unit/$top
+source "$root/dv/scripts/coverage.sh"
+build=build/unit/$top$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock, since every run of one testbench shares its build
 echo "unit: building $top"
-flock "$build.lock" verilator --binary --timing --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --binary --timing --assert \
   --x-assign unique --x-initial unique \
   --build-jobs 2 -j 2 -Wno-fatal --timescale 1ps/1ps \
   -Mdir "$build" --top-module "$top" \
@@ -34,7 +35,7 @@ echo "unit: running $top $*"
 run_log=$(mktemp "$build.run.XXXXXX")
 trap 'rm -f "$run_log"' EXIT
 set +e
-"$build/V$top" +verilator+rand+reset+2 ${seed:++verilator+seed+$seed} "$@" | tee "$run_log"
+"$build/V$top" +verilator+rand+reset+2 "${coverage_run[@]}" ${seed:++verilator+seed+$seed} "$@" | tee "$run_log"
 status=${PIPESTATUS[0]}
 set -e
 

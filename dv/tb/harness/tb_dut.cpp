@@ -3,6 +3,7 @@
 #include <cstring>
 
 #include "Vmdp_top.h"
+#include "../coverage/tb_coverage.h"
 #include "tb_dut.h"
 #include "verilated.h"
 
@@ -112,6 +113,8 @@ class VerilatedDut : public Dut {
     for (int pixel = 0; pixel < 2; ++pixel)
       out.data[pixel] = bits_of(top_->o_vp_data, (port * 2 + pixel) * kPortPixelBits, kPortPixelBits);
   }
+
+  ~VerilatedDut() override { tb_coverage::save(context_.get()); }
 
   void finish() override { top_->final(); }
 

@@ -7,7 +7,8 @@ if [ $# -lt 1 ]; then
   exit 2
 fi
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/harness"
+source "$root/dv/scripts/coverage.sh"
+build="$root/build/harness$coverage_suffix"
 binary="$build/obj/Vmdp_top"
 mkdir -p "$build"
 cd "$root"
@@ -15,25 +16,36 @@ cd "$root"
 # Sources of the build
 filelist=${HARNESS_FILELIST:-rtl/mdp_top.f}
 rtl_files=$(grep -v '^\s*#' "$filelist" | sed '/^\s*$/d')
+# Cover points of the test plan, bound into the design
+[ -z "$coverage_suffix" ] || rtl_files="$rtl_files $(ls dv/coverage/*.sv)"
 cpp_files="dv/tb/model/mdp_model.cpp dv/tb/model/mdp_pixel.cpp dv/tb/model/mdp_port.cpp
   $(ls dv/tb/harness/*.cpp) $(ls dv/tests/top/*.cpp)"
+
+# Compile the coverage build's constructors without optimization, since gcc
+# takes tens of minutes over their point registration at -O2 and they run once
+cxx_opt=-O2
+slow_opt=-O1
+if [ -n "$coverage_suffix" ]; then
+  cxx_opt=
+  slow_opt=-O0
+fi
 
 # Rebuild under a lock when any source is newer than the binary
 (
   flock 9
   stale=1
   if [ -x "$binary" ]; then
-    newer=$(find rtl sw/include dv/tb/model dv/tb/harness dv/tests/top -newer "$binary" \
+    newer=$(find rtl sw/include dv/tb dv/tests/top ${coverage_suffix:+dv/coverage} -newer "$binary" \
       \( -name '*.sv' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' \) -not -path '*/test/*' | head -n1)
     [ -z "$newer" ] && stale=0
   fi
   if [ "$stale" -eq 1 ]; then
     echo "harness: building mdp_top"
     # shellcheck disable=SC2086
-    verilator --cc --exe --build --assert --x-assign unique --x-initial unique \
+    verilator "${coverage_build[@]}" --cc --exe --build --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs "${HARNESS_JOBS:-2}" \
-      -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model -I$root/dv/tb/harness -I$root/sw/include" \
-      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+      -CFLAGS "$cxx_opt -std=c++17 -I$root/dv/tb/model -I$root/dv/tb/harness -I$root/sw/include" \
+      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$slow_opt OPT_GLOBAL=-O2" \
       --top-module mdp_top --Mdir "$build/obj" -o Vmdp_top -y rtl \
       $rtl_files $cpp_files >"$build/build.log" 2>&1 || {
       tail -n 60 "$build/build.log"
@@ -52,7 +64,7 @@ fi
 # Run from random initial state and require a verdict
 log="$build/$1.$$.log"
 set +e
-"$binary" "$@" +verilator+rand+reset+2 | tee "$log"
+"$binary" "$@" +verilator+rand+reset+2 "${coverage_run[@]}" | tee "$log"
 status=${PIPESTATUS[0]}
 set -e
 verdict=$(grep -E '^(PASS|FAIL)' "$log" | tail -n1 || true)

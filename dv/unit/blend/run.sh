@@ -10,12 +10,13 @@ test=$2
 seed=$3
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/blendpost/blend$output
+source "$root/dv/scripts/coverage.sh"
+build=build/blendpost/blend$output$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock
 echo "blend: building OUTPUT_INDEX=$output"
-flock "$build.lock" verilator --cc --exe --build --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O2 \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_blend_top \
   -GOUTPUT_INDEX="$output" -o tb_blend \
@@ -29,5 +30,5 @@ flock "$build.lock" verilator --cc --exe --build --assert \
 
 # Run from random initial state
 echo "blend: running $test, seed $seed"
-exec "$build/tb_blend" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+exec "$build/tb_blend" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" \
   +test="$test" +seed="$seed" +output="$output"

@@ -12,6 +12,7 @@
 
 #include "Vtb_blend_top.h"
 #include "blend_model.h"
+#include "../../tb/coverage/tb_coverage.h"
 #include "verilated.h"
 
 using blend_model::Frame;
@@ -596,6 +597,7 @@ int main(int argc, char **argv) {
   std::printf("blend test %s, output %d, seed %llu\n", test.c_str(), output, (unsigned long long)seed);
   Bench bench(output, seed, knobs);
   bool ok = bench.run();
+  tb_coverage::save(Verilated::threadContextp());
   std::printf("%s: blend %s seed %llu\n", ok ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed);
   return ok ? 0 : 1;
 }

@@ -9,13 +9,14 @@ seed=$2
 shift 2
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/unit/csc/tb_csc
+source "$root/dv/scripts/coverage.sh"
+build=build/unit/csc/tb_csc$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock, with the packages of the file list and the reference model
 packages=$(grep -E '_pkg\.sv$' rtl/mdp_top.f | tr '\n' ' ')
 echo "csc: building tb_csc"
-flock "$build.lock" verilator --cc --exe --build --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
   --x-assign unique --x-initial unique -O2 \
   -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model" \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_csc_top -o tb_csc -y rtl \
@@ -32,7 +33,7 @@ echo "csc: running $test, seed $seed"
 log=$(mktemp "$build.run.XXXXXX")
 trap 'rm -f "$log"' EXIT
 set +e
-"$build/tb_csc" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" +seed="$seed" "$@" | tee "$log"
+"$build/tb_csc" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" +test="$test" +seed="$seed" "$@" | tee "$log"
 status=${PIPESTATUS[0]}
 set -e
 if [ "$status" -ne 0 ]; then

@@ -9,12 +9,13 @@ top=$1
 shift
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/layer/$top
+source "$root/dv/scripts/coverage.sh"
+build=build/layer/$top$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock
 echo "layer: building $top"
-flock "$build.lock" verilator --binary --timing --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --binary --timing --assert \
   --x-assign unique --x-initial unique \
   --build-jobs 2 -j 2 -Wno-fatal \
   -Mdir "$build" --top-module "$top" \
@@ -29,7 +30,7 @@ log=$(mktemp "$build.run.XXXXXX")
 trap 'rm -f "$log"' EXIT
 echo "layer: running $top $*"
 set +e
-"$build/V$top" +verilator+rand+reset+2 +verilator+seed+7 "$@" | tee "$log"
+"$build/V$top" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+7 "$@" | tee "$log"
 status=${PIPESTATUS[0]}
 set -e
 if [ "$status" -ne 0 ]; then

@@ -11,13 +11,14 @@ width=$2
 shift 2
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/unit/ram_asap7_${words}x$width
+source "$root/dv/scripts/coverage.sh"
+build=build/unit/ram_asap7_${words}x$width$coverage_suffix
 mkdir -p "$build"
 
 # Build with the macro models in place of the platform's macros
 echo "ram_asap7: building ${words}x$width"
 python3 syn/macro_models.py "$build/macro_models.sv" >/dev/null
-verilator --binary --timing --assert --x-assign unique --x-initial unique \
+verilator "${coverage_build[@]}" --binary --timing --assert --x-assign unique --x-initial unique \
   --build-jobs 2 -j 2 -Wno-fatal --timescale 1ps/1ps -DMDP_ASAP7 \
   -GWORDS="$words" -GWIDTH="$width" -Mdir "$build/obj" --top-module tb_mdp_ram \
   syn/mdp_ram_macro_pkg.sv syn/mdp_ram_macro_1p.sv syn/mdp_ram_macro_1r1w.sv \
@@ -39,7 +40,7 @@ done
 echo "ram_asap7: running ${words}x$width $*"
 run_log="$build/run.log"
 set +e
-"$build/obj/Vtb_mdp_ram" +verilator+rand+reset+2 "$@" | tee "$run_log"
+"$build/obj/Vtb_mdp_ram" +verilator+rand+reset+2 "${coverage_run[@]}" "$@" | tee "$run_log"
 status=${PIPESTATUS[0]}
 set -e
 if [ "$status" -ne 0 ] || ! grep -q '^PASS' "$run_log"; then

@@ -6,12 +6,13 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/memory/tb_memory
+source "$root/dv/scripts/coverage.sh"
+build=build/memory/tb_memory$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock
 echo "memory: building tb_memory"
-flock "$build.lock" verilator --cc --exe --build --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
   --x-assign unique --x-initial unique \
   --build-jobs 2 -j 2 -O2 -CFLAGS -O2 \
   -Mdir "$build" --top-module tb_memory \
@@ -27,7 +28,7 @@ log=$(mktemp "$build.run.XXXXXX")
 trap 'rm -f "$log"' EXIT
 echo "memory: running tb_memory $*"
 set +e
-"$build/Vtb_memory" +verilator+rand+reset+2 +verilator+seed+5 "$@" | tee "$log"
+"$build/Vtb_memory" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+5 "$@" | tee "$log"
 status=${PIPESTATUS[0]}
 set -e
 if [ "$status" -ne 0 ]; then

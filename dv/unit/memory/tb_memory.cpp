@@ -15,6 +15,7 @@
 
 #include "Vtb_memory.h"
 #include "Vtb_memory__Dpi.h"
+#include "../../tb/coverage/tb_coverage.h"
 
 namespace {
 
@@ -1550,6 +1551,7 @@ int main(int argc, char** argv) {
               (unsigned long long)tb.faults_sent, (unsigned long long)tb.strays_sent,
               (unsigned long long)tb.errors_seen, (unsigned long long)tb.hits_seen);
   top->final();
+  tb_coverage::save(Verilated::threadContextp());
   delete top;
   if (error_count != 0) {
     std::printf("FAIL: %s, %d errors\n", test.c_str(), error_count);

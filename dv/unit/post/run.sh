@@ -8,12 +8,13 @@ test=$1
 seed=$2
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/blendpost/post
+source "$root/dv/scripts/coverage.sh"
+build=build/blendpost/post$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock
 echo "post: building"
-flock "$build.lock" verilator --cc --exe --build --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O2 \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_post_top -o tb_post \
   rtl/mdp_pkg.sv rtl/mdp_fifo.sv rtl/mdp_ram_1p.sv rtl/mdp_post_matrix.sv \
@@ -26,4 +27,4 @@ flock "$build.lock" verilator --cc --exe --build --assert \
 
 # Run from random initial state
 echo "post: running $test, seed $seed"
-exec "$build/tb_post" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" +seed="$seed"
+exec "$build/tb_post" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" +test="$test" +seed="$seed"

@@ -11,6 +11,7 @@
 
 #include "Vtb_post_top.h"
 #include "post_model.h"
+#include "../../tb/coverage/tb_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -438,6 +439,7 @@ int main(int argc, char **argv) {
   std::printf("post test %s, seed %llu\n", test.c_str(), (unsigned long long)seed);
   Bench bench(seed, knobs);
   bool ok = bench.run();
+  tb_coverage::save(Verilated::threadContextp());
   std::printf("%s: post %s seed %llu\n", ok ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed);
   return ok ? 0 : 1;
 }

@@ -7,14 +7,15 @@ test=$1
 shift
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/regs/sim
+source "$root/dv/scripts/coverage.sh"
+build=build/regs/sim$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock, since tests run in parallel
 echo "regs: building the testbench"
 (
   flock 9
-  verilator --binary --timing --assert \
+  verilator "${coverage_build[@]}" --binary --timing --assert \
     --x-assign unique --x-initial unique \
     --build-jobs 2 -j 2 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
     -Mdir "$build" --top-module tb_regs -Idv/unit/regs \
@@ -35,7 +36,7 @@ seed=${SEED:-7}
 echo "regs: running $test with seed $seed"
 log=$build/$test.$seed.log
 set +e
-"$build/Vtb_regs" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" "$@" | tee "$log"
+"$build/Vtb_regs" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" +test="$test" "$@" | tee "$log"
 status=${PIPESTATUS[0]}
 set -e
 if [ "$status" -ne 0 ]; then

@@ -10,13 +10,14 @@ seed=$3
 shift 3
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/unit/scale/copies$copies
+source "$root/dv/scripts/coverage.sh"
+build=build/unit/scale/copies$copies$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock, with the packages of the file list and the reference model
 packages=$(grep -E '_pkg\.sv$' rtl/mdp_top.f | tr '\n' ' ')
 echo "scale: building COPIES=$copies"
-flock "$build.lock" verilator --cc --exe --build --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
   --x-assign unique --x-initial unique -O2 \
   -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model" \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_scale_top \
@@ -34,7 +35,7 @@ echo "scale: running $test, seed $seed"
 log=$(mktemp "$build.run.XXXXXX")
 trap 'rm -f "$log"' EXIT
 set +e
-"$build/tb_scale" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+"$build/tb_scale" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" \
   +test="$test" +seed="$seed" +copies="$copies" "$@" | tee "$log"
 status=${PIPESTATUS[0]}
 set -e

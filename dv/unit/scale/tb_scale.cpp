@@ -13,6 +13,7 @@
 
 #include "Vtb_scale_top.h"
 #include "mdp_model.h"
+#include "../../tb/coverage/tb_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -1040,6 +1041,7 @@ int main(int argc, char **argv) {
   {
     Bench bench(copies, seed, knobs, dump);
     ok = bench.run();
+    tb_coverage::save(Verilated::threadContextp());
   }
   std::printf("%s: scale %s seed %llu\n", ok ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed);
   return ok ? 0 : 1;

@@ -10,13 +10,14 @@ fmt=$2
 seed=$3
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/unpack/ppc$ppc
+source "$root/dv/scripts/coverage.sh"
+build=build/unpack/ppc$ppc$coverage_suffix
 case_dir=build/unpack/cases/ppc${ppc}_${fmt}_$seed
 mkdir -p "$build" "$case_dir"
 
 # Build under a lock
 echo "unpack: building the testbench for $ppc pixels a beat"
-flock "$build.lock" verilator --binary --timing --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --binary --timing --assert \
   --x-assign unique --x-initial unique -O2 \
   --build-jobs 2 -j 2 -Wno-fatal --timescale 1ns/1ps \
   -Mdir "$build" --top-module tb_unpack -GOUT_PPC="$ppc" -o tb_unpack \
@@ -34,7 +35,7 @@ python3 dv/unit/unpack/unpack_model.py --ppc "$ppc" --fmt "$fmt" --seed "$seed" 
 # Run from random initial state
 echo "unpack: running $fmt, seed $seed"
 set +e
-"$build/tb_unpack" +verilator+rand+reset+2 +verilator+seed+"$seed" +dir="$case_dir" | tee "$case_dir/run.log"
+"$build/tb_unpack" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" +dir="$case_dir" | tee "$case_dir/run.log"
 status=${PIPESTATUS[0]}
 set -e
 if [ "$status" -ne 0 ]; then

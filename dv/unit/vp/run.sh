@@ -3,14 +3,15 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/vp"
+source "$root/dv/scripts/coverage.sh"
+build="$root/build/vp$coverage_suffix"
 mkdir -p "$build"
 
 # Serialize builds of parallel test runs
 (
   flock 9
   cd "$root"
-  verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+  verilator "${coverage_build[@]}" --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
     -Wno-fatal -O3 -CFLAGS "-O2 -std=c++17" \
     --top-module tb_vp --Mdir "$build/obj" -o Vtb_vp \
     rtl/mdp_pkg.sv rtl/mdp_sync.sv rtl/mdp_reset_sync.sv rtl/mdp_pulse_sync.sv \
@@ -19,4 +20,4 @@ mkdir -p "$build"
     >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
 ) 9>"$build/.lock"
 
-exec "$build/obj/Vtb_vp" "$@" +verilator+rand+reset+2
+exec "$build/obj/Vtb_vp" "$@" +verilator+rand+reset+2 "${coverage_run[@]}"

@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vtb_vp.h"
+#include "../../tb/coverage/tb_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -1417,5 +1418,6 @@ int main(int argc, char** argv) {
   Bench bench(sc, seed, ctx.get());
   bench.verbose = verbose;
   int rc = bench.run();
+  tb_coverage::save(ctx.get());
   return rc;
 }

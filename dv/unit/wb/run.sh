@@ -8,12 +8,13 @@ test=$1
 seed=$2
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/unit/wb
+source "$root/dv/scripts/coverage.sh"
+build=build/unit/wb$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock, with the reference model for the scaler and the matrix
 echo "wb: building"
-flock "$build.lock" verilator --cc --exe --build --assert \
+flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
   --x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model" \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_wb_top -o tb_wb \
   -f rtl/mdp_top.f dv/unit/wb/tb_wb_top.sv dv/unit/wb/tb_wb.cpp \
@@ -26,4 +27,4 @@ flock "$build.lock" verilator --cc --exe --build --assert \
 
 # Run from random initial state
 echo "wb: running $test, seed $seed"
-exec "$build/tb_wb" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" +seed="$seed"
+exec "$build/tb_wb" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" +test="$test" +seed="$seed"

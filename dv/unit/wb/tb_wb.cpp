@@ -13,6 +13,7 @@
 
 #include "Vtb_wb_top.h"
 #include "mdp_model.h"
+#include "../../tb/coverage/tb_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -923,6 +924,7 @@ int main(int argc, char** argv) {
   std::printf("write-back test %s, seed %llu\n", test.c_str(), (unsigned long long)seed);
   Bench bench(seed, knobs);
   const bool ok = bench.run();
+  tb_coverage::save(Verilated::threadContextp());
   std::printf("%s: write-back %s seed %llu\n", ok ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed);
   return ok ? 0 : 1;
 }

@@ -1,0 +1,14 @@
+# Coverage options of the testbench scripts
+# Sourced after $root is set. With MDP_COVERAGE=1 the build gets line, branch
+# and cover-property points and a folder of its own (the suffix), and every
+# run writes its points into build/coverage/, named after the test.
+coverage_suffix=
+coverage_build=()
+coverage_run=()
+coverage_sources=()
+if [ "${MDP_COVERAGE:-0}" = 1 ]; then
+  coverage_suffix=_coverage
+  coverage_build=(--coverage-line --coverage-user)
+  mkdir -p "$root/build/coverage"
+  coverage_run=("+verilator+coverage+file+$root/build/coverage/${MDP_TEST_NAME:-run}.$$.dat")
+fi
