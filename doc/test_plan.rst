@@ -37,6 +37,10 @@ video-layer programs and read errors on video planes.
    * - ``top_dr8_nv12_odd``, ``top_dr8_nv21_odd``
      - Odd crop origins, widths and heights, both chroma modes, unscaled and scaled (DR-8)
      - bit-exact
+   * - ``top_video_abgr8888_odd``, ``top_video_rgba8888_odd``, ``top_video_bgra8888_odd``,
+       ``top_video_argb1555_odd``, ``top_video_argb4444_odd``
+     - The DR-8 rounds with the RGB formats that the random seeds do not place on video layers
+     - bit-exact
    * - ``top_video_corner_edges``
      - A scaled layer ending at the right and bottom edges, then across each edge and corner
      - derived source rectangle and phases against the formulas, bit-exact
@@ -62,6 +66,166 @@ and ``in_v_chr_pos=0`` (chroma on the even luma columns and rows) and ``flags=bi
 moves a filter that reaches past the bottom edge instead of repeating the last chroma row, the 4:2:0
 surfaces are given to ffmpeg with their last rows repeated, and only the surface's own rows are compared.
 The port's 10-bit values are rounded to 8 bits.
+
+Coverage
+========
+
+Line and branch coverage are measured on the RTL of the shipped file list with Verilator's own
+instrumentation, over every unit and top-level simulation of the test list. The cover points of this plan
+are SVA ``cover property`` statements in the testbench module ``tb_cover_plan``, which is bound into
+``mdp_top`` in the coverage build of the top-level testbench.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - ``MDP_COVERAGE=1 make test``
+     - builds every testbench with ``--coverage-line --coverage-user`` in a folder of its own (name
+       ending in ``_coverage``) and writes each run's points to ``build/coverage/TEST.PID_N.dat``
+   * - ``make coverage``
+     - merges the data with ``verilator_coverage``, prints the figures of each file and of the whole RTL
+       and the hits of every cover point, writes annotated sources to ``build/coverage_report/annotated``,
+       and fails when a rule below is broken
+   * - ``make coverage HOLES=1``
+     - also lists every line and branch that no run reached
+   * - ``make ci``
+     - runs the whole suite on coverage builds and then ``make coverage``
+
+A line counts when ``verilator_coverage --write-info`` lists it, and it is hit when any point on it was
+hit in any run of any build. A branch is one of Verilator's branch points: each outcome of an ``if``
+(with or without ``else``) and of a conditional operator in procedural code. Branch points are merged over
+instances and builds by file, line, column and kind. Case items count as lines. Continuous assignments
+carry no points, so logic written as ``assign`` statements is not measured, and neither are expression,
+toggle or state-machine coverage.
+
+``make coverage`` fails when any of these holds:
+
+- there is no data, or a data file is older than a file of ``rtl/``;
+- a line of the merged data or of the info file cannot be parsed;
+- a module of the file list has no data;
+- line or branch coverage of the whole RTL, after exclusions, is below 90%;
+- a cover point of ``tb_cover_plan`` has no data or was never hit;
+- an exclusion matches no point.
+
+Exclusions
+----------
+
+Each line of ``dv/coverage/exclusions.txt`` gives a file, a line or an inclusive line range, the points
+excluded (``line``, ``branch``, ``branch:KIND`` with a kind such as ``else`` or ``cond_then``, or
+``all``) and a reason. These reasons are accepted:
+
+- code compiled only for simulation checks (inside ``ifndef SYNTHESIS``), which drives no output;
+- the ``default`` item of a case that lists every value of its selector;
+- a case item of a function that ends in ``return``, whose line counter Verilator places after the
+  return so that it never counts (the branch points inside such an item still count);
+- a constant function that is only evaluated at elaboration to build a ``localparam`` table.
+
+Reachable code that no test reaches is never excluded. It stays in the figures and is listed below.
+
+Cover points
+------------
+
+Each point is sampled on the core clock outside reset. A layer counts when its frame starts on an output
+with the layer visible.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Case
+   * - ``nv12_odd_x_odd_w``, ``nv12_odd_y_odd_h``
+     - an NV12 video layer with an odd crop origin and an odd crop width (or height)
+   * - ``go_on_commit_line``
+     - a GO write for an output in the cycle of its commit-line event while its port runs
+   * - ``error_on_last_beat``
+     - a read response with ``SLVERR`` or ``DECERR`` on the last beat of a burst
+   * - ``interlaced_odd_total``
+     - a frame start of an interlaced output whose two field totals add up to an odd number of lines
+   * - ``scaled_at_right_edge``, ``scaled_at_bottom_edge``
+     - a scaled video layer whose window ends exactly at the right (bottom) edge of the active area
+   * - ``gfx_FORMAT`` (10 points), ``video_FORMAT`` (14 points)
+     - every format a graphics or a video layer accepts
+   * - ``scale_h_up``, ``scale_h_down``, ``scale_v_up``, ``scale_v_down``
+     - a scaled video layer with a step below or above 1 in each direction
+   * - ``alpha_global``, ``alpha_pixel``, ``alpha_combined``, ``alpha_straight``, ``alpha_premult``
+     - every alpha mode, and straight and premultiplied color
+   * - ``wb_FORMAT`` (7 points), ``wb_scale_down``, ``wb_scale_up``
+     - a write-back frame in each write-back format, and scaled down and up
+   * - ``reject_RULE`` (12 points), ``wb_reject_RULE`` (5 points)
+     - a rejection of an output with each checker rule in its cause, and of write-back with each of its
+       own rules
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` after the whole suite had run on coverage builds,
+with the ten exclusions of the list (112 points).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - Register file
+     - 765 of 765
+     - 250 of 250
+   * - Fetch and pixel buffer
+     - 425 of 425
+     - 156 of 156
+   * - Unpacker and chroma upsampling
+     - 400 of 400
+     - 88 of 88
+   * - Layers, scaler and layer matrix
+     - 490 of 490
+     - 140 of 140
+   * - Blenders
+     - 188 of 188
+     - 26 of 26
+   * - Post-processing
+     - 111 of 111
+     - 20 of 20
+   * - Video ports
+     - 354 of 356
+     - 113 of 116
+   * - Write-back
+     - 508 of 508
+     - 193 of 194
+   * - Monitor and starvation counter
+     - 150 of 150
+     - 60 of 60
+   * - Synchronizers, FIFOs, RAM wrappers and top level
+     - 102 of 102
+     - 46 of 46
+   * - Total
+     - 3,493 of 3,495 (99.9%)
+     - 1,092 of 1,096 (99.6%)
+
+Every one of the 66 cover points is hit. The write-back rule points are also bound into the register
+file's unit testbench (``tb_regs_cover``), and only ``regs_wb_rules`` hits them, because no top-level
+test yet commits a write-back program that breaks a rule. ``go_on_commit_line`` is hit once, by
+``top_corner_go_commit_line``.
+
+No test reaches these points, and they stay in the figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Point
+   * - ``mdp_vp_output``, line 134
+     - a line tag that arrives on time while the output skips and the pair is not the line's first
+   * - ``mdp_vp_writer``, line 163
+     - a beat that is not a line's last arriving when the line store is full
+   * - ``mdp_vp_writer``, lines 216 and 217
+     - a data push without a new read (the line's last push also ends the line, and that reset
+       takes priority, so this branch looks unreachable)
+   * - ``mdp_wb_ctrl``, line 178
+     - a capture accepted while its source is inside a frame (start to drain)
 
 Cases not reached yet
 =====================

@@ -11,7 +11,7 @@ ROOT = Path(__file__).resolve().parents[2]
 DATA = ROOT / "build" / "coverage"
 REPORT = ROOT / "build" / "coverage_report"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
-COVER_PLAN = ROOT / "dv" / "coverage" / "tb_cover_plan.sv"
+COVER_FILES = [ROOT / "dv" / "coverage" / "tb_cover_plan.sv", ROOT / "dv" / "unit" / "regs" / "tb_regs_cover.sv"]
 FILELIST = ROOT / "rtl" / "mdp_top.f"
 TARGET = 90.0
 INFO_SKIPPED = ("TN", "LF", "LH", "BRF", "BRH", "FN", "FNDA", "FNF", "FNH")
@@ -86,7 +86,7 @@ def read_points(merged):
     """Return the branch points {file: {(line, column, kind): count}} and cover points {label: count}."""
     branches = {}
     covers = {}
-    plan = COVER_PLAN.relative_to(ROOT).as_posix()
+    plans = {path.relative_to(ROOT).as_posix() for path in COVER_FILES}
     for number, text in enumerate(merged.read_text(errors="replace").splitlines(), 1):
         if text.startswith("#") or not text.strip():
             continue
@@ -102,7 +102,7 @@ def read_points(merged):
             key = (int(fields["l"]), int(fields.get("n", "0")), fields.get("o", ""))
             points = branches.setdefault(name, {})
             points[key] = max(points.get(key, 0), count)
-        elif fields["t"] == "user" and name == plan:
+        elif fields["t"] == "user" and name in plans:
             label = fields.get("o", "")
             covers[label] = covers.get(label, 0) + count
     return branches, covers
@@ -207,7 +207,7 @@ def main():
             totals[i] += value
 
     # Report each file and the total
-    print(f"{'file':32} {'lines':>15} {'':>7} {'branches':>15} {'':>7}")
+    print(f"{'file':32} {'lines':>23} {'branches':>23}")
     for name, line_hit, line_total, branch_hit, branch_total in table:
         print(f"{name:32} {line_hit:7}/{line_total:<7} {percent(line_hit, line_total):6.1f}% "
               f"{branch_hit:7}/{branch_total:<7} {percent(branch_hit, branch_total):6.1f}%")
@@ -226,9 +226,16 @@ def main():
     print(f"coverage: {len(rows)} exclusions, {sum(row['used'] for row in rows)} points excluded")
 
     # Cover points of the test plan
-    labels = re.findall(r"^\s*`TB_COVER\((\w+),", COVER_PLAN.read_text(), re.MULTILINE)
-    if not labels:
-        fail(f"no cover point found in {COVER_PLAN.relative_to(ROOT)}")
+    # A label may be bound at several levels, and a hit at any of them counts
+    labels = []
+    for path in COVER_FILES:
+        text = path.read_text()
+        found = re.findall(r"^\s*`TB_COVER\((\w+),", text, re.MULTILINE)
+        if "`define TB_COVER" not in text:
+            found = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", text, re.MULTILINE)
+        if not found:
+            fail(f"no cover point found in {path.relative_to(ROOT)}")
+        labels += [label for label in found if label not in labels]
     not_built = [label for label in labels if label not in points]
     not_hit = [label for label in labels if points.get(label, 0) == 0]
     for label in labels:

@@ -24,7 +24,7 @@ echo "regs: building the testbench"
     rtl/mdp_regs_check.sv rtl/mdp_regs_table.sv rtl/mdp_regs_scoef.sv rtl/mdp_regs_apb.sv \
     rtl/mdp_regs_bank.sv rtl/mdp_regs_status.sv rtl/mdp_regs_commit.sv rtl/mdp_regs.sv \
     dv/unit/regs/tb_regs_ref.sv dv/unit/regs/tb_regs_if.sv dv/unit/regs/tb_regs_env.sv \
-    dv/unit/regs/tb_regs.sv >"$build/build.log" 2>&1
+    dv/unit/regs/tb_regs.sv ${coverage_suffix:+dv/unit/regs/tb_regs_cover.sv} >"$build/build.log" 2>&1
 ) 9>"$build.lock" || {
   cat "$build/build.log"
   echo "FAIL: $test did not build"

@@ -65,6 +65,8 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make harness` | builds the top-level testbench on every core (`make test` does this first) |
 | `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
 | `make test TESTS=vp_` | only the tests whose name contains `vp_` |
+| `make coverage` | line, branch and cover-point figures of the RTL from the last run on coverage builds (`MDP_COVERAGE=1 make test`), failing below 90% of lines or branches or when a cover point of the test plan was never hit; `HOLES=1` lists the points not reached |
+| `make ci` | `make test` on coverage builds, then `make coverage` |
 
 `bash .ci/run` installs what is missing (Debian packages ffmpeg and rumur), checks the tools and runs
 `make ci`. The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and g++.
@@ -90,6 +92,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Synthesis of the design before the video layers, write-back and monitor were added, slow corner, before placement | 527,567 cells and 110 macros, worst setup slack +195 ps on the core clock and +2,065 ps on the port clocks | `make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
+| RTL coverage over the whole suite, with 10 exclusions of 112 points (target 90% of lines and of branches) | 99.9% of lines (3,493 of 3,495), 99.6% of branches (1,092 of 1,096), 66 of 66 cover points hit | `make coverage` after `make ci` |
 | Test suite | 319 entries, 3 listed as known failures; 22.5 minutes on 8 cores | `make test` |
 
 The per-unit synthesis figures and the constraints are in the implementation guide. The whole design with
@@ -107,7 +110,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design with the video layers, write-back and monitor has not been synthesized. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) are excepted in the constraints outside the crossing wrappers. |
-| `make coverage`, `make formal` | Not set up. |
+| `make coverage`, `make formal` | Coverage: Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). The write-back checker rules are covered only in the register file's unit testbench. Coverage builds make the top-level tests about twice as slow. Formal: not set up. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The checker does not limit `OUT_W` or a scaled source width to 3840. The harness does not predict write-back results under read errors, so no write-back test injects them. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
 | Use case 2 over the whole design | The 200 error seeds place video layers but not write-back, so write errors and write-back's checker rules are not mixed into them, and the reset tests of each domain do not yet run with write-back writing. |
