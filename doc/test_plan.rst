@@ -6,7 +6,7 @@ The block is verified by unit testbenches for the hardest units and by the top-l
 checks every port against the transaction-level reference model. Both are written from the interface
 specification. The project's test list names every test that runs today, and the design review table names
 the tests that cover each review finding. This plan describes the top-level tests of the video layers and
-lists the cases that no test reaches yet.
+the coverage that the suite reaches, and lists the cases that no test reaches yet.
 
 Video layers at the top level
 =============================
@@ -73,7 +73,9 @@ Coverage
 Line and branch coverage are measured on the RTL of the shipped file list with Verilator's own
 instrumentation, over every unit and top-level simulation of the test list. The cover points of this plan
 are SVA ``cover property`` statements in the testbench module ``tb_cover_plan``, which is bound into
-``mdp_top`` in the coverage build of the top-level testbench.
+``mdp_top`` in the coverage build of the top-level testbench. The points of write-back's checker rules are
+also in ``tb_regs_cover``, bound into ``mdp_regs_commit`` in the coverage build of the register file's
+testbench. A point counts as hit when it is hit at either level.
 
 Running
 -------
@@ -108,7 +110,7 @@ toggle or state-machine coverage.
 - a line of the merged data or of the info file cannot be parsed;
 - a module of the file list has no data;
 - line or branch coverage of the whole RTL, after exclusions, is below 90%;
-- a cover point of ``tb_cover_plan`` has no data or was never hit;
+- a cover point has no data or was never hit;
 - an exclusion matches no point.
 
 Exclusions
@@ -162,8 +164,9 @@ with the layer visible.
 Results
 -------
 
-The figures below were measured by ``make coverage`` after the whole suite had run on coverage builds,
-with the ten exclusions of the list (112 points).
+The figures below were measured by ``make coverage`` after every test of the list had run on coverage
+builds, with the ten exclusions of the list (112 points). The mutants run on mutated copies of the
+design and write no coverage.
 
 .. list-table::
    :header-rows: 1
@@ -205,10 +208,11 @@ with the ten exclusions of the list (112 points).
      - 3,493 of 3,495 (99.9%)
      - 1,092 of 1,096 (99.6%)
 
-Every one of the 66 cover points is hit. The write-back rule points are also bound into the register
-file's unit testbench (``tb_regs_cover``), and only ``regs_wb_rules`` hits them, because no top-level
-test yet commits a write-back program that breaks a rule. ``go_on_commit_line`` is hit once, by
-``top_corner_go_commit_line``.
+Every one of the 66 cover points is hit. The write-back rule points are hit only in the register
+file's unit testbench (``regs_wb_rules`` hits all five, ``regs_random`` four), because no top-level test
+yet commits a write-back program that breaks a rule. ``go_on_commit_line`` is hit once, by a seed of
+``top_random_b``. ``top_corner_go_commit_line`` steps its GO writes three cycles apart around the
+predicted commit point and never lands one in the cycle of the commit-line event.
 
 No test reaches these points, and they stay in the figures:
 

@@ -3,6 +3,7 @@
 
 import argparse
 import re
+import shutil
 import subprocess
 import sys
 from pathlib import Path
@@ -37,6 +38,8 @@ def relative(name):
 
 def merge(files):
     """Merge the runs' data with verilator_coverage, return (dat, info)."""
+    if not shutil.which("verilator_coverage"):
+        fail("verilator_coverage not found on PATH")
     REPORT.mkdir(parents=True, exist_ok=True)
     merged = REPORT / "merged.dat"
     info = REPORT / "merged.info"
@@ -131,6 +134,8 @@ def read_exclusions():
             fail(f"{where}: the range {lines} runs backwards")
         if not (ROOT / name).is_file():
             fail(f"{where}: {name} not found")
+        if not re.fullmatch(r"line|branch|all|branch:\w+", point):
+            fail(f"{where}: '{point}' is not line, branch, branch:KIND or all")
         rows.append({"where": where, "file": name, "first": first, "last": last,
                      "point": point, "reason": reason, "used": 0})
     return rows
