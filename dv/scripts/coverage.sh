@@ -5,7 +5,6 @@
 coverage_suffix=
 coverage_build=()
 coverage_run=()
-coverage_sources=()
 if [ "${MDP_COVERAGE:-0}" = 1 ]; then
   coverage_suffix=_coverage
   coverage_build=(--coverage-line --coverage-user)
