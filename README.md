@@ -71,6 +71,19 @@ color converters, both blenders, both post units, both video ports, write-back a
 `bash .ci/run` installs what is missing (Debian packages ffmpeg and rumur), checks the tools and runs
 `make ci`. The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and g++.
 
+CI runs every test once, on coverage builds, rather than running the suite and then a coverage subset
+again. A coverage build of the top-level testbench compiles in about the same time as the plain one (9
+minutes of CPU, with its one-time code compiled without optimization), and it slows the top-level
+simulations about twofold (`top_random_a` from 161 to 306 s of CPU, `top_uc1` from 22 to 48 s). The unit
+tests slow down by at most a third (`memory_random_1` from 15.0 to 18.9 s, `regs_random` unchanged). A
+separate coverage run would need a second build of the top-level testbench and most of the random and
+error seeds again to hit the same cover points, which costs more than the slowdown. The mutants run on
+plain builds of mutated copies and write no coverage. On two jobs of the shared machine, every test but
+the mutants took 56 minutes on coverage builds, including the 11-minute build of the top-level
+testbench. With the mutants, which coverage does not change and which take an estimated 20 minutes on two
+cores, CI should take about 75 to 80
+minutes on two cores, against about an hour without coverage.
+
 ## Measured results
 
 | Result | Figure | Measured by |
@@ -93,6 +106,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Synthesis of `mdp_scale` alone, slow corner, before placement | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | RTL coverage over the whole suite, with 10 exclusions of 112 points (target 90% of lines and of branches) | 99.9% of lines (3,493 of 3,495), 99.6% of branches (1,092 of 1,096), 66 of 66 cover points hit | `make coverage` after `make ci` |
+| Every test but the mutants on coverage builds, two jobs on a shared machine | 56 minutes, of which 11 for the build of the top-level testbench; 85 minutes of CPU | `MDP_COVERAGE=1 make test JOBS=2` |
 | Test suite | 319 entries, 3 listed as known failures; 22.5 minutes on 8 cores | `make test` |
 
 The per-unit synthesis figures and the constraints are in the implementation guide. The whole design with
