@@ -81,8 +81,7 @@ error seeds again to hit the same cover points, which costs more than the slowdo
 plain builds of mutated copies and write no coverage. On two jobs of the shared machine, every test but
 the mutants took 56 minutes on coverage builds, including the 11-minute build of the top-level
 testbench. With the mutants, which coverage does not change and which take an estimated 20 minutes on two
-cores, CI should take about 75 to 80
-minutes on two cores, against about an hour without coverage.
+cores, CI should take about 75 to 80 minutes on two cores, against about an hour without coverage.
 
 ## Measured results
 
