@@ -104,7 +104,7 @@ cores, CI should take about 75 to 80 minutes on two cores, against about an hour
 | Synthesis of the design before the video layers, write-back and monitor were added, slow corner, before placement | 527,567 cells and 110 macros, worst setup slack +195 ps on the core clock and +2,065 ps on the port clocks | `make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
-| RTL coverage over the whole suite, with 10 exclusions of 112 points (target 90% of lines and of branches) | 99.9% of lines (3,493 of 3,495), 99.6% of branches (1,092 of 1,096), 66 of 66 cover points hit | `make coverage` after `make ci` |
+| RTL coverage over the whole suite, with 10 exclusions of 112 points (target 90% of lines and of branches) | 99.9% of lines (3,493 of 3,495), 99.6% of branches (1,092 of 1,096), 66 of 66 cover points hit | `make coverage` after `MDP_COVERAGE=1 make test` |
 | Every test but the mutants on coverage builds, two jobs on a shared machine | 56 minutes, of which 11 for the build of the top-level testbench; 85 minutes of CPU | `MDP_COVERAGE=1 make test JOBS=2` |
 | Test suite | 319 entries, 3 listed as known failures; 22.5 minutes on 8 cores | `make test` |
 
