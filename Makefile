@@ -20,7 +20,7 @@ JOBS ?=
 TESTS ?=
 RUNNER_ARGS := $(if $(JOBS),-j $(JOBS)) $(TESTS)
 
-.PHONY: all lint elab formal harness test ci model mutants probes synth pnr clean
+.PHONY: all lint elab formal harness test ci coverage model mutants probes synth pnr clean
 
 all: ci
 
@@ -67,7 +67,15 @@ harness:
 test: harness
 	@python3 dv/scripts/run_tests.py $(RUNNER_ARGS)
 
-ci: test
+# Every test of CI runs on coverage builds, so the figures come without a second run
+ci:
+	@rm -rf build/coverage
+	@MDP_COVERAGE=1 $(MAKE) test
+	@$(MAKE) coverage
+
+# Line, branch and cover-point figures of the last run with MDP_COVERAGE=1
+coverage:
+	@python3 dv/coverage/report.py $(if $(HOLES),--holes)
 
 # Murphi models, outside CI
 model:
@@ -101,4 +109,4 @@ pnr:
 	@exit 1
 
 clean:
-	rm -rf build/lint build/elab build/unit build/logs build/mutants build/formal
+	rm -rf build/lint build/elab build/unit build/logs build/mutants build/formal build/coverage build/coverage_report

@@ -7,14 +7,15 @@ test=$1
 shift
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
-build=build/regs/sim
+source "$root/dv/scripts/coverage.sh"
+build=build/regs/sim$coverage_suffix
 mkdir -p "$build"
 
 # Build under a lock, since tests run in parallel
 echo "regs: building the testbench"
 (
   flock 9
-  verilator --binary --timing --assert \
+  verilator "${coverage_build[@]}" --binary --timing --assert \
     --x-assign unique --x-initial unique \
     --build-jobs 2 -j 2 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
     -Mdir "$build" --top-module tb_regs -Idv/unit/regs \
@@ -23,7 +24,7 @@ echo "regs: building the testbench"
     rtl/mdp_regs_check.sv rtl/mdp_regs_table.sv rtl/mdp_regs_scoef.sv rtl/mdp_regs_apb.sv \
     rtl/mdp_regs_bank.sv rtl/mdp_regs_status.sv rtl/mdp_regs_commit.sv rtl/mdp_regs.sv \
     dv/unit/regs/tb_regs_ref.sv dv/unit/regs/tb_regs_if.sv dv/unit/regs/tb_regs_env.sv \
-    dv/unit/regs/tb_regs.sv >"$build/build.log" 2>&1
+    dv/unit/regs/tb_regs.sv ${coverage_suffix:+dv/unit/regs/tb_regs_cover.sv} >"$build/build.log" 2>&1
 ) 9>"$build.lock" || {
   cat "$build/build.log"
   echo "FAIL: $test did not build"
@@ -35,7 +36,7 @@ seed=${SEED:-7}
 echo "regs: running $test with seed $seed"
 log=$build/$test.$seed.log
 set +e
-"$build/Vtb_regs" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" "$@" | tee "$log"
+"$build/Vtb_regs" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" +test="$test" "$@" | tee "$log"
 status=${PIPESTATUS[0]}
 set -e
 if [ "$status" -ne 0 ]; then

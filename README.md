@@ -42,7 +42,8 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping) and on `mdp_scale` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings, the buffer's ring and staging queue and the write-back AXI master, each also as simulation assertions | set up, 13 tasks, all proved |
-| `make pnr`, `make coverage` | not set up |
+| `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
+| `make pnr` | not set up |
 
 ## Layout
 
@@ -68,9 +69,23 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make harness` | builds the top-level testbench on every core (`make test` does this first) |
 | `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
 | `make test TESTS=vp_` | only the tests whose name contains `vp_` |
+| `make coverage` | line, branch and cover-point figures of the RTL from the last run on coverage builds (`MDP_COVERAGE=1 make test`), failing below 90% of lines or branches or when a cover point of the test plan was never hit; `HOLES=1` lists the points not reached |
+| `make ci` | `make test` on coverage builds, then `make coverage` |
 
 `bash .ci/run` installs what is missing (Debian packages ffmpeg and rumur), checks the tools and runs
 `make ci`. The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and g++.
+
+CI runs every test once, on coverage builds, rather than running the suite and then a coverage subset
+again. A coverage build of the top-level testbench compiles in about the same time as the plain one (9
+minutes of CPU, with its one-time code compiled without optimization), and it slows the top-level
+simulations about twofold (`top_random_a` from 161 to 306 s of CPU, `top_uc1` from 22 to 48 s). The unit
+tests slow down by at most a third (`memory_random_1` from 15.0 to 18.9 s, `regs_random` unchanged). A
+separate coverage run would need a second build of the top-level testbench and most of the random and
+error seeds again to hit the same cover points, which costs more than the slowdown. The mutants run on
+plain builds of mutated copies and write no coverage. On two jobs of the shared machine, every test but
+the mutants took 56 minutes on coverage builds, including the 11-minute build of the top-level
+testbench. With the mutants, which coverage does not change and which take an estimated 20 minutes on two
+cores, CI should take about 75 to 80 minutes on two cores, against about an hour without coverage.
 
 ## Measured results
 
@@ -96,6 +111,8 @@ color converters, both blenders, both post units, both video ports, write-back a
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
+| RTL coverage over the whole suite, with 10 exclusions of 112 points (target 90% of lines and of branches) | 99.9% of lines (3,493 of 3,495), 99.6% of branches (1,092 of 1,096), 66 of 66 cover points hit | `make coverage` after `MDP_COVERAGE=1 make test` |
+| Every test but the mutants on coverage builds, two jobs on a shared machine | 56 minutes, of which 11 for the build of the top-level testbench; 85 minutes of CPU | `MDP_COVERAGE=1 make test JOBS=2` |
 | Test suite | 331 entries, 5 listed as known failures; 22.5 minutes on 8 cores, measured with 319 entries | `make test` |
 
 The per-unit synthesis figures, the constraints and the plan for layout (unit by unit, from one
@@ -113,7 +130,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design was synthesized with area mapping only, on the RTL before the scaler's row buffer was split into halves (the split scaler was synthesized alone). The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) and `mdp_mon` (`hold_r`) are excepted in the constraints outside the crossing wrappers. |
-| `make coverage` | Not set up. |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). The write-back checker rules are covered only in the register file's unit testbench. Coverage builds make the top-level tests about twice as slow. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. |
 | Formal proofs | `mdp_fetch` and `mdp_pbuf` as a whole are not proved, only the ring and the staging queue. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
