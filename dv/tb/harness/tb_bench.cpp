@@ -1172,6 +1172,9 @@ bool Bench::check_against(const mdp::Model& model, int port, FrameExpect& expect
                           uint32_t underflow_color, int64_t* underflow, std::string* why) {
   const SparseMemory& mem = axi.mem;
 
+  // Forget table uses of evaluations made before this check, such as a test's preview
+  model.clear_unwritten_use();
+
   // Layers hit in this frame that the output shows
   std::vector<int> layers;
   std::vector<bool> certain;

@@ -113,6 +113,7 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
   frame.serial = ++wb_serial_;
   frame.start_cycle = cycle + slack;
   frame.cfg = cfg;
+  model().clear_unwritten_use();
   frame.want = model().writeback(axi.mem);
   check_table_use(model());
   frame.source_serial = layer_start ? pending_[size_t(cfg.source - 2)].serial : frame_serial_[size_t(source)];

@@ -517,6 +517,7 @@ class Model {
   // is kept. The result is not defined, so the caller reports it as an error
   // of the test.
   const std::string& unwritten_use() const { return unwritten_; }
+  void clear_unwritten_use() const { unwritten_.clear(); }
 
   // Write-back frame start accepted: the frame takes the scaler copy filled
   // by the latest write-back commit
