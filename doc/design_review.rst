@@ -122,8 +122,9 @@ here is an entry of the project's test list.
        took a toggle returning to zero as a settings request.
      - Serious
      - Each reset is latched in its own domain and held until the other domain has acknowledged it, and the
-       crossing logic on both sides stays in reset until then.
-     - ``lib_pulse_16to1``, ``lib_afifo_16to1``, ``vp_core_reset_slow_port_1``, ``vp_core_reset_slow_port_2``, ``top_reset_core_short`` (known issue in the testbench)
+       crossing logic on both sides stays in reset until then. The acknowledgement counts toggles that the
+       other side makes while it is held, so an echo from before a second close reset is never taken.
+     - ``lib_pulse_16to1``, ``lib_afifo_16to1``, ``lib_afifo_double_*``, ``lib_pulse_double_*``, ``vp_core_reset_slow_port_1``, ``vp_core_reset_slow_port_2``, ``top_reset_core_short`` (known issue in the testbench), ``formal_reset_sync``, ``formal_reset_sync_hold_shared``, ``formal_afifo_any_reset``, ``formal_pulse_sync_any_reset``
    * - DR-17
      - Write-back had no buffer to carry a capture through a 4 us memory stall, so it would abandon frames
        every eighth line in use case 1.
