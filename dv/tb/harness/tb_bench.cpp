@@ -328,6 +328,7 @@ void Bench::port_post_edge(int port) {
       if (pending_[layer].valid && pending_[layer].owner == port) pending_[layer].excused = true;
     }
     port_reset_frames(port);
+    wb_port_reset(port);
   } else if (!sampled_low && port_reset_active_[port]) {
     port_reset_active_[port] = false;
     log().info("port %d reset released", port);

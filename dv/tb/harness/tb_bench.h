@@ -88,6 +88,7 @@ struct WbFrame {
   uint64_t start_cycle = 0;
   mdp::WbCfg cfg;
   mdp::WbResult want;
+  bool interlaced = false;
   std::array<size_t, 2> issued{{0, 0}};   // AWs taken per plane
   std::array<size_t, 2> written{{0, 0}};  // bursts whose last beat was taken
   size_t responses = 0;
@@ -96,6 +97,7 @@ struct WbFrame {
   bool source_done = false;   // the source has surely sent its last pixel
   uint64_t source_done_cycle = 0;
   bool seen_first_line = false;
+  bool source_held = false;   // its port was reset before showing the frame's end
   bool may_cut = false;       // a source frame start met it while it might still receive pixels
   bool may_overflow = false;  // the test let memory fall behind
   bool overflowed = false;
@@ -360,6 +362,9 @@ class Bench : public SinkListener {
   void wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done);
   uint64_t wb_check_memory(WbFrame& frame, bool complete);
   void wb_source_line(int port, int frame_line);
+  void wb_port_reset(int port);
+  bool wb_prepare(int source, uint64_t cycle, uint64_t slack, const mdp::Model& model, WbFrame* frame);
+  void wb_settle_candidate(bool taken, uint64_t cycle);
   void wb_pre_edge();
   void wb_status_event(int bit, uint64_t cycle, uint64_t latency, bool certain);
   void wb_check_read(uint32_t addr, const ApbResult& result);
@@ -462,6 +467,9 @@ class Bench : public SinkListener {
   uint64_t wb_clear_cycle_ = 0;  // latest write clearing WB_STATUS done or IRQ_STATUS WB_DONE
   uint64_t wb_abandoned_count_ = 0;
   uint64_t wb_skip_count_ = 0;
+  // A frame start that met a held frame written in full, taken or not
+  bool wb_candidate_valid_ = false;
+  WbFrame wb_candidate_;
   uint64_t wb_layer_serial_ = 0;
   bool wb_ever_enabled_ = false;
   std::array<IrqBit, 5> wb_status_;

@@ -75,6 +75,34 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
                   cycle, run.serial, run.end_lo, run.end_hi);
       return;
     }
+    // A frame written in full while its port was held may have received its
+    // last pixel unseen and ended, so this start may be taken. The next AW or
+    // WB_STATUS read tells which.
+    if (busy && !layer_start && !run.ended && run.source_held && run.writes_done && !run.source_done) {
+      if (wb_candidate_valid_) {
+        log().error("write-back frame start at cycle %" PRIu64 " while the end of frame %" PRIu64
+                    " is unknown: read WB_STATUS first",
+                    cycle, run.serial);
+        return;
+      }
+      if (cycle < copy_end_[mdp::kOwnerWb]) {
+        log().error("write-back frame start at cycle %" PRIu64 " before its table copy surely ended (cycle %" PRIu64
+                    "): acceptance unpredictable",
+                    cycle, copy_end_[mdp::kOwnerWb]);
+        return;
+      }
+      mdp::Model next = model();
+      next.wb_frame_start();
+      WbFrame candidate;
+      if (!wb_prepare(source, cycle, slack, next, &candidate)) return;
+      wb_candidate_ = std::move(candidate);
+      wb_candidate_valid_ = true;
+      wb_status_event(4, cycle, slack + kWbIrqLatency, false);
+      log().info("write-back: source frame start after frame %" PRIu64 " was written in full with its port held: "
+                 "taken if the frame has ended, else the frame is cut",
+                 run.serial);
+      return;
+    }
     if (busy) {
       if (!run.ended && (run.may_overflow || run.may_cut) && !run.writes_done)
         log().error("write-back frame start at cycle %" PRIu64 " while the end of frame %" PRIu64
@@ -102,28 +130,72 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
                 cycle, copy_end_[mdp::kOwnerWb]);
     return;
   }
+  // Accepted: every alternative latches its coefficient copy
   int64_t width = 0;
   int64_t height = 0;
   bool interlaced = false;
   if (!model().wb_source_size(&width, &height, &interlaced)) return;
-
-  // Accepted: every alternative latches its coefficient copy
   for (auto& alt : alts_) alt.model.wb_frame_start();
   WbFrame frame;
-  frame.serial = ++wb_serial_;
-  frame.start_cycle = cycle + slack;
-  frame.cfg = cfg;
-  frame.want = model().writeback(axi.mem);
-  check_table_use(model());
-  frame.source_serial = layer_start ? pending_[size_t(cfg.source - 2)].serial : frame_serial_[size_t(source)];
-  frame.model = std::make_shared<const mdp::Model>(model());
-  log().info("write-back frame %" PRIu64 ": %dx%d%s of format %d from source %d, %zu + %zu bursts, %zu bytes",
-             frame.serial, frame.want.width, frame.want.height, interlaced ? " per field" : "", cfg.fmt, cfg.source,
-             frame.want.plane[0].bursts.size(), frame.want.plane[1].bursts.size(), frame.want.bytes.size());
+  if (!wb_prepare(source, cycle, slack, model(), &frame)) return;
   wb_frames_.push_back(std::move(frame));
-  if (wb_frames_.size() > 4) wb_frames_.pop_front();
-  if (!wb_frames_.back().want.valid)
-    log().error("write-back frame %" PRIu64 " writes nothing: its end cannot be told", wb_frames_.back().serial);
+  wb_settle_candidate(true, cycle);
+}
+
+// The frame that a start at this cycle captures, from a model whose
+// coefficient copy is already switched; numbered once it is taken
+bool Bench::wb_prepare(int source, uint64_t cycle, uint64_t slack, const mdp::Model& start_model, WbFrame* frame) {
+  int64_t width = 0;
+  int64_t height = 0;
+  bool interlaced = false;
+  if (!start_model.wb_source_size(&width, &height, &interlaced)) return false;
+  const mdp::WbCfg& cfg = start_model.active_wb();
+  bool layer_start = source < 0;
+  frame->start_cycle = cycle + slack;
+  frame->cfg = cfg;
+  frame->want = start_model.writeback(axi.mem);
+  frame->source_serial = layer_start ? pending_[size_t(cfg.source - 2)].serial : frame_serial_[size_t(source)];
+  frame->model = std::make_shared<const mdp::Model>(start_model);
+  frame->interlaced = interlaced;
+  return true;
+}
+
+// Number and log the newest frame, or settle a start that met a held frame:
+// taken, the held frame ended done before it; not taken, the start cut it
+void Bench::wb_settle_candidate(bool taken, uint64_t cycle) {
+  if (!wb_candidate_valid_ && taken) {
+    WbFrame& frame = wb_frames_.back();
+    frame.serial = ++wb_serial_;
+    check_table_use(*frame.model);
+    log().info("write-back frame %" PRIu64 ": %dx%d%s of format %d from source %d, %zu + %zu bursts, %zu bytes",
+               frame.serial, frame.want.width, frame.want.height, frame.interlaced ? " per field" : "",
+               frame.cfg.fmt, frame.cfg.source, frame.want.plane[0].bursts.size(),
+               frame.want.plane[1].bursts.size(), frame.want.bytes.size());
+    if (wb_frames_.size() > 4) wb_frames_.pop_front();
+    if (!wb_frames_.back().want.valid)
+      log().error("write-back frame %" PRIu64 " writes nothing: its end cannot be told", wb_frames_.back().serial);
+    return;
+  }
+  if (!wb_candidate_valid_) return;
+  wb_candidate_valid_ = false;
+  WbFrame& held = wb_frames_.back();
+  uint64_t start = wb_candidate_.start_cycle;
+  if (taken) {
+    log().info("write-back: frame %" PRIu64 " received its last pixel while its port was held, and the frame start "
+               "at cycle %" PRIu64 " was taken",
+               held.serial, start);
+    held.source_done = true;
+    held.source_done_cycle = held.writes_done_cycle;
+    wb_end(held, held.writes_done_cycle, start, true);
+    for (auto& alt : alts_) alt.model.wb_frame_start();
+    wb_frames_.push_back(std::move(wb_candidate_));
+    wb_settle_candidate(true, cycle);
+  } else {
+    log().info("write-back: the frame start at cycle %" PRIu64 " was not taken, so it cut frame %" PRIu64, start,
+               held.serial);
+    ++wb_skip_count_;
+    wb_end(held, start, cycle, false);
+  }
 }
 
 void Bench::wb_start_layers(uint64_t cycle) {
@@ -152,7 +224,7 @@ void Bench::wb_start_layers(uint64_t cycle) {
 void Bench::wb_source_line(int port, int frame_line) {
   if (wb_frames_.empty()) return;
   WbFrame& frame = wb_frames_.back();
-  if (frame.source_done || frame.cfg.source != port) return;
+  if (frame.source_done || frame.source_held || frame.cfg.source != port) return;
   const mdp::PortCfg& cfg = sink[port]->cfg();
   if (frame_line == 0) frame.seen_first_line = true;
   int end_line = cfg.interlaced ? cfg.vtotal0 + cfg.vact : cfg.vact;
@@ -162,9 +234,31 @@ void Bench::wb_source_line(int port, int frame_line) {
   if (frame.writes_done && !frame.ended) wb_end(frame, frame.writes_done_cycle, cycle_ + kWbEndMargin, true);
 }
 
+// A port reset hides the end of its blender's frame, which the blender may
+// finish while the port is held
+void Bench::wb_port_reset(int port) {
+  if (wb_frames_.empty()) return;
+  WbFrame& frame = wb_frames_.back();
+  if (frame.ended || frame.source_done || frame.source_held || frame.cfg.source != port) return;
+  frame.source_held = true;
+  log().info("write-back frame %" PRIu64 ": port %d reset before the end of its source frame, which it will not show",
+             frame.serial, port);
+}
+
 // Write channels
 
 void Bench::wb_on_aw(WriteBurst& burst) {
+  // The first burst of the frame a held frame's successor would capture
+  if (wb_candidate_valid_) {
+    for (int p = 0; p < 2; ++p) {
+      const auto& list = wb_candidate_.want.plane[size_t(p)].bursts;
+      if (!list.empty() && list[0].addr == burst.addr && list[0].beats == burst.beats) {
+        wb_settle_candidate(true, burst.valid_cycle);
+        break;
+      }
+    }
+  }
+
   uint32_t qos = (model().apb_read(MDP_QOS).data >> 8) & 0xF;
   if (burst.qos != qos) log().error("AW 0x%08x: AWQOS %u, QOS.WRITE is %u", burst.addr, burst.qos, qos);
   if (!wb_ever_enabled_) log().error("AW 0x%08x with write-back never enabled", burst.addr);
@@ -654,6 +748,9 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
   uint32_t value = result.rdata;
   bool busy_bit = addr == MDP_WB_STATUS ? (value & MDP_WB_STATUS_BUSY) != 0 : (value & MDP_COMMIT_STATUS_WB_BUSY) != 0;
 
+  // A start that met a held frame: taken, write-back is busy with the new frame
+  if (wb_candidate_valid_ && now > wb_candidate_.start_cycle + kWbEndMargin) wb_settle_candidate(busy_bit, now);
+
   // Busy against the frame's known span
   if (!wb_frames_.empty()) {
     WbFrame& frame = wb_frames_.back();
@@ -706,6 +803,7 @@ void Bench::wb_reset() {
                  frame.issued_all());
     }
   }
+  wb_candidate_valid_ = false;
   for (auto& bit : wb_status_) bit = IrqBit();
   wb_beat_seen_ = false;
   wb_bresp_plans_.clear();

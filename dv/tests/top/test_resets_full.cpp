@@ -644,6 +644,7 @@ TOP_TEST(reset_port_full) {
     bench.opt.mon_reads = false;
     bench.port_reset(port, cycles);
     FULL_REQUIRE(bench.run_until([&] { return watch.port_released; }, 100000, "the port reset release"));
+    uint64_t released = bench.cycle();
     bench.flush();
     bench.on_release = nullptr;
     bench.opt.mon_reads = true;
@@ -654,16 +655,24 @@ TOP_TEST(reset_port_full) {
                   watch.port_reset_pairs, cycles);
 
     // A capture of the port's own blender that the restart's frame start may
-    // have cut ends in a way that only WB_STATUS tells, so it is read until idle
+    // have cut ends in a way that only WB_STATUS tells, so it is read until
+    // idle. A capture that received its last pixel while the port was held
+    // ends done, and write-back may then take the restart's frame start.
     if (source == port) {
       FULL_REQUIRE(bench.run_until([&] { return bench.sink[port]->running(); }, 100000, "the port restart"));
+      auto restarted = [&] {
+        const WbFrame* frame = bench.wb_frame();
+        return frame && !frame->ended && frame->start_cycle >= released;
+      };
       uint32_t status = MDP_WB_STATUS_BUSY;
-      for (int read = 0; read < 40 && (status & MDP_WB_STATUS_BUSY); ++read) {
+      for (int read = 0; read < 40 && (status & MDP_WB_STATUS_BUSY) && !restarted(); ++read) {
         bench.run_cycles(100);
         status = bench.read(MDP_WB_STATUS);
       }
-      log().info("round %d: WB_STATUS 0x%02x after the restart", round, status);
-      if (status & MDP_WB_STATUS_BUSY) log().error("round %d: write-back still busy 4,000 cycles after the restart", round);
+      log().info("round %d: WB_STATUS 0x%02x after the restart%s", round, status,
+                 restarted() ? ", busy with a capture taken at the restart" : "");
+      if ((status & MDP_WB_STATUS_BUSY) && !restarted())
+        log().error("round %d: write-back still busy 4,000 cycles after the restart", round);
     }
 
     // The port restarts and shows exact frames; the other port and the captures go on
