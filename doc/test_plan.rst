@@ -286,7 +286,8 @@ reset and that ``BREADY`` is high outside it.
        the end of its active area
      - As above for the ports. The capture in progress ends as the bursts written so far allow (cut
        by the restart's first frame start with ``WB_SKIP``, or done), which ``WB_STATUS`` is read to
-       settle, and every later capture is bit-exact.
+       settle. A capture that receives its last pixel while the port is held ends done, and write-back
+       may then capture the restart's first frame. Every later capture is bit-exact.
 
 The shorter tests cover one aspect each: ``top_reset_core``, ``top_reset_port0`` and
 ``top_reset_port1`` reset one domain under two graphics layers, ``top_reset_core_short`` gives a
