@@ -193,6 +193,15 @@ void Bench::wb_settle_candidate(bool taken, uint64_t cycle) {
   } else {
     log().info("write-back: the frame start at cycle %" PRIu64 " was not taken, so it cut frame %" PRIu64, start,
                held.serial);
+    // Flag a cut of an unscaled capture of the whole source, whose last burst needs the last pixel
+    int64_t width = 0;
+    int64_t height = 0;
+    bool interlaced = false;
+    if (!held.cfg.scale_en && held.model->wb_source_size(&width, &height, &interlaced) && !interlaced &&
+        width == held.want.width && height == held.want.height)
+      log().error("write-back frame %" PRIu64 " of its whole source was written in full, yet the frame start at cycle %"
+                  PRIu64 " cut it",
+                  held.serial, start);
     ++wb_skip_count_;
     wb_end(held, start, cycle, false);
   }
