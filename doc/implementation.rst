@@ -161,11 +161,12 @@ Results
 =======
 
 The table gives the figures of ``ABC_AREA=1 make synth`` on the whole design, with every unit instanced.
-The run used the RTL as it stood before the scaler's row buffer was split into halves (see below). The
-netlist is timed at the slow corner (WC) before placement, with ideal clocks and no wire load, so layout
-will use up part of this slack on wires and clock skew. Slack is the worst setup slack of the unit's
-endpoints, in ps, and a dash means the unit has no endpoint on that clock. The ``(ports)`` row holds the
-outputs of ``mdp_top``.
+The run used the RTL before the reset bridge (``mdp_reset_sync``) was given its counted acknowledgement
+and before write-back's response count was corrected, two changes of a few flops each. The netlist is
+timed at the slow corner (WC) before placement, with ideal clocks and no wire load, so layout will use up
+part of this slack on wires and clock skew. Slack is the worst setup slack of the unit's endpoints, in ps,
+and a dash means the unit has no endpoint on that clock. The ``(ports)`` row holds the outputs of
+``mdp_top``.
 
 .. list-table::
    :header-rows: 1
@@ -177,15 +178,15 @@ outputs of ``mdp_top``.
      - ``vp_clk0``
      - ``vp_clk1``
    * - ``u_regs``
-     - 93,001
+     - 93,050
      - 38
      - 741
      - \-
      - \-
    * - ``u_fetch``
-     - 46,386
+     - 46,369
      - 0
-     - 357
+     - 358
      - \-
      - \-
    * - ``u_pbuf``
@@ -197,23 +198,23 @@ outputs of ``mdp_top``.
    * - ``g_gfx[0].u_layer``
      - 22,370
      - 2
-     - 1,151
+     - 1,138
      - \-
      - \-
    * - ``g_gfx[1].u_layer``
      - 22,378
      - 2
-     - 1,142
+     - 1,137
      - \-
      - \-
    * - ``g_video[2].u_layer``
-     - 543,622
+     - 547,751
      - 36
      - 823
      - \-
      - \-
    * - ``g_video[3].u_layer``
-     - 543,839
+     - 548,060
      - 36
      - 799
      - \-
@@ -231,15 +232,15 @@ outputs of ``mdp_top``.
      - \-
      - \-
    * - ``g_out[0].u_post``
-     - 62,936
+     - 62,123
      - 24
-     - 1,179
+     - 1,170
      - \-
      - \-
    * - ``g_out[1].u_post``
-     - 62,867
+     - 62,054
      - 24
-     - 1,179
+     - 1,170
      - \-
      - \-
    * - ``g_out[0].u_vp``
@@ -269,11 +270,11 @@ outputs of ``mdp_top``.
    * - ``u_starve``
      - 767
      - 0
-     - 1,497
+     - 1,498
      - \-
      - \-
    * - ``u_wb``
-     - 548,144
+     - 552,404
      - 45
      - 1,095
      - \-
@@ -291,31 +292,29 @@ outputs of ``mdp_top``.
      - 2,252
      - 2,252
    * - Total
-     - 2,325,939
+     - 2,336,955
      - 227
      - 348
      - 2,065
      - 2,065
 
-Every endpoint meets setup on all three clocks. The first timing of this netlist failed by 150 ps on the
-core clock, from the monitor's result holding register (``hold_r``, port clock) into its core-side copy.
-That register is sent with an ``mdp_pulse_sync`` pulse exactly as the port's holding registers are, so the
-constraints now cut it with them, and the same netlist was timed again. The worst core path then lies in
-``u_pbuf``, and the worst port-clock paths are the Gray-code pointers of the port FIFO, which are bounded by
-2,222 ps. The three unconstrained endpoints that ``check_setup`` reports are ``o_bready`` and the
-input-enable flags of the port writers, whose only inputs are the core reset. The netlist still has slew
-and capacitance violations on nets of high fanout, which are left to the layout's repair step. Hold and the
-fast corner were not checked.
+Every endpoint meets setup on all three clocks. The first timing of the whole design failed by 150 ps on
+the core clock, from the monitor's result holding register (``hold_r``, port clock) into its core-side
+copy. That register is sent with an ``mdp_pulse_sync`` pulse exactly as the port's holding registers are,
+so the constraints now cut it with them. The worst core path lies in ``u_pbuf``, and the worst port-clock
+paths are the Gray-code pointers of the port FIFO, which are bounded by 2,222 ps. The three unconstrained
+endpoints that ``check_setup`` reports are ``o_bready`` and the input-enable flags of the port writers,
+whose only inputs are the core reset. The netlist still has slew and capacitance violations on nets of high
+fanout, which are left to the layout's repair step. Hold and the fast corner were not checked.
 
 The three scalers and their filter lanes make up most of the area. Because read_slang gives every instance
 its own module, ABC maps each of the 120 filter lanes and each macro tile separately. The synthesis step
-took 114 minutes of wall time (70 minutes of processor time) on a shared machine, with a peak of 10.4 GB,
-and timing took about 4 minutes. The speed mapping of ``make synth`` was started on the same design but
-mapped only 16 of about 490 modules in 50 minutes and was stopped.
-
-The scaler's row buffer was later split into two halves per bank, so that the first output row can overlap
-its input. ``ABC_AREA=1 make synth TOP=mdp_scale`` on the changed scaler gives 398,315 cells and 32 macros
-with a worst slack of 753 ps, and ``mdp_scale_horiz`` alone 153,775 cells and 8 macros with 821 ps.
+took 77 minutes of wall time on a shared machine, with a peak of 10.4 GB, and timing took 6 minutes. An
+earlier run of the same flow on the design before the scaler's row buffer was split into halves gave
+2,325,939 cells with the same slacks. The speed mapping of ``make synth`` was started on that design but
+mapped only 16 of about 490 modules in 50 minutes and was stopped. ``ABC_AREA=1 make synth TOP=mdp_scale``
+gives 398,315 cells and 32 macros with a worst slack of 753 ps, and ``mdp_scale_horiz`` alone 153,775
+cells and 8 macros with 821 ps.
 
 Layout
 ======

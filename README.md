@@ -106,7 +106,7 @@ cores, CI should take about 75 to 80 minutes on two cores, against about an hour
 | Pixel buffer staging queue with beats arriving every cycle in the worst column order | never more than 7 of 8 beats staged, `RREADY` dropped 22,841 times, no beat lost | `make test TESTS=memory_staging_margin` |
 | Configuration checker verdict latency | ready 256 cycles after the last write | `make test TESTS=top_regs_check_latency` |
 | Read ownership models | 122,441 and 1,439,850 states, no violation | `make model` |
-| Synthesis of the whole design mapped for area, slow corner, before placement, before the scaler's row buffer was split into halves | 2,325,939 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
+| Synthesis of the whole design mapped for area, slow corner, before placement (RTL before the reset bridge and write-back response fixes) | 2,336,955 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -128,7 +128,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Scaler, first output row (`scale_full_rate`, known failure) | The first output row now overlaps its newest input row. It still cannot start before the input beat that holds its first pair's newest tap, and the testbench's bound allows three input rows plus 32 cycles for that beat and the filter pipeline, which takes 3 cycles after the start pulse and 18 after the beat. Frames whose first row needs input row 4 or later, or whose first output column lies far into its newest input row (phases past the source), therefore run over it, some with any design: a 189x7 to 400x1 frame with its newest tap on row 6 needs at least 6 x 24 + 200 = 344 cycles against a bound of 304. In seed 3 a 114x5 to 400x1 frame takes 280 cycles against 277, of which 4 x 15 + 200 = 260 are input row 4 and the output. Derived phases never place the newest tap of a progressive frame's first row past row 3. |
 | Lead of a commit line | The first frame after a commit is free of underflow only when the lead from the commit line covers the table copies, the memory latency and the first line's source rows (the interface specification, section Frame start). The checker does not test it. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
-| Timing | The whole design was synthesized with area mapping only, on the RTL before the scaler's row buffer was split into halves (the split scaler was synthesized alone). The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
+| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) and `mdp_mon` (`hold_r`) are excepted in the constraints outside the crossing wrappers. |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). The write-back checker rules are covered only in the register file's unit testbench. Coverage builds make the top-level tests about twice as slow. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. |
