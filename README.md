@@ -111,9 +111,9 @@ cores, CI should take about 75 to 80 minutes on two cores, against about an hour
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
-| RTL coverage over the whole suite, with 10 exclusions of 112 points (target 90% of lines and of branches) | 99.9% of lines (3,493 of 3,495), 99.6% of branches (1,092 of 1,096), 66 of 66 cover points hit | `make coverage` after `MDP_COVERAGE=1 make test` |
-| Every test but the mutants on coverage builds, two jobs on a shared machine | 56 minutes, of which 11 for the build of the top-level testbench; 85 minutes of CPU | `MDP_COVERAGE=1 make test JOBS=2` |
-| Test suite | 331 entries, 5 listed as known failures; 22.5 minutes on 8 cores, measured with 319 entries | `make test` |
+| RTL coverage over the whole suite, with 10 exclusions of 140 points (target 90% of lines and of branches) | 99.9% of lines (3,621 of 3,623), 99.6% of branches (1,139 of 1,144), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
+| CI on coverage builds (`bash .ci/run`), 8 cores of a shared machine | 32.5 minutes of wall time, 144 minutes of CPU, so about 75 to 80 minutes on 2 cores | `bash .ci/run` |
+| Test suite | 365 entries, 1 listed as a known failure | `make test` |
 
 The per-unit synthesis figures, the constraints and the plan for layout (unit by unit, from one
 configuration and one set of constraints) are in the implementation guide. No layout has been run.
