@@ -112,7 +112,7 @@ cores, CI should take about 75 to 80 minutes on two cores, against about an hour
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
 | RTL coverage over the whole suite, with 10 exclusions of 140 points (target 90% of lines and of branches) | 99.9% of lines (3,621 of 3,623), 99.6% of branches (1,139 of 1,144), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
-| CI on coverage builds (`bash .ci/run`), 8 cores of a shared machine | 32.5 minutes of wall time, 144 minutes of CPU, so about 75 to 80 minutes on 2 cores | `bash .ci/run` |
+| CI on coverage builds (`bash .ci/run`), 8 cores of a shared machine | 32.5 minutes of wall time and 144 minutes of CPU, in a run where the two mutants of the top level stopped at the former 15-minute limit per test, so about 80 to 90 minutes on 2 cores | `bash .ci/run` |
 | Test suite | 365 entries, 1 listed as a known failure | `make test` |
 
 The per-unit synthesis figures, the constraints and the plan for layout (unit by unit, from one
