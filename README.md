@@ -115,6 +115,23 @@ cores, CI should take about 75 to 80 minutes on two cores, against about an hour
 | CI on coverage builds (`bash .ci/run`), 8 cores of a shared machine | 32.5 minutes of wall time and 144 minutes of CPU, in a run where the two mutants of the top level stopped at the former 15-minute limit per test, so about 80 to 90 minutes on 2 cores | `bash .ci/run` |
 | Test suite | 365 entries, 1 listed as a known failure | `make test` |
 
+Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
+implementation guide has every instance):
+
+| Unit (instances) | Cells each | Macros each | `core_clk` | `vp_clk` |
+|---|---|---|---|---|
+| `mdp_regs` (1) | 93,050 | 38 | +741 | - |
+| `mdp_fetch` (1) | 46,369 | 0 | +358 | - |
+| `mdp_pbuf` (1) | 40,249 | 12 | +348 | - |
+| `mdp_layer`, graphics (2) | 22,378 | 2 | +1,137 | - |
+| `mdp_layer`, video (2) | 548,060 | 36 | +799 | - |
+| `mdp_blend` (2) | 127,409 | 0 | +1,223 | - |
+| `mdp_post` (2) | 62,123 | 24 | +1,170 | - |
+| `mdp_vp` (2) | 35,497 | 4 | +1,492 | +2,065 |
+| `mdp_mon` (2) | 5,094 | 0 | +1,858 | +2,820 |
+| `mdp_wb` (1) | 552,404 | 45 | +1,095 | - |
+| `mdp_top`, whole | 2,336,955 | 227 | +348 | +2,065 |
+
 The per-unit synthesis figures, the constraints and the plan for layout (unit by unit, from one
 configuration and one set of constraints) are in the implementation guide. No layout has been run.
 
