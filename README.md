@@ -147,7 +147,8 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) and `mdp_mon` (`hold_r`) are excepted in the constraints outside the crossing wrappers. |
-| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). The write-back checker rules are covered only in the register file's unit testbench. Coverage builds make the top-level tests about twice as slow. |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
+| CI time | CI runs every test on coverage builds. Its time on 2 cores, about 80 to 90 minutes, is estimated from the processor time of a run on 8 cores and was not measured on 2 cores. Each of the two mutants of the top level rebuilds the top-level testbench. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. |
 | Formal proofs | `mdp_fetch` and `mdp_pbuf` as a whole are not proved, only the ring and the staging queue. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
