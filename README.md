@@ -112,7 +112,7 @@ cores, CI should take about 75 to 80 minutes on two cores, against about an hour
 | Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
 | RTL coverage over the whole suite, with 10 exclusions of 140 points (target 90% of lines and of branches) | 99.9% of lines (3,621 of 3,623), 99.6% of branches (1,139 of 1,144), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
-| CI on coverage builds (`bash .ci/run`), 8 cores of a shared machine | 32.5 minutes of wall time and 144 minutes of CPU, in a run where the two mutants of the top level stopped at the former 15-minute limit per test, so about 80 to 90 minutes on 2 cores | `bash .ci/run` |
+| CI on coverage builds, in a clean clone with an empty HOME, 8 cores of a shared machine | 364 passed, 0 failed, 1 known failure; 25.6 minutes of wall time and 159 minutes of CPU, so about 80 minutes on 2 cores | `bash .ci/run` |
 | Test suite | 365 entries, 1 listed as a known failure | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
@@ -148,7 +148,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
 | Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) and `mdp_mon` (`hold_r`) are excepted in the constraints outside the crossing wrappers. |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
-| CI time | CI runs every test on coverage builds. Its time on 2 cores, about 80 to 90 minutes, is estimated from the processor time of a run on 8 cores and was not measured on 2 cores. Each of the two mutants of the top level rebuilds the top-level testbench. |
+| CI time | CI runs every test on coverage builds. Its time on 2 cores, about 80 minutes, is estimated from the processor time of a run on 8 cores and was not measured on 2 cores. Each of the two mutants of the top level rebuilds the top-level testbench (about 10 minutes each). |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. |
 | Formal proofs | `mdp_fetch` and `mdp_pbuf` as a whole are not proved, only the ring and the staging queue. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
