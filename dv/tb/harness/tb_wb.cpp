@@ -31,6 +31,30 @@ uint64_t wb_tag_serial(uint64_t tag) { return tag & 0x7FFFFFFF; }
 
 const char* kStatusNames[5] = {"busy", "done", "overflow", "bus error", "skipped"};
 
+// Visit each byte a capture has written with the model's value: every byte of
+// a done frame, the strobed bytes of the bursts written of an abandoned one
+template <typename Visit>
+void for_each_written_byte(const WbFrame& frame, bool complete, Visit&& visit) {
+  if (complete) {
+    for (const auto& byte : frame.want.bytes) visit(byte.addr, byte.value);
+    return;
+  }
+  for (int p = 0; p < 2; ++p) {
+    const auto& list = frame.want.plane[size_t(p)].bursts;
+    for (size_t n = 0; n < frame.written[size_t(p)] && n < list.size(); ++n) {
+      for (int beat = 0; beat < list[n].beats; ++beat) {
+        uint32_t addr = list[n].addr + 32u * uint32_t(beat);
+        uint32_t strobes = beat == list[n].beats - 1 ? list[n].last_strobe : 0xFFFFFFFFu;
+        for (int byte = 0; byte < 32; ++byte) {
+          uint8_t want = 0;
+          if (((strobes >> byte) & 1u) && frame.want.byte_at(addr + uint32_t(byte), &want))
+            visit(addr + uint32_t(byte), want);
+        }
+      }
+    }
+  }
+}
+
 }  // namespace
 
 // State
@@ -448,24 +472,7 @@ uint64_t Bench::wb_check_memory(WbFrame& frame, bool complete) {
     if (got == want) return;
     if (wrong++ == 0) first = strf("byte 0x%08x is 0x%02x, model 0x%02x", addr, got, want);
   };
-  if (complete) {
-    for (const auto& byte : frame.want.bytes) compare(byte.addr, byte.value);
-  } else {
-    for (int p = 0; p < 2; ++p) {
-      const auto& list = frame.want.plane[size_t(p)].bursts;
-      for (size_t n = 0; n < frame.written[size_t(p)] && n < list.size(); ++n) {
-        for (int beat = 0; beat < list[n].beats; ++beat) {
-          uint32_t addr = list[n].addr + 32u * uint32_t(beat);
-          uint32_t strobes = beat == list[n].beats - 1 ? list[n].last_strobe : 0xFFFFFFFFu;
-          for (int byte = 0; byte < 32; ++byte) {
-            uint8_t want = 0;
-            if (((strobes >> byte) & 1u) && frame.want.byte_at(addr + uint32_t(byte), &want))
-              compare(addr + uint32_t(byte), want);
-          }
-        }
-      }
-    }
-  }
+  for_each_written_byte(frame, complete, compare);
   if (wrong)
     log().error("write-back frame %" PRIu64 ": %" PRIu64 " of %" PRIu64
                 " bytes in memory differ from the model, first %s",
@@ -648,25 +655,8 @@ uint64_t Bench::wb_check_hit_memory(WbFrame& frame, bool complete) {
 
   // Collect the bytes written
   std::vector<uint32_t> addrs;
-  if (complete) {
-    for (const auto& byte : frame.want.bytes) addrs.push_back(byte.addr);
-  } else {
-    for (int p = 0; p < 2; ++p) {
-      const auto& list = frame.want.plane[size_t(p)].bursts;
-      for (size_t n = 0; n < frame.written[size_t(p)] && n < list.size(); ++n) {
-        for (int beat = 0; beat < list[n].beats; ++beat) {
-          uint32_t addr = list[n].addr + 32u * uint32_t(beat);
-          uint32_t strobes = beat == list[n].beats - 1 ? list[n].last_strobe : 0xFFFFFFFFu;
-          for (int byte = 0; byte < 32; ++byte) {
-            uint8_t want = 0;
-            if (((strobes >> byte) & 1u) && frame.want.byte_at(addr + uint32_t(byte), &want))
-              addrs.push_back(addr + uint32_t(byte));
-          }
-        }
-      }
-    }
-    std::sort(addrs.begin(), addrs.end());
-  }
+  for_each_written_byte(frame, complete, [&](uint32_t addr, uint8_t) { addrs.push_back(addr); });
+  if (!complete) std::sort(addrs.begin(), addrs.end());
   std::vector<uint8_t> got(addrs.size());
   for (size_t i = 0; i < addrs.size(); ++i) got[i] = axi.mem.read8(addrs[i]);
 
