@@ -508,4 +508,35 @@ std::string describe_video(const LayerSetup& s) {
               s.global_alpha, s.ring[0].base, s.ring[0].size, s.ring[1].base, s.ring[1].size);
 }
 
+void program_wb(Bench& bench, const WbSetup& s) {
+  bench.write(MDP_WB_FORMAT, uint32_t(s.fmt));
+  bench.write(MDP_WB_BASE0, s.base0);
+  bench.write(MDP_WB_BASE1, s.base1);
+  bench.write(MDP_WB_PITCH, MDP_PAIR(s.pitch0, s.pitch1));
+  bench.write(MDP_WB_OUT_SIZE, MDP_PAIR(s.out_w, s.out_h));
+  bench.write(MDP_WB_HSTEP, s.hstep);
+  bench.write(MDP_WB_VSTEP, s.vstep);
+  bench.write(MDP_WB_HPHASE, uint32_t(s.hphase));
+  bench.write(MDP_WB_VPHASE, uint32_t(s.vphase));
+  for (uint32_t n = 0; n < 5; ++n) {
+    uint32_t low = uint16_t(s.csc.coef[2 * n]);
+    uint32_t high = n < 4 ? uint16_t(s.csc.coef[2 * n + 1]) : 0u;
+    bench.write(MDP_WB_CSC_C(n), MDP_PAIR(low, high));
+  }
+  for (uint32_t n = 0; n < 3; ++n)
+    bench.write(MDP_WB_CSC_OFF(n), MDP_OFFSETS(s.csc.offset[2 * n], s.csc.offset[2 * n + 1]));
+  bench.write(MDP_WB_IDLE_CYCLES, uint32_t(s.idle_cycles));
+  bench.write(MDP_WB_CTRL, (s.enable ? MDP_WB_CTRL_ENABLE : 0u) | (uint32_t(s.source) << MDP_WB_CTRL_SOURCE_SHIFT) |
+                               (s.csc_en ? MDP_WB_CTRL_CSC_EN : 0u) | (s.scale_en ? MDP_WB_CTRL_SCALE_EN : 0u));
+}
+
+CscSetup rgb_to_yuv() {
+  CscSetup c;
+  const int16_t coef[9] = {1799, -1634, -165, 748, 2516, 254, -412, -1387, 1799};
+  const int16_t offset[6] = {0, 0, 0, 2048, 256, 2048};
+  for (int n = 0; n < 9; ++n) c.coef[n] = coef[n];
+  for (int n = 0; n < 6; ++n) c.offset[n] = offset[n];
+  return c;
+}
+
 }  // namespace tb

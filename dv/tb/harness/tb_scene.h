@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "mdp_regs.h"
 #include "tb_bench.h"
 
 namespace tb {
@@ -61,6 +62,32 @@ mdp::ScalerTable random_scaler(Rng& rng, std::string* name = nullptr);
 RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, int first, int span,
                                Placement placement, double scale_chance = 0.6);
 std::string describe_video(const LayerSetup& setup);
+
+// A write-back program
+struct WbSetup {
+  bool enable = true;
+  int source = 0;
+  int fmt = MDP_FMT_ARGB8888;
+  bool csc_en = false;
+  bool scale_en = false;
+  uint32_t base0 = 0;
+  uint32_t base1 = 0;
+  uint32_t pitch0 = 0;
+  uint32_t pitch1 = 0;
+  int out_w = 0;
+  int out_h = 0;
+  uint32_t hstep = 0x10000;
+  uint32_t vstep = 0x10000;
+  int32_t hphase = 0;
+  int32_t vphase = 0;
+  CscSetup csc;
+  int idle_cycles = 0;
+};
+
+// Write-back's shadow bank, with CTRL last
+void program_wb(Bench& bench, const WbSetup& s);
+// BT.709 limited range, R, G, B in to Cr, Y, Cb out
+CscSetup rgb_to_yuv();
 
 }  // namespace tb
 

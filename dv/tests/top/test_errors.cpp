@@ -148,23 +148,7 @@ std::string write_bad_program(Bench& bench, const Program& good, int* owner, int
 
 
 // Write-back program
-struct Capture {
-  bool enable = false;
-  int source = 0;
-  int fmt = MDP_FMT_ARGB8888;
-  bool csc_en = false;
-  bool scale_en = false;
-  uint32_t base[2] = {0, 0};
-  uint32_t pitch[2] = {0, 0};
-  int out_w = 0;
-  int out_h = 0;
-  uint32_t hstep = 0x10000;
-  uint32_t vstep = 0x10000;
-  int32_t hphase = 0;
-  int32_t vphase = 0;
-  CscSetup csc;
-  int idle_cycles = 0;
-};
+using Capture = WbSetup;
 
 std::string describe(const Capture& c) {
   if (!c.enable) return "off";
@@ -173,38 +157,6 @@ std::string describe(const Capture& c) {
               c.scale_en ? strf(" scaled by steps 0x%x 0x%x from phases %d %d", c.hstep, c.vstep, c.hphase, c.vphase).c_str()
                          : "",
               c.csc_en ? ", matrix" : "", c.idle_cycles);
-}
-
-void write_capture(Bench& bench, const Capture& c) {
-  bench.write(MDP_WB_FORMAT, uint32_t(c.fmt));
-  bench.write(MDP_WB_BASE0, c.base[0]);
-  bench.write(MDP_WB_BASE1, c.base[1]);
-  bench.write(MDP_WB_PITCH, MDP_PAIR(c.pitch[0], c.pitch[1]));
-  bench.write(MDP_WB_OUT_SIZE, MDP_PAIR(c.out_w, c.out_h));
-  bench.write(MDP_WB_HSTEP, c.hstep);
-  bench.write(MDP_WB_VSTEP, c.vstep);
-  bench.write(MDP_WB_HPHASE, uint32_t(c.hphase));
-  bench.write(MDP_WB_VPHASE, uint32_t(c.vphase));
-  for (uint32_t n = 0; n < 5; ++n) {
-    uint32_t low = uint16_t(c.csc.coef[2 * n]);
-    uint32_t high = n < 4 ? uint16_t(c.csc.coef[2 * n + 1]) : 0u;
-    bench.write(MDP_WB_CSC_C(n), MDP_PAIR(low, high));
-  }
-  for (uint32_t n = 0; n < 3; ++n)
-    bench.write(MDP_WB_CSC_OFF(n), MDP_OFFSETS(c.csc.offset[2 * n], c.csc.offset[2 * n + 1]));
-  bench.write(MDP_WB_IDLE_CYCLES, uint32_t(c.idle_cycles));
-  bench.write(MDP_WB_CTRL, (c.enable ? MDP_WB_CTRL_ENABLE : 0u) | (uint32_t(c.source) << MDP_WB_CTRL_SOURCE_SHIFT) |
-                               (c.csc_en ? MDP_WB_CTRL_CSC_EN : 0u) | (c.scale_en ? MDP_WB_CTRL_SCALE_EN : 0u));
-}
-
-// BT.709 limited range, R, G, B in to Cr, Y, Cb out
-CscSetup rgb_to_yuv() {
-  CscSetup c;
-  const int16_t coef[9] = {1799, -1634, -165, 748, 2516, 254, -412, -1387, 1799};
-  const int16_t offset[6] = {0, 0, 0, 2048, 256, 2048};
-  for (int n = 0; n < 9; ++n) c.coef[n] = coef[n];
-  for (int n = 0; n < 6; ++n) c.offset[n] = offset[n];
-  return c;
 }
 
 // A capture of a source of source_w x source_h onto fresh surfaces. Blender
@@ -245,9 +197,10 @@ Capture random_capture(Bench& bench, Rng& rng, int source, int source_w, int sou
   for (int plane = 0; plane < 2; ++plane) {
     int64_t row = mdp::wb_row_bytes(c.fmt, plane, c.out_w);
     if (row <= 0) continue;
-    c.pitch[plane] = uint32_t((row + 31) & ~int64_t(31)) + 32u * uint32_t(rng.range(0, 1));
+    uint32_t& pitch = plane == 0 ? c.pitch0 : c.pitch1;
+    pitch = uint32_t((row + 31) & ~int64_t(31)) + 32u * uint32_t(rng.range(0, 1));
     int rows = plane == 0 ? c.out_h : (c.out_h + 1) / 2;
-    c.base[plane] = bench.alloc(c.pitch[plane] * uint32_t(rows));
+    (plane == 0 ? c.base0 : c.base1) = bench.alloc(pitch * uint32_t(rows));
   }
   return c;
 }
@@ -257,7 +210,7 @@ Capture random_capture(Bench& bench, Rng& rng, int source, int source_w, int sou
 struct WriteBack {
   explicit WriteBack(uint64_t seed) : rng(seed * 0x9E3779B97F4A7C15ull + 0x5742) {}
   Rng rng;
-  Capture capture;  // the committed program
+  Capture capture = Capture{false};  // the committed program, off at first
   int lent = -1;    // layer owned by write-back
   int programs = 0;
   int rejected = 0;
@@ -296,7 +249,7 @@ bool commit_wb(Bench& bench, WriteBack& wb, const char* what) {
 void wb_off(Bench& bench, WriteBack& wb) {
   if (!wb.capture.enable) return;
   wb.capture.enable = false;
-  write_capture(bench, wb.capture);
+  program_wb(bench, wb.capture);
   if (!commit_wb(bench, wb, "stopping captures") && !wb.stuck)
     log().error("write-back: the program that stops captures was rejected");
 }
@@ -427,13 +380,13 @@ void new_capture(Bench& bench, WriteBack& wb, const Program& program) {
   }
   // A blender capture starts at a frame start, so it is committed just after one
   if (source < 2) bench.run_to_line(source, program.out[source].commit_line + 1);
-  write_capture(bench, capture);
+  program_wb(bench, capture);
   log().info("write-back: capture %s", describe(capture).c_str());
   if (!commit_wb(bench, wb, "a capture")) {
     if (wb.stuck) return;
     log().error("write-back: capture rejected, cause 0x%05x", bench.model().apb_read(MDP_REJECT_CAUSE(2)).data);
     capture.enable = false;
-    write_capture(bench, capture);
+    program_wb(bench, capture);
     return;
   }
   wb.capture = capture;
@@ -496,16 +449,16 @@ void bad_capture(Bench& bench, WriteBack& wb, const Program& program) {
       }
       break;
     case 4:
-      bad.pitch[0] = uint32_t((mdp::wb_row_bytes(bad.fmt, 0, bad.out_w) - 1) & ~int64_t(31));
+      bad.pitch0 = uint32_t((mdp::wb_row_bytes(bad.fmt, 0, bad.out_w) - 1) & ~int64_t(31));
       what = "pitch below the row";
       break;
     default:
-      if (wb.rng.chance(0.5)) bad.base[mdp::format_two_plane(bad.fmt) ? wb.rng.range(0, 1) : 0] += 16;
-      else bad.pitch[0] += 16;
+      if (wb.rng.chance(0.5)) (mdp::format_two_plane(bad.fmt) && wb.rng.range(0, 1) ? bad.base1 : bad.base0) += 16;
+      else bad.pitch0 += 16;
       what = "base or pitch not a multiple of 32";
       break;
   }
-  write_capture(bench, bad);
+  program_wb(bench, bad);
   log().info("write-back: program with %s (rule %d): %s", what.c_str(), rule, describe(bad).c_str());
   bool accepted = commit_wb(bench, wb, "a bad program");
   if (wb.stuck) return;
@@ -519,7 +472,7 @@ void bad_capture(Bench& bench, WriteBack& wb, const Program& program) {
     if (!((cause >> rule) & 1u)) log().error("write-back: REJECT_CAUSE_WB 0x%05x without rule %d", cause, rule);
   }
   if (taken >= 0) bench.program_layer(taken, program.layer[taken]);
-  write_capture(bench, wb.capture);
+  program_wb(bench, wb.capture);
 }
 
 // Random write-back shadow writes that no GO follows, then the program again
@@ -529,7 +482,7 @@ void wb_shadow_writes(Bench& bench, WriteBack& wb) {
   log().info("write-back: %d shadow writes without GO", count);
   bench.flush();
   bench.run_cycles(uint64_t(wb.rng.range(0, 3000)));
-  write_capture(bench, wb.capture);
+  program_wb(bench, wb.capture);
 }
 
 // Read and clear the event bits, which the bench checks against the traffic

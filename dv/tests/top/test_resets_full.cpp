@@ -26,17 +26,6 @@ constexpr uint32_t kMonCtrl =
     MDP_MON_CRC_EN | MDP_MON_CRC_CHECK_EN | MDP_MON_FREEZE_EN | (2u << MDP_MON_FREEZE_FRAMES_SHIFT);
 constexpr uint32_t kMismatchBits = MDP_IRQ_CRC_MISMATCH(0) | MDP_IRQ_CRC_MISMATCH(1);
 
-// Write-back of a blender at half size in NV12
-struct Capture {
-  int source = 0;
-  uint32_t base0 = 0;
-  uint32_t base1 = 0;
-  uint32_t pitch0 = 0;
-  uint32_t pitch1 = 0;
-  int out_w = 0;
-  int out_h = 0;
-};
-
 struct Region {
   int x0, x1, y0, y1;
 };
@@ -45,18 +34,8 @@ struct FullScene {
   OutputSetup out[2];
   LayerSetup layer[4];
   Region region[2];
-  Capture capture;
+  WbSetup capture;  // a blender at half size in NV12
 };
-
-// BT.709 limited range, RGB in to Cr, Y, Cb out
-CscSetup rgb_to_yuv() {
-  CscSetup c;
-  const int16_t coef[9] = {1799, -1634, -165, 748, 2516, 254, -412, -1387, 1799};
-  const int16_t offset[6] = {0, 0, 0, 2048, 256, 2048};
-  for (int n = 0; n < 9; ++n) c.coef[n] = coef[n];
-  for (int n = 0; n < 6; ++n) c.offset[n] = offset[n];
-  return c;
-}
 
 // Both outputs with all four layers: G0 and the upscaled V0, cut by the right
 // edge, on port 0; G1 and the downscaled V1 on port 1
@@ -105,8 +84,16 @@ FullScene make_scene(Bench& bench, int capture_source) {
   v1.csc = csc_bt709_limited(8);
 
   // Write-back surface
-  Capture& capture = scene.capture;
-  capture.source = capture_source;
+  WbSetup& capture = scene.capture;
+  capture.source = MDP_WB_SRC_BLEND(capture_source);
+  capture.fmt = MDP_FMT_NV12;
+  capture.csc_en = true;
+  capture.scale_en = true;
+  capture.hstep = 0x20000;
+  capture.vstep = 0x20000;
+  capture.hphase = 0x8000;
+  capture.vphase = 0x8000;
+  capture.csc = rgb_to_yuv();
   capture.out_w = scene.out[capture_source].hact / 2;
   capture.out_h = scene.out[capture_source].vact / 2;
   for (int plane = 0; plane < 2; ++plane) {
@@ -137,29 +124,6 @@ void program_scene(Bench& bench, const FullScene& scene) {
   }
   for (int layer = 0; layer < 4; ++layer) bench.program_layer(layer, scene.layer[layer]);
   for (int port = 0; port < 2; ++port) bench.write(MDP_OUT_CRC_EXPECT(port), predicted_crc(bench, port));
-}
-
-void program_capture(Bench& bench, const Capture& capture) {
-  CscSetup csc = rgb_to_yuv();
-  bench.write(MDP_WB_FORMAT, MDP_FMT_NV12);
-  bench.write(MDP_WB_BASE0, capture.base0);
-  bench.write(MDP_WB_BASE1, capture.base1);
-  bench.write(MDP_WB_PITCH, MDP_PAIR(capture.pitch0, capture.pitch1));
-  bench.write(MDP_WB_OUT_SIZE, MDP_PAIR(capture.out_w, capture.out_h));
-  bench.write(MDP_WB_HSTEP, 0x20000);
-  bench.write(MDP_WB_VSTEP, 0x20000);
-  bench.write(MDP_WB_HPHASE, 0x8000);
-  bench.write(MDP_WB_VPHASE, 0x8000);
-  for (int n = 0; n < 5; ++n) {
-    uint32_t low = uint16_t(csc.coef[2 * n]);
-    uint32_t high = n < 4 ? uint16_t(csc.coef[2 * n + 1]) : 0;
-    bench.write(MDP_WB_CSC_C(n), MDP_PAIR(low, high));
-  }
-  for (int n = 0; n < 3; ++n)
-    bench.write(MDP_WB_CSC_OFF(n), MDP_OFFSETS(csc.offset[2 * n], csc.offset[2 * n + 1]));
-  bench.write(MDP_WB_IDLE_CYCLES, 0);
-  bench.write(MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | (uint32_t(MDP_WB_SRC_BLEND(capture.source)) << MDP_WB_CTRL_SOURCE_SHIFT) |
-                               MDP_WB_CTRL_CSC_EN | MDP_WB_CTRL_SCALE_EN);
 }
 
 // GO for write-back just after the source's commit line, so that its table
@@ -373,7 +337,7 @@ bool start_scene(Bench& bench, const FullScene& scene, bool first) {
       return false;
     }
   }
-  program_capture(bench, scene.capture);
+  program_wb(bench, scene.capture);
   if (!commit_capture(bench, scene.capture.source)) return false;
   uint64_t exact = bench.wb_frames_exact();
   return bench.run_until([&] { return bench.wb_frames_exact() > exact || log().errors > 200; }, 400000,
