@@ -54,11 +54,18 @@ def prove(name, timeout):
             shutil.rmtree(folder)
 
     # Run sby from the build folder, all tasks at once
+    # A single task gets its own folder with -d, since the tasks of one prefix
+    # share a status database that each run with -f removes, and the test list
+    # runs the tasks of one proof at the same time.
     log_path = BUILD / (f"{name}_{only}.log" if only else f"{name}.log")
     with open(log_path, "w") as log:
-        command = ["sby", "-f", "-j", "1", "--prefix", name, os.path.relpath(proof, BUILD)]
+        sby_file = os.path.relpath(proof, BUILD)
+        if only:
+            command = ["sby", "-f", "-j", "1", "-d", f"{name}_{only}", sby_file, only]
+        else:
+            command = ["sby", "-f", "-j", "1", "--prefix", name, sby_file]
         proc = subprocess.Popen(
-            command + ([only] if only else []),
+            command,
             cwd=BUILD, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
             start_new_session=True)
         try:
