@@ -125,7 +125,7 @@ def main():
     parser = argparse.ArgumentParser(
         description="Apply mutants to copies of the repository and run the test of each.")
     parser.add_argument("ids", nargs="*", help="mutant ids, all rows when none")
-    parser.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 1, 4))
+    parser.add_argument("-j", "--jobs", type=int, default=min(len(os.sched_getaffinity(0)), 4))
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--update", action="store_true",
                         help="record results in the table and drop rows that do not build or whose line is gone")

@@ -61,7 +61,7 @@ def run_one(name, command, log_path, timeout):
 def main():
     parser = argparse.ArgumentParser(description="Run the tests of dv/tests.txt in parallel.")
     parser.add_argument("patterns", nargs="*", help="run only tests whose name matches (glob or substring)")
-    parser.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 1, 8))
+    parser.add_argument("-j", "--jobs", type=int, default=min(len(os.sched_getaffinity(0)), 8))
     parser.add_argument("-t", "--timeout", type=int, default=2400, help="seconds per test")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
     args = parser.parse_args()
