@@ -226,8 +226,11 @@ Throughput and latency
 ----------------------
 
 With both sides always ready, an output row in steady state costs max(ceil(``src_w``/8) x R,
-ceil(``out_w``/2)) cycles plus at most about ten, where R is the number of new input rows it needs. The
-first output row costs the input rows before its newest one plus the same figure for its newest row.
+ceil(``out_w``/2)) cycles plus two, where R is the number of new input rows it needs. A short row takes
+up to seven cycles over the maximum, because the two banks then turn over faster than the vertical
+pipeline can fill them.
+The first output row costs the input rows before its newest one plus the same figure for its newest row.
+The interface specification (section Scaler throughput) gives the figures that verification checks.
 
 .. list-table::
    :header-rows: 1

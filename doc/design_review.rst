@@ -4,9 +4,10 @@ Design review
 
 The architecture plan was reviewed before any design work by reviewers who had no part in it and who
 had only the requirements and the plan. They worked concrete cases through it by reading. A second
-reading of the plan found five more cases (DR-14 to DR-18). The table gives each failing case, its
-severity, the fix that the specification now carries, and the test or run that covers it. A test named
-here is an entry of the project's test list.
+reading of the plan found five more cases (DR-14 to DR-18), and a reading of the specification against
+the scaler's testbench found DR-19. The table gives each failing case, its severity, the fix that the
+specification now carries, and the test or run that covers it. A test named here is an entry of the
+project's test list.
 
 .. list-table::
    :header-rows: 1
@@ -138,3 +139,14 @@ here is an entry of the project's test list.
      - The video layers' input side runs at eight pixels per clock (1,920 cycles for 1/4), and the checker's
        line-work rule counts it so.
      - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: ``top_dr18_quarter_budget``
+   * - DR-19
+     - The specification gave the scaler no throughput, so its testbench bounded each frame by three input
+       rows plus 32 cycles ahead of the output. A frame whose first output row needs input row 4 or later,
+       or whose first output column lies far into its newest input row, misses that bound with any design
+       (189x7 to 400x1 with the newest tap on row 6 needs at least 344 cycles against 304).
+     - Minor
+     - The specification states the scaler's throughput (see Scaler throughput): the first output row
+       within 24 cycles of the starting beat of its newest input row, each later row within the larger of
+       its new input rows and its output beats plus 8 cycles, and 32 cycles of setup. The testbench checks
+       every frame against these figures.
+     - ``scale_full_rate``, ``scale_wide_rate``, ``scale_edges_rate``

@@ -794,8 +794,9 @@ and underflow). The lead from the commit line to the first active line, (``VTOTA
 (up to ``TABLE_COPY_MAX``), the memory latency of the first bursts, the source rows that each layer's
 first output line needs, and the composition of that line. A scaled video layer needs up to four source
 rows for its first output line (six in field 1), at ceil(``src_w`` / G) cycles each (G as in rule 7), and
-emits that line while it takes the last of them. The checker does not test the lead, and a shorter one can
-show underflow pixels in the first lines of the frame that follows the commit.
+emits that line while it takes the last of them, within the latency given under Scaler throughput. The
+checker does not test the lead, and a shorter one can show underflow pixels in the first lines of the frame
+that follows the commit.
 
 Timing
 ======
@@ -1128,6 +1129,49 @@ columns n - 2 to n + 3 (clamped to 0 to ``src_w`` - 1) with horizontal coefficie
 In interlaced output, field 1 adds floor(``VSTEP`` / 2) to the vertical start position. A frame can be
 processed in strips: software fetches each strip with the overlap that its taps need and programs
 ``HPHASE`` so that the strip's first output column lands where it would in the whole frame.
+
+Scaler throughput
+~~~~~~~~~~~~~~~~~
+
+The scaler takes an input row in beats of eight pixels and emits an output row in beats of two pixels, one
+beat per core cycle on each side. It starts an output row while the newest input row of its taps is still
+arriving, and it emits two pixels per cycle for as long as its input keeps up and its output is ready. A row
+that scales down therefore runs at the rate of its input. In a video layer the input arrives at G pixels per
+cycle (G as in rule 7) and in write-back at two pixels per cycle.
+
+The figures below hold whenever the input offers a beat at that rate and the output is ready in every cycle.
+For a frame, W_in is the number of cycles in which one input row arrives (ceil(``src_w`` / 8) at one beat
+per cycle, ceil(``src_w`` / G) in a video layer), and W_out = ceil(w / 2) for output rows of w pixels (the
+visible window's width). Output row j has its newest tap on input row m_j = clamp(n + 2, 0, ``src_h`` - 1) with n as above, and it needs
+R_j = m_j - m_(j-1) input rows that no earlier row has needed (m_(-1) = -1). Input rows after m_last, the
+newest tap row of the last output row, are still taken and dropped.
+
+The first output row starts from one beat of input row m_0, the *starting beat*. The horizontal filter works
+on a window of three input beats, so the starting beat is the second beat after the one that holds the
+first tap column of output column 0, clamp(floor(``src_hphase`` / 2^16) - 2, 0, ``src_w`` - 1). It is the
+row's last beat when the row has no such beat or when the output row is a single beat. The last beat of
+every output row also waits for the last beat of its newest input row, since that beat completes the row
+the filter reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - No later than
+   * - First beat of output row 0
+     - 24 cycles after the starting beat is taken
+   * - Last beat of output row 0
+     - W_out + 7 cycles after the first beat of row 0, or 24 cycles after the last beat of input row m_0
+       is taken, whichever is later
+   * - Last beat of output row j > 0
+     - max(R_j x W_in, W_out) + 8 cycles after the last beat of row j - 1, or after the 32nd cycle from
+       the start, whichever is later
+   * - Last input beat of the frame
+     - (``src_h`` - 1 - m_last) x W_in + 8 cycles after the last beat of the last output row
+
+Each row after the first therefore costs the larger of its new input rows and its output beats plus at most
+eight cycles. The 32 cycles after the start cover the setup of the frame, before which a row that needs no
+new input row cannot start.
 
 Output stage and fill
 ---------------------

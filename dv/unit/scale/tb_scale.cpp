@@ -26,6 +26,11 @@ constexpr int kCoefMin = -512;
 constexpr int kCoefMax = 511;
 constexpr uint64_t kStallCycles = 40000;
 
+// Throughput promise of the interface specification, section Scaler
+constexpr uint64_t kFirstRowLatency = 24;
+constexpr uint64_t kRowOverhead = 8;
+constexpr uint64_t kSetupCycles = 32;
+
 enum TableKind { kTableRandom, kTableSinc, kTableLinear, kTableNormalized, kTableIdentity, kTableCubic, kTableKinds };
 const char *const kTableNames[kTableKinds] = {"random", "sinc", "linear", "normalized", "identity", "cubic"};
 
@@ -52,8 +57,12 @@ struct Job {
   mdp::Image in, expected, seen;
   std::vector<InBeat> beats;
   std::vector<OutBeat> out;
-  uint64_t bound = 0;
-  std::vector<uint64_t> row_bound;  // each output row's own bound
+  uint64_t bound = 0;  // rough frame length, for the cut draws
+
+  // Promise figures: the first row's starting beat and each row's new input rows
+  size_t first_beat = 0;
+  std::vector<int> new_rows;
+  int spare_rows = 0;
 };
 
 // What a test varies
@@ -68,7 +77,7 @@ struct Knobs {
   double p_restart = 0.0;     // start again before the frame ends
   double p_reset = 0.0;       // core reset in the middle of a frame
   double p_new_table = 0.3;
-  bool throughput = false;  // measure every frame against the bound
+  bool throughput = false;  // check every frame against the throughput promise
   bool edges = false;       // frames from the list of edge cases
   bool accuracy = false;    // the use-case-3 sweep of ratios and phases
   bool any_filter = false;  // the sweep with random normalized taps
@@ -100,6 +109,7 @@ class Bench {
   std::vector<Job> edge_jobs();
   std::vector<Job> accuracy_jobs();
   void finish_job(Job &job);
+  void check_rate(const Job &job);
 
   void drive_idle_settings();
   void drive_settings(const Job &job);
@@ -132,7 +142,7 @@ class Bench {
   bool offering_ = false;
   bool hold_check_ = false;
   OutBeat held_;
-  uint64_t start_cycle_ = 0, last_handshake_ = 0, last_progress_ = 0;
+  uint64_t start_ = 0, last_progress_ = 0;
   int reset_edges_ = 0;
 
   // Statistics
@@ -140,13 +150,17 @@ class Bench {
   int resets_ = 0, reset_mid_line_ = 0, copy_writes_in_frame_ = 0;
   int table_uses_[kTableKinds] = {};
   uint64_t comps_ = 0, comps_clamped_ = 0;
-  double worst_ratio_ = 0.0;
-  int over_bound_ = 0;
-  std::vector<uint64_t> row_end_;
-  uint64_t rows_timed_ = 0, rows_over_ = 0;
-  double worst_row_ratio_ = 0.0;
-  std::string worst_row_job_;
-  std::string worst_ratio_job_;
+  std::vector<uint64_t> in_taken_, row_start_, row_end_;
+  struct Margin {
+    const char *what;
+    uint64_t checked = 0, over = 0;
+    int64_t worst = INT64_MIN;  // cycles past the promise, negative when within it
+    std::string where;
+  };
+  Margin first_row_{"first output beats after their starting input beat"};
+  Margin first_rest_{"first rows after their first beat"};
+  Margin later_rows_{"later rows after the row before"};
+  Margin spare_in_{"frame ends after the last output row"};
   int widest_ = 0;
 };
 
@@ -463,22 +477,82 @@ void Bench::finish_job(Job &job) {
     }
   }
 
-  // Throughput bound: per row max(input beats x new rows, output beats) + 32, plus the first three rows
+  // Rough frame length: three input rows, then each row's new input rows or
+  // its output beats, with 32 cycles a row
   const uint64_t cost_in = uint64_t(in_beats), cost_out = uint64_t(out_beats);
   int64_t high_prev = -1;
   uint64_t total = 3 * cost_in;
-  job.row_bound.clear();
   for (int j = 0; j < job.out_h; j++) {
     const int64_t pos = job.vphase + int64_t(j) * job.vstep;
     const int64_t high = std::clamp<int64_t>((pos >> 16) + 2, 0, job.src_h - 1);
     int64_t rows = std::max<int64_t>(0, high - high_prev);
     high_prev = std::max(high_prev, high);
-    if (j == job.out_h - 1) rows += job.src_h - 1 - high_prev;  // rows no output needs still come in
-    const uint64_t row = std::max(cost_in * uint64_t(rows), cost_out) + 32;
-    total += row;
-    job.row_bound.push_back(row);
+    if (j == job.out_h - 1) rows += job.src_h - 1 - high_prev;
+    total += std::max(cost_in * uint64_t(rows), cost_out) + 32;
   }
   job.bound = total;
+
+  // Promise figures: each row's newest tap row, and the beat of the first
+  // row's newest tap row that ends the three beats from its first tap column
+  job.new_rows.clear();
+  int newest_prev = -1;
+  for (int j = 0; j < job.out_h; j++) {
+    const int64_t pos = job.vphase + int64_t(j) * job.vstep;
+    const int newest = int(std::clamp<int64_t>((pos >> 16) + 2, 0, job.src_h - 1));
+    job.new_rows.push_back(newest - newest_prev);
+    newest_prev = newest;
+  }
+  job.spare_rows = job.src_h - 1 - newest_prev;
+  const int64_t first_col = std::clamp<int64_t>((job.hphase >> 16) - 2, 0, job.src_w - 1);
+  const int first_newest = job.new_rows[0] - 1;
+  const int64_t first_word = out_beats == 1 ? in_beats - 1 : std::min<int64_t>(first_col / kInPixels + 2, in_beats - 1);
+  job.first_beat = size_t(first_newest) * size_t(in_beats) + size_t(first_word);
+}
+
+// Check a frame, run with both sides always ready, against the throughput
+// promise: the first row's latency from its starting input beat, the rest of
+// that row at one beat a cycle or after its newest input row, every later row
+// within the larger of its new input rows and its output beats, and the
+// unused input rows after the last output row
+void Bench::check_rate(const Job &job) {
+  const uint64_t in_beats = uint64_t((job.src_w + kInPixels - 1) / kInPixels);
+  const uint64_t out_beats = uint64_t((job.out_w + 1) / 2);
+  char where[200];
+  std::snprintf(where, sizeof(where), "%dx%d to %dx%d, steps 0x%x 0x%x, phases %lld %lld", job.src_w, job.src_h,
+                job.out_w, job.out_h, job.hstep, job.vstep, (long long)job.hphase, (long long)job.vphase);
+  auto measure = [&](Margin &m, uint64_t used, uint64_t allowed, int row) {
+    const int64_t past = int64_t(used) - int64_t(allowed);
+    m.checked++;
+    if (past > 0) {
+      m.over++;
+      std::printf("over the promise: %s: %s, row %d, %llu cycles against %llu\n", m.what, where, row,
+                  (unsigned long long)used, (unsigned long long)allowed);
+    }
+    if (past > m.worst) {
+      m.worst = past;
+      m.where = std::string(where) + ", row " + std::to_string(row) + ": " + std::to_string(used) + " cycles against " +
+                std::to_string(allowed);
+    }
+  };
+  if (row_start_.size() != size_t(job.out_h) || row_end_.size() != size_t(job.out_h) ||
+      in_taken_.size() != job.beats.size()) {
+    fail("frame timing incomplete");
+    return;
+  }
+  measure(first_row_, row_start_[0] - in_taken_[job.first_beat], kFirstRowLatency, 0);
+  const uint64_t first_input_end = in_taken_[job.first_beat - job.first_beat % in_beats + in_beats - 1];
+  const uint64_t first_end =
+      std::max(row_start_[0] + out_beats - 1 + kRowOverhead, first_input_end + kFirstRowLatency);
+  measure(first_rest_, row_end_[0] - row_start_[0], first_end - row_start_[0], 0);
+  for (int j = 1; j < job.out_h; j++) {
+    const uint64_t allowed = std::max(uint64_t(job.new_rows[size_t(j)]) * in_beats, out_beats) + kRowOverhead;
+    const uint64_t from = std::max(row_end_[size_t(j) - 1], start_ + kSetupCycles);
+    measure(later_rows_, row_end_[size_t(j)] > from ? row_end_[size_t(j)] - from : 0, allowed, j);
+  }
+  const uint64_t last_in = in_taken_.back();
+  const uint64_t last_out = row_end_.back();
+  measure(spare_in_, last_in > last_out ? last_in - last_out : 0, uint64_t(job.spare_rows) * in_beats + kRowOverhead,
+          job.out_h - 1);
 }
 
 // Pins
@@ -595,9 +669,9 @@ void Bench::cycle() {
                       got.pix[1][0], got.pix[1][1], got.pix[1][2], got.pix[1][3]);
         fail(text);
       }
+      if (e.sol) row_start_.push_back(cycle_);
       if (e.eol) row_end_.push_back(cycle_);
       out_at_++;
-      last_handshake_ = cycle_;
     }
   } else if (!job_ && top_->i_rst_n && out_valid && top_->i_ready && !start) {
     fail("output beat with no frame running");
@@ -605,10 +679,10 @@ void Bench::cycle() {
 
   // Input taken
   if (running && top_->i_valid && top_->o_ready) {
+    in_taken_.push_back(cycle_);
     offering_ = false;
     in_at_++;
     last_progress_ = cycle_;
-    last_handshake_ = cycle_;
   }
 
   top_->i_clk = 1;
@@ -689,11 +763,12 @@ bool Bench::run_job(Job &job, Job *next) {
   in_at_ = 0;
   out_at_ = 0;
   offering_ = false;
+  in_taken_.clear();
+  row_start_.clear();
   row_end_.clear();
   drive_settings(job);
   top_->i_start = 1;
-  start_cycle_ = cycle_;
-  last_handshake_ = cycle_;
+  start_ = cycle_;
   last_progress_ = cycle_;
   table_uses_[table_kind_[job.copy]]++;
 
@@ -795,44 +870,8 @@ bool Bench::run_job(Job &job, Job *next) {
   if (failed_) return false;
 
   // Throughput of a frame with both sides always ready
-  const uint64_t used = last_handshake_ - start_cycle_;
-  if (knobs_.throughput) {
-    const double ratio = double(used) / double(job.bound);
-    if (ratio > worst_ratio_) {
-      worst_ratio_ = ratio;
-      char text[200];
-      std::snprintf(text, sizeof(text), "%dx%d to %dx%d, %llu cycles against %llu", job.src_w, job.src_h, job.out_w,
-                    job.out_h, (unsigned long long)used, (unsigned long long)job.bound);
-      worst_ratio_job_ = text;
-    }
-    if (job.src_w >= 1000 || knobs_.verbose) {
-      std::printf("throughput: %dx%d to %dx%d, steps 0x%x 0x%x: %llu cycles, bound %llu\n", job.src_w, job.src_h,
-                  job.out_w, job.out_h, job.hstep, job.vstep, (unsigned long long)used,
-                  (unsigned long long)job.bound);
-    }
-    // Time each row after the first on its own
-    for (size_t j = 1; j < row_end_.size() && j < job.row_bound.size(); j++) {
-      const double row_ratio = double(row_end_[j] - row_end_[j - 1]) / double(job.row_bound[j]);
-      rows_timed_++;
-      rows_over_ += row_ratio > 1.0;
-      if (row_ratio > worst_row_ratio_) {
-        worst_row_ratio_ = row_ratio;
-        char text[200];
-        std::snprintf(text, sizeof(text), "row %zu of %dx%d to %dx%d, steps 0x%x 0x%x: %llu cycles against %llu", j,
-                      job.src_w, job.src_h, job.out_w, job.out_h, job.hstep, job.vstep,
-                      (unsigned long long)(row_end_[j] - row_end_[j - 1]), (unsigned long long)job.row_bound[j]);
-        worst_row_job_ = text;
-      }
-    }
-
-    // Report every frame over the bound, and fail at the end
-    if (used > job.bound) {
-      over_bound_++;
-      std::printf("over the bound: %dx%d to %dx%d, steps 0x%x 0x%x, phases %lld %lld: %llu cycles, bound %llu\n",
-                  job.src_w, job.src_h, job.out_w, job.out_h, job.hstep, job.vstep, (long long)job.hphase,
-                  (long long)job.vphase, (unsigned long long)used, (unsigned long long)job.bound);
-    }
-  }
+  if (knobs_.throughput) check_rate(job);
+  if (failed_) return false;
 
   // Statistics
   for (const auto &p : job.expected.pixels) {
@@ -936,18 +975,18 @@ bool Bench::run() {
   std::printf("; widest source %d; %.1f%% of output components clamped\n", widest_,
               comps_ ? 100.0 * double(comps_clamped_) / double(comps_) : 0.0);
   if (knobs_.swap_copies) std::printf("scale: %d coefficient writes while a frame ran\n", copy_writes_in_frame_);
-  if (knobs_.throughput) {
-    std::printf("scale: %d of %d frames over the throughput bound, worst %.3f of the bound (%s)\n", over_bound_,
-                frames_done_, worst_ratio_, worst_ratio_job_.c_str());
-    std::printf("scale: %llu of %llu rows after the first over their own bound, worst %.3f (%s)\n",
-                (unsigned long long)rows_over_, (unsigned long long)rows_timed_, worst_row_ratio_,
-                worst_row_job_.c_str());
+  uint64_t over_promise = 0;
+  for (const Margin *m : {&first_row_, &first_rest_, &later_rows_, &spare_in_}) {
+    if (!m->checked) continue;
+    std::printf("scale: %llu of %llu %s over the promise, worst %+lld cycles (%s)\n", (unsigned long long)m->over,
+                (unsigned long long)m->checked, m->what, (long long)m->worst, m->where.c_str());
+    over_promise += m->over;
   }
 
   // The test must have reached what it is for
   if (frames_done_ == 0) return fail("no frame completed");
-  if (over_bound_ > 0) return fail(std::to_string(over_bound_) + " frames over the throughput bound");
-  if (rows_over_ > 0) return fail(std::to_string(rows_over_) + " rows over their own throughput bound");
+  if (knobs_.throughput && first_row_.checked != uint64_t(frames_done_)) return fail("a frame went unchecked for throughput");
+  if (over_promise > 0) return fail(std::to_string(over_promise) + " figures over the throughput promise");
   if (knobs_.p_restart > 0 && (restart_mid_in_ == 0 || restart_mid_out_ == 0)) return fail("no restart in the middle of a row");
   if (knobs_.p_reset > 0 && reset_mid_line_ == 0) return fail("no reset in the middle of a line");
   if (knobs_.swap_copies && copy_writes_in_frame_ == 0) return fail("no coefficient write while a frame ran");
