@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 """Color matrix accuracy against a double-precision model."""
 
-import argparse
 import sys
+from pathlib import Path
 
 import numpy as np
 
-LIMIT = 1.0
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
+from accuracy_verdict import dump_path, verdict  # noqa: E402
 
 
 def read_blocks(path):
@@ -54,13 +55,11 @@ def convert(settings, pixels):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("dump", help="pixels written by the matrix testbench with +dump")
-    args = parser.parse_args()
+    dump = dump_path(__doc__, "pixels")
 
     worst, where, count = -1.0, "", 0
     worst_mapped, worst_plain = 0.0, 0.0
-    for index, (settings, pixels) in enumerate(read_blocks(args.dump)):
+    for index, (settings, pixels) in enumerate(read_blocks(dump)):
         model = convert(settings, pixels)
         seen = pixels[:, 5:8]
         error = np.abs(seen - model)
@@ -90,11 +89,7 @@ def main():
     print(f"accuracy: {count} components, worst error {worst_plain:.4f} LSB without range mapping, "
           f"{worst_mapped:.4f} LSB with it")
     print(f"accuracy: worst {worst:.4f} LSB at {where}")
-    if worst > LIMIT:
-        print(f"FAIL: worst error {worst:.4f} LSB is above {LIMIT} LSB")
-        return 1
-    print("PASS: matrix within 1 LSB at 12 bits")
-    return 0
+    return verdict(worst, "matrix")
 
 
 if __name__ == "__main__":

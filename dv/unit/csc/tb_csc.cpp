@@ -4,17 +4,14 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <cstring>
 #include <deque>
 #include <memory>
-#include <random>
 #include <string>
 
 #include "Vtb_csc_top.h"
 #include "mdp_model.h"
-#include "../../tb/coverage/tb_coverage.h"
-#include "verilated.h"
+#include "../lib/tb_unit.h"
 
 namespace {
 
@@ -55,20 +52,12 @@ struct Knobs {
   bool verbose = false;
 };
 
-class Bench {
+class Bench final : public tb_unit::UnitBench<Vtb_csc_top, Beat> {
  public:
-  Bench(uint64_t seed, const Knobs &knobs, const std::string &dump)
-      : rng_(seed), knobs_(knobs), top_(new Vtb_csc_top), dump_path_(dump) {}
-  ~Bench() {
-    if (dump_) std::fclose(dump_);
-    top_->final();
-  }
+  Bench(uint64_t seed, const Knobs &knobs, const std::string &dump) : UnitBench(seed, dump), knobs_(knobs) {}
   bool run();
 
  private:
-  int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
-  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
-  uint32_t rand_bits(int n) { return uint32_t(rng_()) & ((1u << n) - 1); }
   int signed_bits(int n) { return int(rand_bits(n)) - (1 << (n - 1)); }
 
   Settings random_settings();
@@ -76,18 +65,10 @@ class Bench {
   Beat transform(const Beat &in) const;
   void drive_settings(const Settings &s);
   void drive_junk_settings();
-  void cycle();
-  void reset(int length);
-  bool fail(const std::string &what);
+  void cycle() override;
+  void reset(int length) override;
 
-  std::mt19937_64 rng_;
   Knobs knobs_;
-  std::unique_ptr<Vtb_csc_top> top_;
-  std::string dump_path_;
-  FILE *dump_ = nullptr;
-  uint64_t cycle_ = 0;
-  bool failed_ = false;
-  int reset_edges_ = 0;
 
   // Stream state
   Settings settings_;
@@ -95,8 +76,6 @@ class Bench {
   std::deque<Beat> to_send_;
   bool offering_ = false;
   std::deque<Expect> expected_;
-  bool hold_check_ = false;
-  Beat held_;
   uint64_t last_progress_ = 0;
   uint64_t first_in_ = 0, last_out_ = 0, beats_in_ = 0, beats_out_ = 0;
 
@@ -105,12 +84,6 @@ class Bench {
   int restarts_ = 0, restart_in_flight_ = 0, resets_ = 0, reset_in_flight_ = 0;
   int range_seen_[8] = {};
 };
-
-bool Bench::fail(const std::string &what) {
-  if (!failed_) std::printf("FAIL: cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
-  failed_ = true;
-  return false;
-}
 
 // Settings
 
@@ -291,29 +264,9 @@ void Bench::cycle() {
   top_->i_clk = 0;
   top_->eval();
 
-  Beat got;
-  for (int p = 0; p < kPixels; p++) {
-    for (int n = 0; n < 4; n++) got.pix[p][n] = top_->o_pix[p][n];
-  }
-  got.pv = top_->o_pv;
-  got.premult = top_->o_premult;
-  got.sol = top_->o_sol;
-  got.eol = top_->o_eol;
-  got.eof = top_->o_eof;
+  const Beat got = output_beat();
   const bool out_valid = top_->o_valid;
-
-  // A beat not taken holds, unless a start or reset came in between
-  if (hold_check_ && top_->i_rst_n && !start) {
-    bool same = out_valid && got.pv == held_.pv && got.premult == held_.premult && got.sol == held_.sol &&
-                got.eol == held_.eol && got.eof == held_.eof;
-    for (int p = 0; p < kPixels; p++) {
-      for (int n = 0; n < 4; n++) same = same && got.pix[p][n] == held_.pix[p][n];
-    }
-    if (!same) fail("output beat changed or dropped before it was taken");
-  }
-  hold_check_ = top_->i_rst_n && !start && out_valid && !top_->i_ready;
-  held_ = got;
-  if (!top_->i_rst_n && out_valid && reset_edges_ > 0) fail("output valid during reset");
+  check_output(got, start, false);
 
   // Check a taken output beat
   if (top_->i_rst_n && !start && out_valid && top_->i_ready) {
@@ -323,14 +276,7 @@ void Bench::cycle() {
     } else {
       const Expect &x = expected_.front();
       const Beat &e = x.out;
-      bool same = got.pv == e.pv && got.premult == e.premult && got.sol == e.sol && got.eol == e.eol &&
-                  got.eof == e.eof;
-      for (int p = 0; p < kPixels; p++) {
-        if ((e.pv >> p) & 1) {
-          for (int n = 0; n < 4; n++) same = same && got.pix[p][n] == e.pix[p][n];
-        }
-      }
-      if (!same) {
+      if (!matches(got, e)) {
         char text[600];
         std::snprintf(text, sizeof(text),
                       "enable %d range_en %d y_en %d y_range %d uv_en %d uv_range %d: input pv %u {%u %u %u %u} "
@@ -376,10 +322,7 @@ void Bench::cycle() {
     last_progress_ = cycle_;
   }
 
-  top_->i_clk = 1;
-  top_->eval();
-  cycle_++;
-  reset_edges_ = top_->i_rst_n ? 0 : reset_edges_ + 1;
+  clock_edge();
   if (start) {
     top_->i_start = 0;
     drive_junk_settings();
@@ -387,32 +330,19 @@ void Bench::cycle() {
 }
 
 void Bench::reset(int length) {
-  top_->i_rst_n = 0;
-  top_->i_start = 0;
   offering_ = false;
-  hold_check_ = false;
   streaming_ = false;
   to_send_.clear();
   expected_.clear();
-  for (int i = 0; i < length; i++) cycle();
-  top_->i_rst_n = 1;
+  hold_reset(length);
 }
 
 bool Bench::run() {
-  if (!dump_path_.empty()) {
-    dump_ = std::fopen(dump_path_.c_str(), "w");
-    if (!dump_) return fail("cannot open " + dump_path_);
-  }
+  if (!open_dump()) return false;
   top_->i_start = 0;
   top_->i_valid = 0;
   drive_junk_settings();
-
-  // Check assertions from the end of the first reset: the RAM wrappers' address
-  // checks see random state at the first edges
-  Verilated::assertOn(false);
-  reset(8);
-  Verilated::assertOn(true);
-  for (int i = 0; i < 2; i++) cycle();
+  first_reset(2);
 
   for (int seg = 0; seg < knobs_.segments && !failed_; seg++) {
     // Start with new settings, dropping whatever is in flight
@@ -521,49 +451,45 @@ bool Bench::run() {
   return true;
 }
 
+// Weights of the matrix kinds
+void set_kinds(Knobs &k, int random, int standard, int near_identity, int saturate) {
+  k.kinds[kMatrixRandom] = random;
+  k.kinds[kMatrixStandard] = standard;
+  k.kinds[kMatrixNearIdentity] = near_identity;
+  k.kinds[kMatrixSaturate] = saturate;
+}
+
 bool make_knobs(const std::string &test, Knobs &k) {
   if (test == "random") {
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "saturate") {
-    k.kinds[kMatrixRandom] = 1;
-    k.kinds[kMatrixStandard] = 0;
-    k.kinds[kMatrixNearIdentity] = 0;
-    k.kinds[kMatrixSaturate] = 4;
+    set_kinds(k, 1, 0, 0, 4);
     k.p_enable = 1.0;
     k.need_both_clamps = true;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "range") {
     k.p_enable = 1.0;
     k.p_range_en = 0.9;
     k.p_map = 0.8;
-    k.kinds[kMatrixRandom] = 0;
-    k.kinds[kMatrixSaturate] = 0;
+    set_kinds(k, 0, k.kinds[kMatrixStandard], k.kinds[kMatrixNearIdentity], 0);
   } else if (test == "bypass") {
     k.p_enable = 0.0;
-    k.p_valid = 0.7;
-    k.p_ready = 0.7;
+    tb_unit::set_handshake(k, 0.7, 0.7);
   } else if (test == "backpressure") {
-    k.p_valid = 0.4;
-    k.p_ready = 0.3;
+    tb_unit::set_handshake(k, 0.4, 0.3);
   } else if (test == "full_rate") {
     k.junk_settings = false;
     k.full_rate = true;
     k.beats_max = 400;
   } else if (test == "restart") {
     k.p_restart = 0.5;
-    k.p_valid = 0.8;
-    k.p_ready = 0.6;
+    tb_unit::set_handshake(k, 0.8, 0.6);
   } else if (test == "reset") {
     k.p_reset = 0.3;
-    k.p_valid = 0.8;
-    k.p_ready = 0.6;
+    tb_unit::set_handshake(k, 0.8, 0.6);
   } else if (test == "accuracy" || test == "accuracy_range") {
     // Standard matrices at full rate, with or without range mapping
-    k.kinds[kMatrixRandom] = 0;
-    k.kinds[kMatrixNearIdentity] = 0;
-    k.kinds[kMatrixSaturate] = 0;
+    set_kinds(k, 0, k.kinds[kMatrixStandard], 0, 0);
     k.p_enable = 1.0;
     k.p_range_en = test == "accuracy" ? 0.0 : 1.0;
     k.p_map = test == "accuracy" ? 0.0 : 0.8;
@@ -579,28 +505,10 @@ bool make_knobs(const std::string &test, Knobs &k) {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  std::string test, dump;
-  uint64_t seed = 1;
+  const tb_unit::Args args = tb_unit::parse_args(argc, argv);
   Knobs knobs;
-  for (int i = 1; i < argc; i++) {
-    if (!std::strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
-    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
-    if (!std::strncmp(argv[i], "+dump=", 6)) dump = argv[i] + 6;
-  }
-  if (!make_knobs(test, knobs)) {
-    std::printf("FAIL: unknown test '%s'\n", test.c_str());
-    return 2;
-  }
-  for (int i = 1; i < argc; i++) {
-    if (!std::strcmp(argv[i], "+verbose")) knobs.verbose = true;
-  }
-  std::printf("csc test %s, seed %llu\n", test.c_str(), (unsigned long long)seed);
-  bool ok;
-  {
-    Bench bench(seed, knobs, dump);
-    ok = bench.run();
-    tb_coverage::save(Verilated::threadContextp());
-  }
-  std::printf("%s: csc %s seed %llu\n", ok ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed);
-  return ok ? 0 : 1;
+  if (!tb_unit::test_knobs(args, make_knobs, knobs)) return 2;
+  std::printf("csc test %s, seed %llu\n", args.test.c_str(), (unsigned long long)args.seed);
+  return tb_unit::run_to_verdict("csc", args,
+                                 [&] { return std::make_unique<Bench>(args.seed, knobs, args.dump); });
 }

@@ -78,19 +78,10 @@ module tb_csc_top
       .o_beat     (out_beat)
   );
 
-  // Unpack the output beat
-  always_comb begin
-    for (int p = 0; p < PPC; p++) begin
-      o_pix[p][0] = out_beat.pix[p].a;
-      o_pix[p][1] = out_beat.pix[p].c0;
-      o_pix[p][2] = out_beat.pix[p].c1;
-      o_pix[p][3] = out_beat.pix[p].c2;
-    end
-    o_pv      = out_beat.pv;
-    o_premult = out_beat.premult;
-    o_sol     = out_beat.sol;
-    o_eol     = out_beat.eol;
-    o_eof     = out_beat.eof;
-  end
+  // Unpack the output beat to the pins of the same names
+  tb_beat_out u_out (
+      .i_beat(out_beat),
+      .*
+  );
 
 endmodule

@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Scaler accuracy against a double-precision model."""
 
-import argparse
 import sys
+from pathlib import Path
 
 import numpy as np
 
-LIMIT = 1.0
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
+from accuracy_verdict import dump_path, verdict  # noqa: E402
+
 PHASES = 64
 V_MAX = 65535 / 16
 
@@ -72,15 +74,13 @@ def scale(frame):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("dump", help="frames written by the scaler testbench with +dump")
-    args = parser.parse_args()
+    dump = dump_path(__doc__, "frames")
 
     worst = (-1.0, None)
     by_ratio = {}
     seen_phases = {}
     frames = 0
-    for index, frame in enumerate(read_frames(args.dump)):
+    for index, frame in enumerate(read_frames(dump)):
         frames += 1
 
         # Only normalized filters say anything about accuracy
@@ -122,11 +122,7 @@ def main():
     if missing:
         print(f"FAIL: not every phase reached for {', '.join(missing)}")
         return 1
-    if worst[0] > LIMIT:
-        print(f"FAIL: worst error {worst[0]:.4f} LSB is above {LIMIT} LSB")
-        return 1
-    print("PASS: scaler within 1 LSB at 12 bits")
-    return 0
+    return verdict(worst[0], "scaler")
 
 
 if __name__ == "__main__":

@@ -4,8 +4,6 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <memory>
 #include <random>
 #include <string>
@@ -13,8 +11,7 @@
 
 #include "Vtb_scale_top.h"
 #include "mdp_model.h"
-#include "../../tb/coverage/tb_coverage.h"
-#include "verilated.h"
+#include "../lib/tb_unit.h"
 
 namespace {
 
@@ -45,7 +42,7 @@ struct InBeat {
 struct OutBeat {
   uint16_t pix[kOutPixels][4];
   unsigned pv = 0;
-  bool sol = false, eol = false, eof = false;
+  bool premult = false, sol = false, eol = false, eof = false;
 };
 
 // One frame: settings, source, expected and seen output
@@ -85,22 +82,13 @@ struct Knobs {
   bool verbose = false;
 };
 
-class Bench {
+class Bench final : public tb_unit::UnitBench<Vtb_scale_top, OutBeat> {
  public:
   Bench(int copies, uint64_t seed, const Knobs &knobs, const std::string &dump)
-      : copies_(copies), rng_(seed), knobs_(knobs), top_(new Vtb_scale_top), dump_path_(dump) {}
-  ~Bench() {
-    if (dump_) std::fclose(dump_);
-    top_->final();
-  }
+      : UnitBench(seed, dump), copies_(copies), knobs_(knobs) {}
   bool run();
 
  private:
-  int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
-  int64_t rand64(int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng_); }
-  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
-  uint32_t rand_bits(int n) { return uint32_t(rng_()) & ((1u << n) - 1); }
-
   mdp::ScalerTable make_table(int kind, uint32_t hstep = 0x10000, uint32_t vstep = 0x10000);
   void make_image(mdp::Image &img, int kind);
   uint32_t random_step();
@@ -113,21 +101,15 @@ class Bench {
 
   void drive_idle_settings();
   void drive_settings(const Job &job);
-  void cycle();
-  void reset(int length);
+  void cycle() override;
+  void reset(int length) override;
+  void drive_coef_write(int copy, int phase, const mdp::ScalerTable &table);
   void write_table(int copy, const mdp::ScalerTable &table);
   bool run_job(Job &job, Job *next);
   void dump_job(const Job &job);
-  bool fail(const std::string &what);
 
   int copies_;
-  std::mt19937_64 rng_;
   Knobs knobs_;
-  std::unique_ptr<Vtb_scale_top> top_;
-  std::string dump_path_;
-  FILE *dump_ = nullptr;
-  uint64_t cycle_ = 0;
-  bool failed_ = false;
 
   // Coefficient copies as written
   mdp::ScalerTable table_[2];
@@ -140,10 +122,7 @@ class Bench {
   Job *job_ = nullptr;
   size_t in_at_ = 0, out_at_ = 0;
   bool offering_ = false;
-  bool hold_check_ = false;
-  OutBeat held_;
   uint64_t start_ = 0, last_progress_ = 0;
-  int reset_edges_ = 0;
 
   // Statistics
   int frames_done_ = 0, restarts_ = 0, restart_mid_in_ = 0, restart_mid_out_ = 0;
@@ -163,12 +142,6 @@ class Bench {
   Margin spare_in_{"frame ends after the last output row"};
   int widest_ = 0;
 };
-
-bool Bench::fail(const std::string &what) {
-  if (!failed_) std::printf("FAIL: cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
-  failed_ = true;
-  return false;
-}
 
 // Coefficient tables
 
@@ -614,30 +587,10 @@ void Bench::cycle() {
   top_->i_clk = 0;
   top_->eval();
 
-  // Output beat
+  // Output beat, never premultiplied
   const bool out_valid = top_->o_valid;
-  OutBeat got;
-  for (int p = 0; p < kOutPixels; p++) {
-    for (int n = 0; n < 4; n++) got.pix[p][n] = top_->o_pix[p][n];
-  }
-  got.pv = top_->o_pv;
-  got.sol = top_->o_sol;
-  got.eol = top_->o_eol;
-  got.eof = top_->o_eof;
-
-  // A beat not taken holds, unless a start or reset came in between
-  if (hold_check_ && top_->i_rst_n && !start) {
-    bool same = out_valid && got.pv == held_.pv && got.sol == held_.sol && got.eol == held_.eol &&
-                got.eof == held_.eof && top_->o_premult == 0;
-    for (int p = 0; p < kOutPixels; p++) {
-      for (int n = 0; n < 4; n++) same = same && got.pix[p][n] == held_.pix[p][n];
-    }
-    if (!same) fail("output beat changed or dropped before it was taken");
-  }
-  hold_check_ = top_->i_rst_n && !start && out_valid && !top_->i_ready;
-  held_ = got;
-
-  if (!top_->i_rst_n && out_valid && reset_edges_ > 0) fail("output valid during reset");
+  const OutBeat got = output_beat();
+  check_output(got, start, true);
 
   // Check a taken output beat
   if (running && out_valid && top_->i_ready) {
@@ -648,7 +601,6 @@ void Bench::cycle() {
       const OutBeat &e = job_->out[out_at_];
       const int row = int(out_at_ / ((job_->out_w + 1) / 2));
       const int col = int(out_at_ % ((job_->out_w + 1) / 2)) * 2;
-      bool same = got.pv == e.pv && got.sol == e.sol && got.eol == e.eol && got.eof == e.eof && !top_->o_premult;
       for (int p = 0; p < kOutPixels; p++) {
         if (!((e.pv >> p) & 1)) continue;
         mdp::Pixel &s = job_->seen.at(col + p, row);
@@ -656,16 +608,15 @@ void Bench::cycle() {
         s.c0 = got.pix[p][1];
         s.c1 = got.pix[p][2];
         s.c2 = got.pix[p][3];
-        for (int n = 0; n < 4; n++) same = same && got.pix[p][n] == e.pix[p][n];
       }
-      if (!same) {
+      if (!matches(got, e)) {
         char text[512];
         std::snprintf(text, sizeof(text),
                       "row %d column %d: expected pv %u sol %d eol %d eof %d {%u %u %u %u} {%u %u %u %u}, "
                       "seen pv %u sol %d eol %d eof %d premult %d {%u %u %u %u} {%u %u %u %u}",
                       row, col, e.pv, e.sol, e.eol, e.eof, e.pix[0][0], e.pix[0][1], e.pix[0][2], e.pix[0][3],
                       e.pix[1][0], e.pix[1][1], e.pix[1][2], e.pix[1][3], got.pv, got.sol, got.eol, got.eof,
-                      top_->o_premult, got.pix[0][0], got.pix[0][1], got.pix[0][2], got.pix[0][3],
+                      got.premult, got.pix[0][0], got.pix[0][1], got.pix[0][2], got.pix[0][3],
                       got.pix[1][0], got.pix[1][1], got.pix[1][2], got.pix[1][3]);
         fail(text);
       }
@@ -685,10 +636,7 @@ void Bench::cycle() {
     last_progress_ = cycle_;
   }
 
-  top_->i_clk = 1;
-  top_->eval();
-  cycle_++;
-  reset_edges_ = top_->i_rst_n ? 0 : reset_edges_ + 1;
+  clock_edge();
 
   // Settings are sampled in the start cycle only
   if (start) {
@@ -698,23 +646,23 @@ void Bench::cycle() {
 }
 
 void Bench::reset(int length) {
-  top_->i_rst_n = 0;
-  top_->i_start = 0;
   top_->i_coef_we = 0;
   offering_ = false;
-  hold_check_ = false;
-  for (int i = 0; i < length; i++) cycle();
-  top_->i_rst_n = 1;
+  hold_reset(length);
+}
+
+void Bench::drive_coef_write(int copy, int phase, const mdp::ScalerTable &table) {
+  top_->i_coef_we = 1;
+  top_->i_coef_bank = uint8_t(copy);
+  top_->i_coef_addr = uint8_t(phase);
+  for (int t = 0; t < mdp::kScaleVTaps; t++) top_->i_vcoef[t] = uint16_t(table.v[phase][t] & 0x3FF);
+  for (int t = 0; t < mdp::kScaleHTaps; t++) top_->i_hcoef[t] = uint16_t(table.h[phase][t] & 0x3FF);
 }
 
 // Write one copy, a phase per cycle
 void Bench::write_table(int copy, const mdp::ScalerTable &table) {
   for (int p = 0; p < mdp::kScalePhases; p++) {
-    top_->i_coef_we = 1;
-    top_->i_coef_bank = uint8_t(copy);
-    top_->i_coef_addr = uint8_t(p);
-    for (int t = 0; t < mdp::kScaleVTaps; t++) top_->i_vcoef[t] = uint16_t(table.v[p][t] & 0x3FF);
-    for (int t = 0; t < mdp::kScaleHTaps; t++) top_->i_hcoef[t] = uint16_t(table.h[p][t] & 0x3FF);
+    drive_coef_write(copy, p, table);
     cycle();
     if (rand_int(0, 7) == 0) {
       top_->i_coef_we = 0;
@@ -797,6 +745,15 @@ bool Bench::run_job(Job &job, Job *next) {
   const Cut restart_at = draw_cut(knobs_.p_restart);
   const Cut reset_at = draw_cut(knobs_.p_reset);
 
+  // Where a cut leaves the frame
+  auto mid_row_in = [&] { return in_at_ % size_t((job.src_w + kInPixels - 1) / kInPixels) != 0; };
+  auto mid_row_out = [&] { return out_at_ % size_t((job.out_w + 1) / 2) != 0; };
+  auto report_cut = [&](const char *what) {
+    if (!knobs_.verbose) return;
+    std::printf("%s at input beat %zu of %zu, output beat %zu of %zu\n", what, in_at_, job.beats.size(), out_at_,
+                job.out.size());
+  };
+
   // Rewrite the other copy while this frame runs, unless a restart cut the
   // last rewrite short
   const int other = 1 - job.copy;
@@ -813,26 +770,16 @@ bool Bench::run_job(Job &job, Job *next) {
 
     // Restart, on the same copy while the other one is incomplete
     if (restart_at.reached(cycle_, in_at_, out_at_) && (!pending_writes_.empty() || cycle_ >= last_write_ + 2) && !done) {
-      const size_t beats_in = (job.src_w + kInPixels - 1) / kInPixels;
-      const size_t beats_out = (job.out_w + 1) / 2;
       restarts_++;
-      restart_mid_in_ += in_at_ % beats_in != 0;
-      restart_mid_out_ += out_at_ % beats_out != 0;
-      if (knobs_.verbose) {
-        std::printf("restart at input beat %zu of %zu, output beat %zu of %zu\n", in_at_, job.beats.size(),
-                    out_at_, job.out.size());
-      }
+      restart_mid_in_ += mid_row_in();
+      restart_mid_out_ += mid_row_out();
+      report_cut("restart");
       return false;
     }
     if (reset_at.reached(cycle_, in_at_, out_at_) && !done) {
-      const size_t beats_in = (job.src_w + kInPixels - 1) / kInPixels;
-      const size_t beats_out = (job.out_w + 1) / 2;
       resets_++;
-      reset_mid_line_ += in_at_ % beats_in != 0 || out_at_ % beats_out != 0;
-      if (knobs_.verbose) {
-        std::printf("reset at input beat %zu of %zu, output beat %zu of %zu\n", in_at_, job.beats.size(),
-                    out_at_, job.out.size());
-      }
+      reset_mid_line_ += mid_row_in() || mid_row_out();
+      report_cut("reset");
       pending_writes_.clear();
       job_ = nullptr;
       reset(rand_int(1, 6));
@@ -840,12 +787,7 @@ bool Bench::run_job(Job &job, Job *next) {
     }
 
     if (!pending_writes_.empty() && !top_->i_start && chance(0.5)) {
-      const int p = pending_writes_.front().second;
-      top_->i_coef_we = 1;
-      top_->i_coef_bank = uint8_t(other);
-      top_->i_coef_addr = uint8_t(p);
-      for (int t = 0; t < mdp::kScaleVTaps; t++) top_->i_vcoef[t] = uint16_t(pending_table_.v[p][t] & 0x3FF);
-      for (int t = 0; t < mdp::kScaleHTaps; t++) top_->i_hcoef[t] = uint16_t(pending_table_.h[p][t] & 0x3FF);
+      drive_coef_write(other, pending_writes_.front().second, pending_table_);
       pending_writes_.erase(pending_writes_.begin());
       if (!done) copy_writes_in_frame_++;
       if (pending_writes_.empty()) {
@@ -888,10 +830,7 @@ bool Bench::run_job(Job &job, Job *next) {
 }
 
 bool Bench::run() {
-  if (!dump_path_.empty()) {
-    dump_ = std::fopen(dump_path_.c_str(), "w");
-    if (!dump_) return fail("cannot open " + dump_path_);
-  }
+  if (!open_dump()) return false;
 
   // Reset from random state, then fill the copies
   top_->i_rst_n = 0;
@@ -900,13 +839,7 @@ bool Bench::run() {
   top_->i_valid = 0;
   top_->i_ready = 0;
   drive_idle_settings();
-
-  // Check assertions from the end of the first reset: the RAM wrappers' address
-  // checks see random state at the first edges
-  Verilated::assertOn(false);
-  reset(8);
-  Verilated::assertOn(true);
-  for (int i = 0; i < 3; i++) cycle();
+  first_reset(3);
   for (int c = 0; c < copies_; c++) {
     table_kind_[c] = knobs_.accuracy ? kTableSinc : rand_int(0, kTableKinds - 1);
     write_table(c, make_table(table_kind_[c]));
@@ -985,7 +918,9 @@ bool Bench::run() {
 
   // The test must have reached what it is for
   if (frames_done_ == 0) return fail("no frame completed");
-  if (knobs_.throughput && first_row_.checked != uint64_t(frames_done_)) return fail("a frame went unchecked for throughput");
+  if (knobs_.throughput && first_row_.checked != uint64_t(frames_done_)) {
+    return fail("a frame went unchecked for throughput");
+  }
   if (over_promise > 0) return fail(std::to_string(over_promise) + " figures over the throughput promise");
   if (knobs_.p_restart > 0 && (restart_mid_in_ == 0 || restart_mid_out_ == 0)) return fail("no restart in the middle of a row");
   if (knobs_.p_reset > 0 && reset_mid_line_ == 0) return fail("no reset in the middle of a line");
@@ -996,8 +931,7 @@ bool Bench::run() {
 
 bool make_knobs(const std::string &test, Knobs &k) {
   if (test == "random") {
-    k.p_valid = 0.7;
-    k.p_ready = 0.7;
+    tb_unit::set_handshake(k, 0.7, 0.7);
   } else if (test == "full_rate") {
     k.throughput = true;
     k.junk_settings = false;
@@ -1007,43 +941,36 @@ bool make_knobs(const std::string &test, Knobs &k) {
   } else if (test == "wide") {
     k.frames = 12;
     k.p_wide = 0.7;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "wide_rate") {
     k.frames = 10;
     k.p_wide = 1.0;
     k.throughput = true;
   } else if (test == "edges") {
     k.edges = true;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "edges_rate") {
     k.edges = true;
     k.throughput = true;
   } else if (test == "restart") {
     k.p_restart = 0.5;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "reset") {
     k.p_reset = 0.3;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "copies") {
     k.swap_copies = true;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
     k.src_w_max = 96;
   } else if (test == "copies_restart") {
     k.swap_copies = true;
     k.p_restart = 0.4;
     k.p_reset = 0.05;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "accuracy" || test == "accuracy_any_filter") {
     k.accuracy = true;
     k.any_filter = test == "accuracy_any_filter";
-    k.p_valid = 0.9;
-    k.p_ready = 0.9;
+    tb_unit::set_handshake(k, 0.9, 0.9);
   } else {
     return false;
   }
@@ -1054,34 +981,15 @@ bool make_knobs(const std::string &test, Knobs &k) {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  std::string test, dump;
-  uint64_t seed = 1;
-  int copies = 1;
+  const tb_unit::Args args = tb_unit::parse_args(argc, argv);
   Knobs knobs;
-  for (int i = 1; i < argc; i++) {
-    if (!std::strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
-    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
-    if (!std::strncmp(argv[i], "+copies=", 8)) copies = std::atoi(argv[i] + 8);
-    if (!std::strncmp(argv[i], "+dump=", 6)) dump = argv[i] + 6;
-  }
-  if (!make_knobs(test, knobs)) {
-    std::printf("FAIL: unknown test '%s'\n", test.c_str());
+  if (!tb_unit::test_knobs(args, make_knobs, knobs)) return 2;
+  if (knobs.swap_copies && args.copies != 2) {
+    std::printf("FAIL: test %s needs the COPIES=2 build\n", args.test.c_str());
     return 2;
   }
-  for (int i = 1; i < argc; i++) {
-    if (!std::strcmp(argv[i], "+verbose")) knobs.verbose = true;
-  }
-  if (knobs.swap_copies && copies != 2) {
-    std::printf("FAIL: test %s needs the COPIES=2 build\n", test.c_str());
-    return 2;
-  }
-  std::printf("scale test %s, COPIES=%d, seed %llu\n", test.c_str(), copies, (unsigned long long)seed);
-  bool ok;
-  {
-    Bench bench(copies, seed, knobs, dump);
-    ok = bench.run();
-    tb_coverage::save(Verilated::threadContextp());
-  }
-  std::printf("%s: scale %s seed %llu\n", ok ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed);
-  return ok ? 0 : 1;
+  std::printf("scale test %s, COPIES=%d, seed %llu\n", args.test.c_str(), args.copies, (unsigned long long)args.seed);
+  return tb_unit::run_to_verdict("scale", args, [&] {
+    return std::make_unique<Bench>(args.copies, args.seed, knobs, args.dump);
+  });
 }
