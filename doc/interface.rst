@@ -1141,10 +1141,11 @@ cycle (G as in rule 7) and in write-back at two pixels per cycle.
 
 The figures below hold whenever the input offers a beat at that rate and the output is ready in every cycle.
 For a frame, W_in is the number of cycles in which one input row arrives (ceil(``src_w`` / 8) at one beat
-per cycle, ceil(``src_w`` / G) in a video layer), and W_out = ceil(w / 2) for output rows of w pixels (the
-visible window's width). Output row j has its newest tap on input row m_j = clamp(n + 2, 0, ``src_h`` - 1) with n as above, and it needs
-R_j = m_j - m_(j-1) input rows that no earlier row has needed (m_(-1) = -1). Input rows after m_last, the
-newest tap row of the last output row, are still taken and dropped.
+per cycle, ceil(``src_w`` / G) in a video layer and ceil(``src_w`` / 2) in write-back), and W_out =
+ceil(w / 2) for output rows of w pixels (the visible window's width). Output row j has its newest tap on
+input row m_j = clamp(n + 2, 0, ``src_h`` - 1) with n as above, and it needs R_j = m_j - m_(j-1) input
+rows that no earlier row has needed (m_(-1) = -1). Input rows after m_last, the newest tap row of the last
+output row, are still taken and dropped.
 
 The first output row starts from one beat of input row m_0, the *starting beat*. The horizontal filter works
 on a window of three input beats, so the starting beat is the second beat after the one that holds the
