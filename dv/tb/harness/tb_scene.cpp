@@ -3,6 +3,7 @@
 #include "tb_scene.h"
 
 #include <algorithm>
+#include <cinttypes>
 #include <cmath>
 
 #include "mdp_regs.h"
@@ -41,6 +42,42 @@ RingSetup random_ring(Rng& rng, int first, int span, int min_size, int max_size)
   return ring;
 }
 
+void place_window(Rng& rng, LayerSetup& s, const OutputSetup& out, Placement placement, int inside_in_ten) {
+  Placement where = placement;
+  if (where == Placement::kAny) {
+    int pick = int(rng.range(0, 9));
+    where = pick < inside_in_ten ? Placement::kInside : pick < 9 ? Placement::kPartly : Placement::kOutside;
+  }
+  switch (where) {
+    case Placement::kInside:
+    case Placement::kAny:
+      s.win_x = int(rng.range(0, std::max(0, out.hact - s.win_w)));
+      s.win_y = int(rng.range(0, std::max(0, out.vact - s.win_h)));
+      break;
+    case Placement::kPartly:
+      s.win_x = int(rng.range(-s.win_w + 1, out.hact - 1));
+      s.win_y = int(rng.range(-s.win_h + 1, out.vact - 1));
+      break;
+    case Placement::kOutside:
+      if (rng.chance(0.5)) {
+        s.win_x = rng.chance(0.5) ? int(rng.range(-s.win_w - 64, -s.win_w)) : int(rng.range(out.hact, out.hact + 64));
+        s.win_y = int(rng.range(-s.win_h, out.vact));
+      } else {
+        s.win_x = int(rng.range(-s.win_w, out.hact));
+        s.win_y = rng.chance(0.5) ? int(rng.range(-s.win_h - 8, -s.win_h)) : int(rng.range(out.vact, out.vact + 8));
+      }
+      break;
+  }
+}
+
+// Alpha mode, premultiplication, global alpha and fill color
+void random_alpha(Rng& rng, LayerSetup& s, double premult_chance, double opaque_chance) {
+  s.alpha_mode = int(rng.range(0, 3));
+  s.premult = rng.chance(premult_chance);
+  s.global_alpha = rng.chance(opaque_chance) ? 0xFF : int(rng.range(0, 255));
+  s.fill_color = MDP_COLOR(rng.range(0, 1023), rng.range(0, 1023), rng.range(0, 1023));
+}
+
 RandomLayer random_graphics_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, RingSetup ring,
                                   Placement placement, int min_width) {
   Rng& rng = bench.rng;
@@ -72,39 +109,10 @@ RandomLayer random_graphics_layer(Bench& bench, int owner, int zorder, const Out
   fill_surface(bench, base, s.pitch0, surface_w * bpp, surface_h, bpp, palette);
 
   // Screen position
-  Placement where = placement;
-  if (where == Placement::kAny) {
-    int pick = int(rng.range(0, 9));
-    where = pick < 6 ? Placement::kInside : pick < 9 ? Placement::kPartly : Placement::kOutside;
-  }
-  int max_x = std::max(0, out.hact - s.win_w);
-  int max_y = std::max(0, out.vact - s.win_h);
-  switch (where) {
-    case Placement::kInside:
-    case Placement::kAny:
-      s.win_x = int(rng.range(0, max_x));
-      s.win_y = int(rng.range(0, max_y));
-      break;
-    case Placement::kPartly:
-      s.win_x = int(rng.range(-s.win_w + 1, out.hact - 1));
-      s.win_y = int(rng.range(-s.win_h + 1, out.vact - 1));
-      break;
-    case Placement::kOutside:
-      if (rng.chance(0.5)) {
-        s.win_x = rng.chance(0.5) ? int(rng.range(-s.win_w - 64, -s.win_w)) : int(rng.range(out.hact, out.hact + 64));
-        s.win_y = int(rng.range(-s.win_h, out.vact));
-      } else {
-        s.win_x = int(rng.range(-s.win_w, out.hact));
-        s.win_y = rng.chance(0.5) ? int(rng.range(-s.win_h - 8, -s.win_h)) : int(rng.range(out.vact, out.vact + 8));
-      }
-      break;
-  }
+  place_window(rng, s, out, placement, 6);
 
   // Alpha and keys
-  s.alpha_mode = int(rng.range(0, 3));
-  s.premult = rng.chance(0.3);
-  s.global_alpha = rng.chance(0.3) ? 0xFF : int(rng.range(0, 255));
-  s.fill_color = MDP_COLOR(rng.range(0, 1023), rng.range(0, 1023), rng.range(0, 1023));
+  random_alpha(rng, s, 0.3, 0.3);
   if (rng.chance(0.3)) {
     s.src_key_en = true;
     uint32_t row = uint32_t(rng.range(s.crop_y, s.crop_y + s.crop_h - 1));
@@ -441,31 +449,7 @@ RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const Output
   }
 
   // Screen position
-  Placement where = placement;
-  if (where == Placement::kAny) {
-    int pick = int(rng.range(0, 9));
-    where = pick < 5 ? Placement::kInside : pick < 9 ? Placement::kPartly : Placement::kOutside;
-  }
-  switch (where) {
-    case Placement::kInside:
-    case Placement::kAny:
-      s.win_x = int(rng.range(0, std::max(0, out.hact - s.win_w)));
-      s.win_y = int(rng.range(0, std::max(0, out.vact - s.win_h)));
-      break;
-    case Placement::kPartly:
-      s.win_x = int(rng.range(-s.win_w + 1, out.hact - 1));
-      s.win_y = int(rng.range(-s.win_h + 1, out.vact - 1));
-      break;
-    case Placement::kOutside:
-      if (rng.chance(0.5)) {
-        s.win_x = rng.chance(0.5) ? int(rng.range(-s.win_w - 64, -s.win_w)) : int(rng.range(out.hact, out.hact + 64));
-        s.win_y = int(rng.range(-s.win_h, out.vact));
-      } else {
-        s.win_x = int(rng.range(-s.win_w, out.hact));
-        s.win_y = rng.chance(0.5) ? int(rng.range(-s.win_h - 8, -s.win_h)) : int(rng.range(out.vact, out.vact + 8));
-      }
-      break;
-  }
+  place_window(rng, s, out, placement, 5);
 
   // Chroma, range mapping and matrix
   s.chroma_interp = rng.chance(0.5);
@@ -483,10 +467,7 @@ RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const Output
   }
 
   // Alpha and keys
-  s.alpha_mode = int(rng.range(0, 3));
-  s.premult = rng.chance(0.2);
-  s.global_alpha = rng.chance(0.4) ? 0xFF : int(rng.range(0, 255));
-  s.fill_color = MDP_COLOR(rng.range(0, 1023), rng.range(0, 1023), rng.range(0, 1023));
+  random_alpha(rng, s, 0.2, 0.4);
   if (rng.chance(0.15)) {
     s.dst_key_en = true;
     s.dst_key = MDP_KEY((out.bg_color >> 22) & 0xFF, (out.bg_color >> 12) & 0xFF, (out.bg_color >> 2) & 0xFF);
@@ -506,6 +487,78 @@ std::string describe_video(const LayerSetup& s) {
               s.csc_en ? " csc" : "", s.crop_x, s.crop_y, s.crop_w, s.crop_h, s.win_x, s.win_y, s.win_w, s.win_h,
               s.hstep, s.vstep, s.hphase, s.vphase, s.range_map, s.alpha_mode, s.premult ? " premult" : "",
               s.global_alpha, s.ring[0].base, s.ring[0].size, s.ring[1].base, s.ring[1].size);
+}
+
+// Steps of the video-layer tests
+
+OutputSetup test_output(const Bench& bench, int port, int hact, int htotal, int vact, int vtotal, uint32_t bg_color,
+                        uint32_t underflow_color) {
+  OutputSetup out = timing_small(hact, htotal, vact, vtotal, 4, bench.opt.core_period_ps,
+                                 bench.opt.port_period_ps[size_t(port)]);
+  out.bg_color = bg_color;
+  out.underflow_color = underflow_color;
+  return out;
+}
+
+void commit_output(Bench& bench, int port, bool first) {
+  if (first) {
+    bench.bring_up(MDP_GO_OUT(uint32_t(port)));
+    return;
+  }
+  bench.go(MDP_GO_OUT(uint32_t(port)));
+  bench.wait_go_done(port);
+}
+
+bool expect_committed(Bench& bench, int port, const std::string& failure) {
+  if (bench.last_outcome(port) == mdp::Model::Outcome::kCommitted) return true;
+  log().error("%s", failure.c_str());
+  return false;
+}
+
+uint32_t commit_for_verdict(Bench& bench, int port) {
+  commit_output(bench, port);
+  bench.run_cycles(200);
+  return bench.read(MDP_REJECT_CAUSE(uint32_t(port)));
+}
+
+LayerSetup noise_graphics_layer(Bench& bench, int owner, int fmt, int width, int height, RingSetup ring) {
+  uint32_t pitch = pitch_for(fmt, width);
+  uint32_t base = bench.alloc(pitch * uint32_t(height));
+  int bpp = mdp::format_bytes(fmt);
+  fill_surface(bench, base, pitch, width * bpp, height, bpp, 0);
+  return packed_layer(owner, fmt, base, width, height, 0, 0, ring);
+}
+
+void bring_up_both(Bench& bench, const OutputSetup& out0, const OutputSetup& out1,
+                   const std::vector<std::pair<int, LayerSetup>>& layers) {
+  write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
+  bench.program_output(0, out0);
+  bench.program_output(1, out1);
+  for (const auto& layer : layers) bench.program_layer(layer.first, layer.second);
+  bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+}
+
+void bring_up_v0(Bench& bench, const OutputSetup& out, const LayerSetup& v0) {
+  log().info("V0: %s", describe_video(v0).c_str());
+  write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
+  bench.program_output(0, out);
+  bench.program_layer(2, v0);
+  bench.bring_up(MDP_GO_OUT(0));
+}
+
+void expect_no_underflow(Bench& bench, const char* what) {
+  for (int port = 0; port < 2; ++port) {
+    uint32_t count = bench.read(MDP_UNDERFLOW_COUNT(port));
+    log().info("%s: port %d showed %" PRIu64 " underflow pixels, UNDERFLOW_COUNT%d %u, %" PRIu64 " frames compared",
+               what, port, bench.underflow_pixels(port), port, count, bench.frames_checked(port));
+    if (count != 0) log().error("UNDERFLOW_COUNT%d is %u, the target is 0", port, count);
+  }
+}
+
+int finish_without_underflow(Bench& bench, const std::string& test_name, const char* what) {
+  bench.check_status();
+  expect_no_underflow(bench, what);
+  return bench.finish(test_name);
 }
 
 void program_wb(Bench& bench, const WbSetup& s) {

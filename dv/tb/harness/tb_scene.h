@@ -26,6 +26,10 @@ struct RandomLayer {
   std::string text;
 };
 
+// Window position of a layer; with kAny the window lies inside in inside_in_ten
+// draws of ten, partly off screen in the next ones up to nine, else outside
+void place_window(Rng& rng, LayerSetup& setup, const OutputSetup& out, Placement placement, int inside_in_ten);
+
 // A graphics-layer program over a fresh surface
 RandomLayer random_graphics_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, RingSetup ring,
                                   Placement placement, int min_width = 4);
@@ -62,6 +66,33 @@ mdp::ScalerTable random_scaler(Rng& rng, std::string* name = nullptr);
 RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, int first, int span,
                                Placement placement, double scale_chance = 0.6);
 std::string describe_video(const LayerSetup& setup);
+
+// Steps of the video-layer tests
+
+// A progressive output of port's clock with four lines of lead, its
+// background and underflow colors
+OutputSetup test_output(const Bench& bench, int port, int hact, int htotal, int vact, int vtotal, uint32_t bg_color,
+                        uint32_t underflow_color = MDP_COLOR(1023, 0, 1023));
+// GO for an output and wait for its commit, or bring the outputs up with the
+// first program
+void commit_output(Bench& bench, int port, bool first = false);
+// Report a program that the model did not commit on an output
+bool expect_committed(Bench& bench, int port, const std::string& failure);
+// GO for an output, wait for the verdict, and read REJECT_CAUSE once the
+// checker has settled
+uint32_t commit_for_verdict(Bench& bench, int port);
+// A graphics layer at the screen origin over a fresh surface of random bytes
+LayerSetup noise_graphics_layer(Bench& bench, int owner, int fmt, int width, int height, RingSetup ring);
+// Both outputs with the given layers (index and program), V0 scaled through
+// the Lanczos table, brought up
+void bring_up_both(Bench& bench, const OutputSetup& out0, const OutputSetup& out1,
+                   const std::vector<std::pair<int, LayerSetup>>& layers);
+// Output 0 with V0 alone, scaled through the Lanczos table, brought up
+void bring_up_v0(Bench& bench, const OutputSetup& out, const LayerSetup& v0);
+// Underflow counters of both ports against the target of zero
+void expect_no_underflow(Bench& bench, const char* what);
+// The status check, the underflow target and the verdict of a test
+int finish_without_underflow(Bench& bench, const std::string& test_name, const char* what);
 
 // A write-back program
 struct WbSetup {

@@ -81,16 +81,6 @@ void check_derived(Bench& bench, int layer, const LayerSetup& s, int hact, int v
   }
 }
 
-// Underflow counters against the target of zero
-void expect_no_underflow(Bench& bench, const char* what) {
-  for (int port = 0; port < 2; ++port) {
-    uint32_t count = bench.read(MDP_UNDERFLOW_COUNT(port));
-    log().info("%s: port %d showed %" PRIu64 " underflow pixels, UNDERFLOW_COUNT%d %u, %" PRIu64 " frames compared",
-               what, port, bench.underflow_pixels(port), port, count, bench.frames_checked(port));
-    if (count != 0) log().error("UNDERFLOW_COUNT%d is %u, the target is 0", port, count);
-  }
-}
-
 }  // namespace
 
 // Use case 1 with the video layers: port 0 at 3840 wide with two full-width
@@ -114,12 +104,8 @@ TOP_TEST(uc1_video) {
   out1.dither = MDP_DITHER_8;
 
   // Two full-width graphics layers on port 0
-  uint32_t base0 = bench.alloc(pitch_for(MDP_FMT_ARGB8888, 3840) * uint32_t(vact));
-  uint32_t base1 = bench.alloc(pitch_for(MDP_FMT_ARGB8888, 3840) * uint32_t(vact));
-  fill_surface(bench, base0, pitch_for(MDP_FMT_ARGB8888, 3840), 3840 * 4, vact, 4, 0);
-  fill_surface(bench, base1, pitch_for(MDP_FMT_ARGB8888, 3840), 3840 * 4, vact, 4, 0);
-  LayerSetup g0 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, base0, 3840, vact, 0, 0, ring_of(0, 12));
-  LayerSetup g1 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, base1, 3840, vact, 0, 0, ring_of(12, 12));
+  LayerSetup g0 = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 3840, vact, ring_of(0, 12));
+  LayerSetup g1 = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 3840, vact, ring_of(12, 12));
   g1.zorder = 1;
   g1.alpha_mode = MDP_ALPHA_PIXEL;
 
@@ -183,11 +169,7 @@ TOP_TEST(dr7_downscale_half) {
   v0.chroma_interp = true;
   v0.csc_en = true;
   v0.csc = csc_bt709_limited(8);
-  log().info("V0: %s", describe_video(v0).c_str());
-  write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
-  bench.program_output(0, out);
-  bench.program_layer(2, v0);
-  bench.bring_up(MDP_GO_OUT(0));
+  bring_up_v0(bench, out, v0);
   check_derived(bench, 2, v0, out.hact, out.vact);
   log().info("line budget %d cycles, V0 needs %" PRId64, out.line_budget,
              bench.model().check(0).line_work[2]);
@@ -205,13 +187,10 @@ TOP_TEST(dr7_downscale_half) {
   wide.chroma_interp = false;
   log().info("V0: %s", describe_video(wide).c_str());
   bench.program_layer(2, wide);
-  bench.go(MDP_GO_OUT(0));
-  bench.wait_go_done(0);
+  commit_output(bench, 0);
   check_derived(bench, 2, wide, out.hact, out.vact);
   bench.run_frames(0, int(args.get("frames", 3)));
-  bench.check_status();
-  expect_no_underflow(bench, "DR-7");
-  return bench.finish(args.name);
+  return finish_without_underflow(bench, args.name, "DR-7");
 }
 
 // DR-18: a 3840-wide surface downscaled by 1/4 needs 1,920 cycles per output
@@ -230,11 +209,7 @@ TOP_TEST(dr18_quarter_budget) {
                               ring_of(24, 12));
   v0.csc_en = true;
   v0.csc = csc_bt709_limited(8);
-  log().info("V0: %s", describe_video(v0).c_str());
-  write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
-  bench.program_output(0, out);
-  bench.program_layer(2, v0);
-  bench.bring_up(MDP_GO_OUT(0));
+  bring_up_v0(bench, out, v0);
   mdp::Verdict verdict = bench.model().check(0);
   log().info("line budget %d cycles, V0 needs %" PRId64 " (src_w %" PRId64 ")", out.line_budget, verdict.line_work[2],
              bench.model().active_layer(2).src_w);
@@ -256,10 +231,7 @@ TOP_TEST(dr18_quarter_budget) {
     tight.hact = c.hact;
     tight.line_budget = 1919;
     bench.program_output(0, tight);
-    bench.go(MDP_GO_OUT(0));
-    bench.wait_go_done(0);
-    bench.run_cycles(200);
-    uint32_t cause = bench.read(MDP_REJECT_CAUSE(0));
+    uint32_t cause = commit_for_verdict(bench, 0);
     uint32_t want = c.rules | (1u << (MDP_REJECT_LAYERS_SHIFT + 2));
     log().info("LINE_BUDGET 1,919 at %s: %s, REJECT_CAUSE0 0x%05x", c.what,
                bench.last_outcome(0) == mdp::Model::Outcome::kRejected ? "rejected" : "taken", cause);
@@ -271,9 +243,7 @@ TOP_TEST(dr18_quarter_budget) {
     bench.run_frames(0, 2);
   }
   bench.program_output(0, out);
-  bench.check_status();
-  expect_no_underflow(bench, "DR-18");
-  return bench.finish(args.name);
+  return finish_without_underflow(bench, args.name, "DR-18");
 }
 
 // DR-8: NV12 or NV21 with odd crop origins, widths and heights, replicated
@@ -281,12 +251,9 @@ TOP_TEST(dr18_quarter_budget) {
 // the second half scaled
 TOP_TEST(dr8_odd) {
   Bench bench(args.options());
-  const BenchOptions& opt = bench.opt;
   Rng& rng = bench.rng;
   int fmt = int(args.get("fmt", MDP_FMT_NV12));
-  OutputSetup out = timing_small(320, 480, 12, 20, 4, opt.core_period_ps, opt.port_period_ps[0]);
-  out.bg_color = MDP_COLOR(512, 512, 512);
-  out.underflow_color = MDP_COLOR(1023, 0, 1023);
+  OutputSetup out = test_output(bench, 0, 320, 480, 12, 20, MDP_COLOR(512, 512, 512));
   write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
   write_scaler(bench, MDP_SCALER_V1, scaler_linear());
   bench.program_output(0, out);
@@ -317,28 +284,18 @@ TOP_TEST(dr8_odd) {
                  describe_video(v).c_str());
       bench.program_layer(layer, v);
     }
-    if (round == 0) {
-      bench.bring_up(MDP_GO_OUT(0));
-    } else {
-      bench.go(MDP_GO_OUT(0));
-      bench.wait_go_done(0);
-    }
-    if (bench.last_outcome(0) != mdp::Model::Outcome::kCommitted) log().error("round %d: program not taken", round);
+    commit_output(bench, 0, round == 0);
+    expect_committed(bench, 0, strf("round %d: program not taken", round));
     bench.run_frames(0, 2);
   }
-  bench.check_status();
-  expect_no_underflow(bench, "DR-8");
-  return bench.finish(args.name);
+  return finish_without_underflow(bench, args.name, "DR-8");
 }
 
 // A scaled layer ending exactly at the right and bottom edges, then across
 // each edge, with the derived source rectangle and phases checked
 TOP_TEST(video_corner_edges) {
   Bench bench(args.options());
-  const BenchOptions& opt = bench.opt;
-  OutputSetup out = timing_small(320, 480, 16, 24, 4, opt.core_period_ps, opt.port_period_ps[0]);
-  out.bg_color = MDP_COLOR(300, 600, 900);
-  out.underflow_color = MDP_COLOR(1023, 0, 1023);
+  OutputSetup out = test_output(bench, 0, 320, 480, 16, 24, MDP_COLOR(300, 600, 900));
   VideoSurface nv12 = video_surface(bench, MDP_FMT_NV12, 200, 16, Pattern::kNoise);
   VideoSurface p010 = video_surface(bench, MDP_FMT_P010, 120, 12, Pattern::kSmooth);
   write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
@@ -377,20 +334,13 @@ TOP_TEST(video_corner_edges) {
     log().info("%s: V1 %s", place.name, describe_video(v1).c_str());
     bench.program_layer(2, v0);
     bench.program_layer(3, v1);
-    if (round == 0) {
-      bench.bring_up(MDP_GO_OUT(0));
-    } else {
-      bench.go(MDP_GO_OUT(0));
-      bench.wait_go_done(0);
-    }
+    commit_output(bench, 0, round == 0);
     check_derived(bench, 2, v0, out.hact, out.vact);
     check_derived(bench, 3, v1, out.hact, out.vact);
     bench.run_frames(0, 2);
     ++round;
   }
-  bench.check_status();
-  expect_no_underflow(bench, "edges");
-  return bench.finish(args.name);
+  return finish_without_underflow(bench, args.name, "edges");
 }
 
 // A scaled layer on an interlaced output whose fields have an odd total:
@@ -438,18 +388,11 @@ TOP_TEST(video_corner_interlaced) {
     log().info("round %d V1: %s", round, describe_video(v1).c_str());
     bench.program_layer(2, v0);
     bench.program_layer(3, v1);
-    if (round == 0) {
-      bench.bring_up(MDP_GO_OUT(0));
-    } else {
-      bench.go(MDP_GO_OUT(0));
-      bench.wait_go_done(0);
-    }
+    commit_output(bench, 0, round == 0);
     bench.run_frames(0, int(args.get("fields", 4)));
     ++round;
   }
-  bench.check_status();
-  expect_no_underflow(bench, "interlaced");
-  return bench.finish(args.name);
+  return finish_without_underflow(bench, args.name, "interlaced");
 }
 
 // Read errors on the luma and chroma planes of the video layers, on random
@@ -461,19 +404,11 @@ TOP_TEST(video_bus_errors) {
   Rng& rng = bench.rng;
   bench.axi.cfg.latency_min_ns = 100.0;
   bench.axi.cfg.latency_max_ns = 600.0;
-  OutputSetup out0 = timing_small(320, 480, 10, 18, 4, opt.core_period_ps, opt.port_period_ps[0]);
-  OutputSetup out1 = timing_small(160, 240, 6, 12, 4, opt.core_period_ps, opt.port_period_ps[1]);
-  out0.bg_color = MDP_COLOR(200, 400, 600);
-  out0.underflow_color = MDP_COLOR(1023, 0, 1023);
-  out1.bg_color = MDP_COLOR(600, 400, 200);
-  out1.underflow_color = MDP_COLOR(0, 1023, 0);
-  uint32_t g0_base = bench.alloc(pitch_for(MDP_FMT_ARGB8888, 320) * 10);
-  fill_surface(bench, g0_base, pitch_for(MDP_FMT_ARGB8888, 320), 320 * 4, 10, 4, 0);
-  uint32_t g1_base = bench.alloc(pitch_for(MDP_FMT_RGB565, 160) * 6);
-  fill_surface(bench, g1_base, pitch_for(MDP_FMT_RGB565, 160), 160 * 2, 6, 2, 0);
-  LayerSetup g0 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, g0_base, 320, 10, 0, 0, ring_of(0, 2));
+  OutputSetup out0 = test_output(bench, 0, 320, 480, 10, 18, MDP_COLOR(200, 400, 600));
+  OutputSetup out1 = test_output(bench, 1, 160, 240, 6, 12, MDP_COLOR(600, 400, 200), MDP_COLOR(0, 1023, 0));
+  LayerSetup g0 = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 320, 10, ring_of(0, 2));
   g0.alpha_mode = MDP_ALPHA_PIXEL;
-  LayerSetup g1 = packed_layer(MDP_OWNER_OUT1, MDP_FMT_RGB565, g1_base, 160, 6, 0, 0, ring_of(2, 2));
+  LayerSetup g1 = noise_graphics_layer(bench, MDP_OWNER_OUT1, MDP_FMT_RGB565, 160, 6, ring_of(2, 2));
 
   // Small rings keep reads going through the active lines
   VideoSurface nv12 = video_surface(bench, MDP_FMT_NV12, 240, 16, Pattern::kNoise);
@@ -489,14 +424,7 @@ TOP_TEST(video_bus_errors) {
   v1.csc_en = true;
   v1.csc = csc_bt709_limited(10);
   v1.fill_color = MDP_COLOR(3, 1020, 7);
-  write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
-  bench.program_output(0, out0);
-  bench.program_output(1, out1);
-  bench.program_layer(0, g0);
-  bench.program_layer(1, g1);
-  bench.program_layer(2, v0);
-  bench.program_layer(3, v1);
-  bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+  bring_up_both(bench, out0, out1, {{0, g0}, {1, g1}, {2, v0}, {3, v1}});
   bench.run_frames(0, 1);
 
   // A certain hit leaves the window's last pixel filled
@@ -561,9 +489,7 @@ TOP_TEST(video_realloc) {
   OutputSetup out1 = timing_small(320, 400, 6, 12, 4, opt.core_period_ps, opt.port_period_ps[1]);
   out0.underflow_color = MDP_COLOR(1023, 0, 1023);
   out1.underflow_color = MDP_COLOR(0, 1023, 0);
-  uint32_t g1_base = bench.alloc(pitch_for(MDP_FMT_ARGB8888, 320) * 6);
-  fill_surface(bench, g1_base, pitch_for(MDP_FMT_ARGB8888, 320), 320 * 4, 6, 4, 0);
-  LayerSetup g1 = packed_layer(MDP_OWNER_OUT1, MDP_FMT_ARGB8888, g1_base, 320, 6, 0, 0, ring_of(16, 4));
+  LayerSetup g1 = noise_graphics_layer(bench, MDP_OWNER_OUT1, MDP_FMT_ARGB8888, 320, 6, ring_of(16, 4));
   // V0's rings hold less than its frame, so it reads through the frame
   VideoSurface nv12 = video_surface(bench, MDP_FMT_NV12, 256, 32, Pattern::kNoise);
   VideoSurface uyvy = video_surface(bench, MDP_FMT_UYVY, 200, 6, Pattern::kNoise);
@@ -573,13 +499,7 @@ TOP_TEST(video_realloc) {
   v0.chroma_interp = true;
   LayerSetup v1 = video_layer(MDP_OWNER_OUT1, uyvy, 0, 0, 200, 6, 60, 0, 200, 6, ring_of(24, 4));
   v1.zorder = 1;
-  write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
-  bench.program_output(0, out0);
-  bench.program_output(1, out1);
-  bench.program_layer(1, g1);
-  bench.program_layer(2, v0);
-  bench.program_layer(3, v1);
-  bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+  bring_up_both(bench, out0, out1, {{1, g1}, {2, v0}, {3, v1}});
   bench.run_frames(1, 1);
 
   auto receiving_frames = [&](int port, const char* what) {
@@ -645,8 +565,7 @@ TOP_TEST(video_realloc) {
     LayerSetup moved = v0;
     moved.ring[1] = ring_of(16, 4);
     bench.program_layer(2, moved);
-    bench.go(MDP_GO_OUT(0));
-    bench.wait_go_done(0);
+    commit_output(bench, 0);
     receiving_frames(0, "V0 chroma in G1's ring");
 
     // V0 falls behind and is released; G1 takes V0's luma ring and V1 its
@@ -663,8 +582,7 @@ TOP_TEST(video_realloc) {
     v1_moved.ring[0] = ring_of(16, 4);
     bench.program_layer(1, g1_moved);
     bench.program_layer(3, v1_moved);
-    bench.go(MDP_GO_OUT(1));
-    bench.wait_go_done(1);
+    commit_output(bench, 1);
     receiving_frames(1, "G1 in V0's luma ring, V1 in G1's old ring");
     log().info("round %d: %" PRIu64 " faults of the released layers", round, bench.faults_injected() - faults);
     if (bench.faults_injected() - faults < 2) log().error("round %d: fewer than two faults on the released layers", round);
@@ -672,14 +590,11 @@ TOP_TEST(video_realloc) {
     // Back to the first rings
     bench.program_layer(1, off);
     bench.program_layer(3, v1);
-    bench.go(MDP_GO_OUT(1));
-    bench.wait_go_done(1);
+    commit_output(bench, 1);
     bench.program_layer(1, g1);
-    bench.go(MDP_GO_OUT(1));
-    bench.wait_go_done(1);
+    commit_output(bench, 1);
     bench.program_layer(2, v0);
-    bench.go(MDP_GO_OUT(0));
-    bench.wait_go_done(0);
+    commit_output(bench, 0);
     bench.run_frames(0, 2);
     bench.run_frames(1, 1);
   }
@@ -691,10 +606,7 @@ TOP_TEST(video_realloc) {
 // REJECT_CAUSE, and the running video layers stay bit-exact
 TOP_TEST(video_reject) {
   Bench bench(args.options());
-  const BenchOptions& opt = bench.opt;
-  OutputSetup out = timing_small(320, 480, 10, 18, 4, opt.core_period_ps, opt.port_period_ps[0]);
-  out.bg_color = MDP_COLOR(100, 300, 500);
-  out.underflow_color = MDP_COLOR(1023, 0, 1023);
+  OutputSetup out = test_output(bench, 0, 320, 480, 10, 18, MDP_COLOR(100, 300, 500));
   VideoSurface nv21 = video_surface(bench, MDP_FMT_NV21, 200, 12, Pattern::kNoise);
   VideoSurface uyvy = video_surface(bench, MDP_FMT_UYVY, 100, 10, Pattern::kNoise);
   LayerSetup v0 = video_layer(MDP_OWNER_OUT0, nv21, 5, 1, 190, 10, 2, 0, 190, 10, ring_of(24, 2), ring_of(26, 6));
@@ -742,10 +654,7 @@ TOP_TEST(video_reject) {
     LayerSetup bad = v0;
     c.change(bad);
     bench.program_layer(2, bad);
-    bench.go(MDP_GO_OUT(0));
-    bench.wait_go_done(0);
-    bench.run_cycles(200);
-    uint32_t cause = bench.read(MDP_REJECT_CAUSE(0));
+    uint32_t cause = commit_for_verdict(bench, 0);
     log().info("%s: %s, REJECT_CAUSE0 0x%05x, the model 0x%05x", c.what,
                bench.last_outcome(0) == mdp::Model::Outcome::kRejected ? "rejected" : "taken", cause,
                bench.model().apb_read(MDP_REJECT_CAUSE(0)).data);

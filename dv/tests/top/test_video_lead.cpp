@@ -70,12 +70,8 @@ TOP_TEST(video_commit_lead) {
   log().info("V0: %s", describe_video(v0).c_str());
   write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
   bench.program_layer(2, v0);
-  bench.go(MDP_GO_OUT(0));
-  bench.wait_go_done(0);
-  if (bench.last_outcome(0) != mdp::Model::Outcome::kCommitted) {
-    log().error("the program with the scaled V0 was not taken");
-    return bench.finish(args.name);
-  }
+  commit_output(bench, 0);
+  if (!expect_committed(bench, 0, "the program with the scaled V0 was not taken")) return bench.finish(args.name);
   log().info("line budget %d cycles, V0 needs %" PRId64 " per line", out.line_budget,
              bench.model().check(0).line_work[2]);
 

@@ -88,14 +88,9 @@ TOP_TEST(uc3_capture) {
     v0.csc = csc_bt709_limited(format.fmt == MDP_FMT_P010 ? 10 : 8);
     log().info("%s: %s", format.name, describe_video(v0).c_str());
     bench.program_layer(2, v0);
-    if (first) {
-      bench.bring_up(MDP_GO_OUT(0));
-      first = false;
-    } else {
-      bench.go(MDP_GO_OUT(0));
-      bench.wait_go_done(0);
-    }
-    if (bench.last_outcome(0) != mdp::Model::Outcome::kCommitted) log().error("%s: program not taken", format.name);
+    commit_output(bench, 0, first);
+    first = false;
+    expect_committed(bench, 0, strf("%s: program not taken", format.name));
     bench.run_frames(0, 1);
     have_frame = false;
     uint64_t bad = bench.frames_bad(0);
