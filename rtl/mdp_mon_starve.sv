@@ -31,21 +31,36 @@ module mdp_mon_starve
   };
   localparam logic [NUM_PLANES-1:0] PLANE_CHROMA = 6'b101000;
 
-  logic [NUM_PLANES-1:0]              restart;
-  logic [NUM_PLANES-1:0][TAKEN_W-1:0] pushed;
-  logic [NUM_PLANES-1:0][TAKEN_W-1:0] prefill;
-  logic [NUM_PLANES-1:0][TAKEN_W-1:0] taken_r;
-  logic [NUM_PLANES-1:0]              fed_r;
-  logic [NUM_PLANES-1:0]              starved;
-  logic [NUM_LAYERS-1:0]              layer_starved_r;
+  logic [NUM_PLANES-1:0]                    restart;
+  logic [NUM_PLANES-1:0][PBUF_THRESH_W-1:0] low_r;
+  logic [NUM_PLANES-1:0][      TAKEN_W-1:0] pushed;
+  logic [NUM_PLANES-1:0][      TAKEN_W-1:0] prefill;
+  logic [NUM_PLANES-1:0][      TAKEN_W-1:0] taken_r;
+  logic [NUM_PLANES-1:0]                    fed_r;
+  logic [NUM_PLANES-1:0]                    starved;
+  logic [NUM_LAYERS-1:0]                    layer_starved_r;
 
   // Count the words pushed to each plane's consumer since its layer's start or hit
   always_comb begin
     for (int p = 0; p < NUM_PLANES; p++) begin
       restart[p] = i_layer_start[PLANE_LAYER[p]] || i_layer_hit[PLANE_LAYER[p]];
-      pushed[p] = i_pb_valid[p] ? TAKEN_W'($countones(i_pb_wvalid)) : '0;
-      prefill[p] = TAKEN_W'(i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].low) *
-          TAKEN_W'(THRESH_WORDS);
+      pushed[p]  = i_pb_valid[p] ? TAKEN_W'($countones(i_pb_wvalid)) : '0;
+      prefill[p] = TAKEN_W'(low_r[p]) * TAKEN_W'(THRESH_WORDS);
+    end
+  end
+
+  // Take LOW at the layer's start with the rest of its frame settings
+  // A commit that changes only the thresholds starts no frame, so the running
+  // frame keeps the LOW of its start, as its ring does.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        if (i_layer_start[PLANE_LAYER[p]]) begin
+          low_r[p] <= i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].low;
+        end
+      end
     end
   end
 

@@ -284,6 +284,19 @@ class Bench {
   uint64_t lost_sent = 0;
   uint64_t starved_pulses = 0, urgent_cycles = 0, owed_since = 0;
   uint64_t urgent_first = 0, normal_first = 0;
+
+  // Prefill of each plane by the starvation rule: from the layer's start or
+  // hit until the plane has taken LOW x 512 bytes and a beat, with the LOW of
+  // the start. The monitor sees the count a cycle late and answers a cycle
+  // after that, so its flag follows the taken words by two cycles.
+  int ring_low[NUM_LAYERS][2] = {};
+  int prefill_low[NUM_PLANES] = {};
+  uint64_t prefill_taken[NUM_PLANES] = {};
+  bool prefill_done[NUM_PLANES] = {};
+  unsigned expect_layer_starved = 0;
+  uint64_t layer_starve_events[NUM_LAYERS] = {};
+  uint64_t prefill_quiet = 0;
+  unsigned prev_layer_starved = 0;
   int disabled_layer = -1;
   uint64_t trace_from = ~0ULL;
 
@@ -385,14 +398,20 @@ class Bench {
     int arqos = top_->o_arqos;
     bool urgent = top_->o_urgent;
     unsigned starved = top_->o_starved;
+    unsigned layer_starved = top_->o_layer_starved;
+    int low_in_cycle[NUM_LAYERS][2];
+    std::memcpy(low_in_cycle, ring_low, sizeof(ring_low));
     stage_count = -1;
     top_->i_clk = 1;
     top_->eval();
     cycle_count++;
     if (!cfg_queue.empty()) {
       unsigned key = cfg_queue.front().first;
+      uint32_t value = cfg_queue.front().second;
       cfg_queue.pop_front();
       if ((key & 31) == 19) cfg[key >> 5] = written[key >> 5];
+      if ((key & 31) == 17 || (key & 31) == 19) ring_low[key >> 5][(key & 31) == 19] = int(value & 0xFF);
+      if (key == 31) std::memset(ring_low, 0, sizeof(ring_low));
     }
 
     if (reset_now) {
@@ -537,6 +556,7 @@ class Bench {
     if (owed) owed_since = cycle_count;
     CHECK(!urgent || cycle_count <= owed_since + 2, "o_urgent with no frame owed");
     if (urgent) urgent_cycles++;
+    check_prefill(starved, layer_starved, pb_valid, pb_wvalid, layer_hit, low_in_cycle);
 
     // Consumers read at their own pace
     for (int p = 0; p < NUM_PLANES; p++) {
@@ -580,6 +600,45 @@ class Bench {
       gen_begin_prev[l] = gen_begin[l];
     }
     if (!present.valid) next_beat();
+  }
+
+  // Starvation after the prefill, every cycle
+  void check_prefill(unsigned starved, unsigned layer_starved, unsigned pb_valid, unsigned pb_wvalid,
+                     unsigned layer_hit, const int low_in_cycle[NUM_LAYERS][2]) {
+    CHECK(layer_starved == expect_layer_starved, "layer starvation %x, expected %x", layer_starved,
+          expect_layer_starved);
+    for (int l = 0; l < NUM_LAYERS; l++) {
+      if ((layer_starved >> l & 1) && !(prev_layer_starved >> l & 1)) layer_starve_events[l]++;
+    }
+    prev_layer_starved = layer_starved;
+
+    // Flag the planes starved past their prefill
+    expect_layer_starved = 0;
+    for (int p = 0; p < NUM_PLANES; p++) {
+      if (!(starved >> p & 1)) continue;
+      if (prefill_done[p]) {
+        expect_layer_starved |= 1u << PLANE_LAYER[p];
+      } else {
+        prefill_quiet++;
+      }
+    }
+
+    // Count the words taken since the start or hit
+    for (int p = 0; p < NUM_PLANES; p++) {
+      int l = PLANE_LAYER[p];
+      if ((start_mask >> l & 1) || (layer_hit >> l & 1)) {
+        if (start_mask >> l & 1) prefill_low[p] = low_in_cycle[l][PLANE_CHROMA[p]];
+        prefill_taken[p] = 0;
+        prefill_done[p] = false;
+        continue;
+      }
+      bool reached = prefill_taken[p] != 0 && prefill_taken[p] >= uint64_t(prefill_low[p]) * 16;
+      if (!prefill_done[p]) {
+        unsigned words = (pb_valid >> p & 1) ? unsigned(__builtin_popcount(pb_wvalid)) : 0;
+        prefill_taken[p] += words;
+      }
+      prefill_done[p] = prefill_done[p] || reached;
+    }
   }
 
   // Address checks: the next burst of one of the layer's planes, in window
@@ -861,6 +920,13 @@ class Bench {
       c.active = false;
       c.level = 0;
     }
+    for (int p = 0; p < NUM_PLANES; p++) {
+      prefill_low[p] = 0;
+      prefill_taken[p] = 0;
+      prefill_done[p] = false;
+    }
+    expect_layer_starved = 0;
+    prev_layer_starved = 0;
     prev_arvalid = false;
     prev_ar_fire = false;
     expect_hit = 0;
@@ -1490,6 +1556,67 @@ int main(int argc, char** argv) {
       // Start in the first cycle after the reset
       run_frames(2, 200000);
     }
+  } else if (test == "starve_low_commit") {
+    // A commit that lowers LOW to 1 in the middle of a frame: the frame keeps
+    // the LOW of its start (16, more than the frame's 192 beats), so it never
+    // leaves its prefill and a read stall starves nothing, while the next
+    // frame starts with LOW 1 and the same stall starves it
+    tb.prm.latency_min = 20;
+    tb.prm.latency_max = 200;
+    uint64_t quiet_after = 0;
+    auto stall_reads = [&](size_t words) {
+      uint64_t until = cycle_count + 20000;
+      while (tb.cons[0].index < words && cycle_count < until) tb.step();
+      CHECK(tb.cons[0].index >= words && tb.cons[0].index < tb.cons[0].plan.beats.size(),
+            "%zu of %zu words taken before the read stall", tb.cons[0].index, tb.cons[0].plan.beats.size());
+      tb.prm.r_stall = 1.0;
+      tb.idle(400);
+      tb.prm.r_stall = 0.0;
+    };
+    for (int round = 0; round < 2 * scale && error_count == 0; round++) {
+      LayerCfg g0;
+      g0.owner = OUT0;
+      g0.vis = true;
+      g0.fmt = ARGB8888;
+      g0.crop_w = g0.src_w = 256;
+      g0.crop_h = g0.src_h = 6;
+      g0.pitch[0] = 1024;
+      g0.base[0] = 0x100000u + 0x2000u * uint32_t(round % 4);
+      g0.ring[0] = Ring{0, 4, 16, 16, 0};
+      tb.write_cfg(0, g0);
+      tb.apply_cfg();
+      uint64_t events = tb.layer_starve_events[0];
+      tb.start(0x1);
+
+      // Commit LOW 1 once the first words are taken, then stall past 16 words
+      uint64_t until = cycle_count + 20000;
+      while (tb.cons[0].index < 4 && cycle_count < until) tb.step();
+      tb.cfg_queue.push_back({17u, 1u | 16u << 8});
+      tb.apply_cfg();
+      tb.cfg[0].ring[0].low = 1;
+      tb.written[0].ring[0].low = 1;
+      uint64_t quiet = tb.prefill_quiet;
+      stall_reads(32);
+      tb.wait_frames(200000);
+      quiet_after += tb.prefill_quiet - quiet;
+      CHECK(tb.layer_starve_events[0] == events,
+            "round %d: %llu starvation events in a frame that keeps the LOW of its start", round,
+            (unsigned long long)(tb.layer_starve_events[0] - events));
+      frames++;
+
+      // The next frame takes LOW 1 at its start
+      tb.start(0x1);
+      stall_reads(32);
+      tb.wait_frames(200000);
+      frames++;
+      CHECK(tb.layer_starve_events[0] > events, "round %d: no starvation event with LOW 1", round);
+      std::printf("memory: round %d, %llu starvation events with LOW 1\n", round,
+                  (unsigned long long)(tb.layer_starve_events[0] - events));
+      tb.drain(20000);
+    }
+    CHECK(quiet_after > 0, "the ring never ran dry after the commit, so the rule was not exercised");
+    std::printf("memory: %llu cycles starved in the buffer inside a prefill after the commit\n",
+                (unsigned long long)quiet_after);
   } else if (test == "random") {
     tb.prm.latency_min = rng.range(1, 20);
     tb.prm.latency_max = tb.prm.latency_min + rng.range(0, 300);

@@ -8,5 +8,6 @@ rtl/mdp_pbuf_ring.sv
 rtl/mdp_pbuf_stage.sv
 rtl/mdp_pbuf_ram.sv
 rtl/mdp_pbuf.sv
+rtl/mdp_mon_starve.sv
 dv/unit/memory/tb_memory.sv
 dv/unit/memory/tb_stage_probe.sv

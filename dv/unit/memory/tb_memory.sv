@@ -38,6 +38,7 @@ module tb_memory
     output logic [NUM_LAYERS-1:0] o_layer_hit,
     output logic [NUM_LAYERS-1:0] o_bus_error,
     output logic [NUM_PLANES-1:0] o_starved,
+    output logic [NUM_LAYERS-1:0] o_layer_starved,
     output logic                  o_urgent,
 
     output logic [                 NUM_PLANES-1:0] o_pb_valid,
@@ -174,6 +175,18 @@ module tb_memory
   );
 
   assign o_pb_data = pb_data;
+
+  mdp_mon_starve u_starve (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_layer_cfg  (cfg_r),
+      .i_layer_start(i_layer_start),
+      .i_layer_hit  (o_layer_hit),
+      .i_pb_valid   (o_pb_valid),
+      .i_pb_wvalid  (o_pb_wvalid),
+      .i_starved    (o_starved),
+      .o_starved    (o_layer_starved)
+  );
 
   // Interface between the two units
   issue_fits_ring :
