@@ -54,14 +54,12 @@ module mdp_wb_ctrl
   } state_e;
 
   localparam logic [COORD_W-1:0] MAX_W = COORD_W'(WB_MAX_WIDTH);
-  localparam logic [SCALE_PHASE_W-1:0] LAST_PHASE = SCALE_PHASE_W'(SCALE_PHASES - 1);
 
   state_e                    state_r;
   state_e                    state_nxt;
   logic                      field_r;
   logic                      empty_r;
   logic                      latest_copy_r;
-  logic                      copy_run_r;
   wb_cfg_t                   cfg_r;
   logic                      copy_r;
   logic                      interlaced_r;
@@ -93,16 +91,13 @@ module mdp_wb_ctrl
   logic                      flush_nxt;
 
   // Follow the coefficient copies
-  // A copy writes its phases in order, so it runs from a write of any phase
-  // but the last until the last. This misses the cycles from the commit to
-  // the first write, which only i_copy_busy covers.
+  // i_copy_busy covers a copy from the cycle after its commit to its last
+  // write, so a frame is never accepted in the middle of one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       latest_copy_r <= 1'b0;
-      copy_run_r    <= 1'b0;
     end else if (i_scoef_wr.we) begin
       latest_copy_r <= i_scoef_wr.bank;
-      copy_run_r    <= i_scoef_wr.addr != LAST_PHASE;
     end
   end
 
@@ -157,8 +152,7 @@ module mdp_wb_ctrl
 
   // Decide the frame's next step
   // The field end seen in a cycle counts before a start in the same cycle.
-  assign accept = (state_r == S_IDLE) && start0 && i_cfg.enable && source_ok && !i_copy_busy &&
-      !copy_run_r;
+  assign accept = (state_r == S_IDLE) && start0 && i_cfg.enable && source_ok && !i_copy_busy;
   assign field_ends = (state_r == S_RUN) && i_src_eof;
   assign frame_ends = field_ends && !(interlaced_r && !field_r);
   assign resume = start1 && from_blend && !start0 &&
@@ -289,5 +283,8 @@ module mdp_wb_ctrl
   // The frame starts only from idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |-> state_r == S_RUN ||
       state_r == S_DRAIN);
+
+  // Every coefficient write lies within a copy
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scoef_wr.we |-> i_copy_busy);
 
 endmodule
