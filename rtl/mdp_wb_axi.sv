@@ -50,18 +50,23 @@ module mdp_wb_axi
   logic                        aw_done;
   logic                        w_done;
   logic                        b_done;
+  logic                        b_early;
+  logic                        w_last_done;
   logic                        awvalid_r;
   logic [  WB_WORD_ADDR_W-1:0] awaddr_r;
   logic [ WB_BEAT_INDEX_W-1:0] awlen_r;
   logic [       AXI_QOS_W-1:0] awqos_r;
   logic [WB_OUTSTANDING_W-1:0] outstanding_r;
+  logic [WB_OUTSTANDING_W-1:0] written_r;
+  logic [WB_OUTSTANDING_W-1:0] early_r;
   logic [                15:0] idle_r;
 
   // Present a complete burst
   // Every burst presented counts as outstanding, so the limit also holds
-  // for the one waiting on AWREADY.
+  // for the one waiting on AWREADY. Nothing is presented while a burst that
+  // was answered early still sends its data, which bounds the early count.
   assign load = i_burst_valid && i_issue_en && (!awvalid_r || i_awready) &&
-      (outstanding_r != MAX_WRITES);
+      (outstanding_r != MAX_WRITES) && (early_r == '0);
   assign o_burst_ready = load;
   assign aw_done = o_awvalid && i_awready;
 
@@ -119,19 +124,31 @@ module mdp_wb_axi
   // Count responses
   // The burst still waiting on AWREADY is in the count but not yet written,
   // so a response needs more than that one outstanding.
-  assign o_bready = i_rst_n;
-  assign b_done   = i_bvalid && o_bready && (outstanding_r > WB_OUTSTANDING_W'(awvalid_r));
-  assign o_error  = b_done && (i_bresp != AXI_RESP_OKAY);
+  assign o_bready    = i_rst_n;
+  assign b_done      = i_bvalid && o_bready && (outstanding_r > WB_OUTSTANDING_W'(awvalid_r));
+  assign w_last_done = w_done && o_wlast;
+
+  // Flag a response that no sent burst waits for
+  // It answers the oldest burst still sending, whose last beat then leaves
+  // nothing waiting. A response in the cycle of that last beat is early too.
+  assign b_early     = b_done && (written_r == '0);
+  assign o_error     = b_done && ((i_bresp != AXI_RESP_OKAY) || b_early);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
+      written_r     <= '0;
+      early_r       <= '0;
     end else begin
       outstanding_r <= outstanding_r + WB_OUTSTANDING_W'(load) - WB_OUTSTANDING_W'(b_done);
+      written_r <= written_r - WB_OUTSTANDING_W'(b_done && !b_early) +
+          WB_OUTSTANDING_W'(w_last_done && (early_r == '0) && !b_early);
+      early_r <= early_r + WB_OUTSTANDING_W'(b_early) -
+          WB_OUTSTANDING_W'(w_last_done && ((early_r != '0) || b_early));
     end
   end
 
-  assign o_idle = !awvalid_r && (outstanding_r == '0);
+  assign o_idle = !awvalid_r && (outstanding_r == '0) && (early_r == '0);
 
   // Protocol checks
 `ifndef SYNTHESIS
@@ -199,9 +216,11 @@ module mdp_wb_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wvalid |-> o_wlast == (w_beats_r + 1'b1 == burst_end_r[w_bursts_r[RING_W-1:0]]));
 
-  // A counted response only for a burst whose data has gone
-  // A response with no write outstanding is ignored, so it is not checked.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_count_r < w_bursts_r);
+  // A counted response is an error unless the data of the burst it answers
+  // has gone. A response with no write outstanding is ignored, so it is not
+  // checked.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_done |-> o_error == ((i_bresp != AXI_RESP_OKAY) || (b_count_r >= w_bursts_r)));
 
   // At most 64 writes from the AW handshake to the response, counting the
   // one presented
@@ -214,6 +233,15 @@ module mdp_wb_axi
 
   // A response counts only while a write is past its AW handshake
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_count_r < aw_bursts_r);
+
+  // Bursts answered early are still sending, and nothing waits behind them
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(written_r) + 32'(awvalid_r) <= 32'(outstanding_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (early_r != '0) |-> (written_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(outstanding_r) + 32'(early_r) <= WB_MAX_WRITES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(written_r) == w_bursts_r - b_count_r + 32'(early_r));
 
   // No W during the idle gap after a last beat
   logic [15:0] gap_r;

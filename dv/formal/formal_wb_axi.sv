@@ -6,61 +6,69 @@ module formal_wb_axi
 #(
     parameter bit STRAY_B = 1'b0
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic                      i_issue_en,
-    input logic      [         15:0] i_idle_cycles,
-    input logic      [AXI_QOS_W-1:0] i_qos,
-    input logic                      i_burst_valid,
-    input wb_burst_t                 i_burst,
-    input logic                      i_word_valid,
-    input wb_word_t                  i_word,
-    input logic                      i_awready,
-    input logic                      i_wready,
-    input logic      [ AXI_ID_W-1:0] i_bid,
-    input logic      [          1:0] i_bresp,
-    input logic                      i_bvalid
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_issue_en,
+    input logic      [                15:0] i_idle_cycles,
+    input logic      [       AXI_QOS_W-1:0] i_qos,
+    input logic                             i_burst_valid,
+    input wb_burst_t                        i_burst,
+    input logic                             i_word_valid,
+    input wb_word_t                         i_word,
+    input logic                             i_awready,
+    input logic                             i_wready,
+    input logic      [        AXI_ID_W-1:0] i_bid,
+    input logic      [                 1:0] i_bresp,
+    input logic                             i_bvalid,
+    // Counts of the master, connected by the script
+    input logic      [WB_OUTSTANDING_W-1:0] i_state_outstanding,
+    input logic      [WB_OUTSTANDING_W-1:0] i_state_written,
+    input logic      [WB_OUTSTANDING_W-1:0] i_state_early
 );
 
   localparam logic [WB_OUTSTANDING_W-1:0] MAX_WRITES = WB_OUTSTANDING_W'(WB_MAX_WRITES);
 
-  logic                             o_burst_ready;
-  logic                             o_release;
-  logic      [ WB_BEAT_INDEX_W-1:0] o_release_len;
-  logic                             o_word_ready;
-  logic      [        AXI_ID_W-1:0] o_awid;
-  logic      [      AXI_ADDR_W-1:0] o_awaddr;
-  logic      [       AXI_LEN_W-1:0] o_awlen;
-  logic      [                 2:0] o_awsize;
-  logic      [                 1:0] o_awburst;
-  logic                             o_awlock;
-  logic      [                 3:0] o_awcache;
-  logic      [                 2:0] o_awprot;
-  logic      [       AXI_QOS_W-1:0] o_awqos;
-  logic                             o_awvalid;
-  logic      [      AXI_DATA_W-1:0] o_wdata;
-  logic      [      AXI_STRB_W-1:0] o_wstrb;
-  logic                             o_wlast;
-  logic                             o_wvalid;
-  logic                             o_bready;
-  logic                             o_error;
-  logic                             o_idle;
+  logic                               o_burst_ready;
+  logic                               o_release;
+  logic        [ WB_BEAT_INDEX_W-1:0] o_release_len;
+  logic                               o_word_ready;
+  logic        [        AXI_ID_W-1:0] o_awid;
+  logic        [      AXI_ADDR_W-1:0] o_awaddr;
+  logic        [       AXI_LEN_W-1:0] o_awlen;
+  logic        [                 2:0] o_awsize;
+  logic        [                 1:0] o_awburst;
+  logic                               o_awlock;
+  logic        [                 3:0] o_awcache;
+  logic        [                 2:0] o_awprot;
+  logic        [       AXI_QOS_W-1:0] o_awqos;
+  logic                               o_awvalid;
+  logic        [      AXI_DATA_W-1:0] o_wdata;
+  logic        [      AXI_STRB_W-1:0] o_wstrb;
+  logic                               o_wlast;
+  logic                               o_wvalid;
+  logic                               o_bready;
+  logic                               o_error;
+  logic                               o_idle;
 
-  logic                             started_r = 1'b0;
-  logic                             aw_done;
-  logic                             w_done;
-  logic                             b_done;
-  logic      [WB_OUTSTANDING_W-1:0] writes_r;
-  logic                             aw_stall_r;
-  logic                             w_stall_r;
-  logic                             word_stall_r;
-  logic      [      AXI_ADDR_W-1:0] awaddr_r;
-  logic      [       AXI_LEN_W-1:0] awlen_r;
-  logic      [       AXI_QOS_W-1:0] awqos_r;
-  wb_word_t                         word_r;
-  logic                             taken_r;
-  wb_burst_t                        taken_burst_r;
-  logic      [                15:0] gap_r;
+  logic                               started_r = 1'b0;
+  logic                               aw_done;
+  logic                               w_done;
+  logic                               b_done;
+  logic        [WB_OUTSTANDING_W-1:0] writes_r;
+  logic        [  WB_OUTSTANDING_W:0] unsent_r;
+  logic signed [WB_OUTSTANDING_W+1:0] sent_r;
+  logic                               last_done;
+  logic                               early;
+  logic                               aw_stall_r;
+  logic                               w_stall_r;
+  logic                               word_stall_r;
+  logic        [      AXI_ADDR_W-1:0] awaddr_r;
+  logic        [       AXI_LEN_W-1:0] awlen_r;
+  logic        [       AXI_QOS_W-1:0] awqos_r;
+  wb_word_t                           word_r;
+  logic                               taken_r;
+  wb_burst_t                          taken_burst_r;
+  logic        [                15:0] gap_r;
 
   mdp_wb_axi u_axi (
       .i_clk        (i_clk),
@@ -123,16 +131,27 @@ module formal_wb_axi
     end
   end
 
-  // Respond only to outstanding writes unless stray responses are checked
+  // Present a last word only for a burst past its AW handshake
   always_comb begin
-    if (!STRAY_B && started_r) begin
-      assume (!i_bvalid || writes_r != '0);
+    if (started_r && i_rst_n && i_word_valid && i_word.last) begin
+      assume (unsent_r != '0);
     end
   end
 
-  assign aw_done = o_awvalid && i_awready;
-  assign w_done  = o_wvalid && i_wready;
-  assign b_done  = i_bvalid && o_bready && (writes_r != '0);
+  // Respond only to written bursts unless stray and early responses are checked
+  always_comb begin
+    if (!STRAY_B && started_r) begin
+      assume (!i_bvalid || (writes_r != '0 && sent_r > 0));
+    end
+  end
+
+  assign aw_done   = o_awvalid && i_awready;
+  assign w_done    = o_wvalid && i_wready;
+  assign last_done = w_done && o_wlast;
+  assign b_done    = i_bvalid && o_bready && (writes_r != '0);
+
+  // A response is early when no more last beats have gone than responses
+  assign early     = b_done && (sent_r <= 0);
 
   // Count writes from the AW handshake to the response
   always_ff @(posedge i_clk) begin
@@ -140,6 +159,17 @@ module formal_wb_axi
       writes_r <= '0;
     end else begin
       writes_r <= writes_r + WB_OUTSTANDING_W'(aw_done) - WB_OUTSTANDING_W'(b_done);
+    end
+  end
+
+  // Count bursts still to send their last beat, and last beats ahead of responses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unsent_r <= '0;
+      sent_r   <= '0;
+    end else begin
+      unsent_r <= unsent_r + (WB_OUTSTANDING_W + 1)'(aw_done) - (WB_OUTSTANDING_W + 1)'(last_done);
+      sent_r   <= sent_r + (WB_OUTSTANDING_W + 2)'(last_done) - (WB_OUTSTANDING_W + 2)'(b_done);
     end
   end
 
@@ -211,8 +241,37 @@ module formal_wb_axi
   assert property (@(posedge i_clk) !i_rst_n ||
       (o_wvalid == (i_word_valid && gap_r == '0) && o_word_ready == (i_wready && gap_r == '0)));
 
-  // Responses with nothing outstanding are ignored
+  // Responses with nothing outstanding are ignored, and an early one is an error
   error_counted :
-  assert property (@(posedge i_clk) !i_rst_n || o_error == (b_done && i_bresp != AXI_RESP_OKAY));
+  assert property (@(posedge i_clk) !i_rst_n ||
+      o_error == (b_done && (i_bresp != AXI_RESP_OKAY || early)));
+
+  // Idle exactly when every burst has sent its data and has its response
+  idle_exact :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      o_idle == (!o_awvalid && writes_r == '0 && unsent_r == '0));
+
+  // The master's counts against the bursts seen on the channels
+  inv_outstanding :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      i_state_outstanding == writes_r + WB_OUTSTANDING_W'(o_awvalid));
+
+  inv_written :
+  assert property (@(posedge i_clk) !i_rst_n || sent_r == $signed(
+      (WB_OUTSTANDING_W + 2)'(i_state_written)
+  ) - $signed(
+      (WB_OUTSTANDING_W + 2)'(i_state_early)
+  ));
+
+  inv_unsent :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      32'(unsent_r) + 32'(i_state_written) == 32'(writes_r) + 32'(i_state_early));
+
+  inv_early :
+  assert property (@(posedge i_clk) !i_rst_n || i_state_early == '0 || i_state_written == '0);
+
+  inv_early_bound :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      32'(i_state_outstanding) + 32'(i_state_early) <= WB_MAX_WRITES);
 
 endmodule

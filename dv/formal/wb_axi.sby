@@ -1,4 +1,4 @@
-# mdp_wb_axi: AW and W handshakes, 64-write limit, release at AW, idle gap
+# mdp_wb_axi: AW and W handshakes, 64-write limit, release at AW, idle gap, early responses
 
 [tasks]
 legal_slave
@@ -15,7 +15,10 @@ read_slang --ignore-assertions mdp_pkg.sv mdp_wb_pkg.sv mdp_wb_axi.sv --top mdp_
 legal_slave: read_slang mdp_pkg.sv mdp_wb_pkg.sv formal_wb_axi.sv --top formal_wb_axi -G STRAY_B=0
 stray_response: read_slang mdp_pkg.sv mdp_wb_pkg.sv formal_wb_axi.sv --top formal_wb_axi -G STRAY_B=1
 prep -flatten -top formal_wb_axi
-stray_response: chformal -assert -remove c:* c:error_counted %d
+delete -port w:i_state_*
+connect -set i_state_outstanding u_axi.outstanding_r
+connect -set i_state_written u_axi.written_r
+connect -set i_state_early u_axi.early_r
 
 [files]
 ../../rtl/mdp_pkg.sv

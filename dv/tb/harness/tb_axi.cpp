@@ -217,7 +217,7 @@ void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
       if (last) {
         double latency = cfg.write_latency_ns;
         if (cfg.write_latency_max_ns > latency) latency = rng_.uniform(latency, cfg.write_latency_max_ns);
-        b_queue_.push_back({now_ps + uint64_t(latency * 1000.0), burst});
+        if (!burst.early_b) b_queue_.push_back({now_ps + uint64_t(latency * 1000.0), burst});
         if (on_write) on_write(burst);
         aw_queue_.pop_front();
       }
@@ -235,6 +235,14 @@ void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
   if (b_taken_) {
     if (b_stray_presented_) {
       b_stray_presented_ = false;
+    } else if (b_early_presented_) {
+      b_early_presented_ = false;
+      auto burst = std::find_if(aw_queue_.begin(), aw_queue_.end(), [](const WriteBurst& b) { return !b.early_b; });
+      if (burst != aw_queue_.end()) {
+        burst->early_b = true;
+        ++b_count_;
+        if (on_b) on_b(*burst, cycle);
+      }
     } else if (!b_queue_.empty()) {
       ++b_count_;
       WriteBurst done = b_queue_.front().second;
@@ -354,11 +362,19 @@ void AxiMemory::post_edge(CoreIn& in, uint64_t now_ps, uint64_t /*cycle*/) {
   // A presented B stays until it is taken
   if (!(drive_.bvalid && !b_taken_)) {
     b_stray_presented_ = false;
+    b_early_presented_ = false;
+    auto early = std::find_if(aw_queue_.begin(), aw_queue_.end(), [](const WriteBurst& b) { return !b.early_b; });
     if (stray_b_ && aw_queue_.empty() && b_queue_.empty()) {
       stray_b_ = false;
       b_stray_presented_ = true;
       in.bvalid = true;
       in.bid = 4;
+      in.bresp = 0;
+    } else if (early_b_ && !write_stall && b_queue_.empty() && early != aw_queue_.end()) {
+      early_b_ = false;
+      b_early_presented_ = true;
+      in.bvalid = true;
+      in.bid = early->id;
       in.bresp = 0;
     } else {
       in.bvalid = !write_stall && !b_queue_.empty() && b_queue_.front().first <= now_ps;
@@ -366,6 +382,8 @@ void AxiMemory::post_edge(CoreIn& in, uint64_t now_ps, uint64_t /*cycle*/) {
       in.bresp = in.bvalid ? b_queue_.front().second.bresp & 3 : 0;
     }
   }
+  // Keep the last beat of the early burst behind its response
+  if (b_early_presented_) in.wready = false;
 
   drive_ = in;
 }
@@ -398,6 +416,8 @@ void AxiMemory::reset(CoreIn& in) {
   aw_was_valid_ = false;
   stray_b_ = false;
   b_stray_presented_ = false;
+  early_b_ = false;
+  b_early_presented_ = false;
   in.arready = false;
   in.rvalid = false;
   in.rlast = false;

@@ -93,6 +93,7 @@ struct WriteBurst {
   uint64_t accept_cycle = 0;
   uint64_t index = 0;          // AW count at acceptance
   uint64_t tag = 0;            // the bench's
+  bool early_b = false;        // answered before its last W beat
 };
 
 class AxiMemory {
@@ -148,6 +149,9 @@ class AxiMemory {
   bool mid_write_burst() const { return !aw_queue_.empty() && aw_queue_.front().received > 0; }
   // A B response with no write outstanding, as soon as the channel is free
   void request_stray_b() { stray_b_ = true; }
+  // An OKAY B response for the oldest write past its AW but not its last W
+  // beat, once no write waits for its B; WREADY is low while it is presented
+  void request_early_b() { early_b_ = true; }
 
  private:
   bool pick_beat(uint64_t now_ps, CoreIn& in);
@@ -188,6 +192,8 @@ class AxiMemory {
   uint64_t write_stall_until_ps_ = 0;
   bool stray_b_ = false;
   bool b_stray_presented_ = false;
+  bool early_b_ = false;
+  bool b_early_presented_ = false;
   uint64_t b_count_ = 0;
   int max_writes_ = 0;
 

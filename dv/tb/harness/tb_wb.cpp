@@ -394,9 +394,10 @@ void Bench::wb_on_b(const WriteBurst& burst, uint64_t cycle) {
   WbFrame* frame = wb_find(wb_tag_serial(burst.tag));
   if (!frame) return;
   ++frame->responses;
-  if (burst.bresp != 0) {
-    log().info("write-back frame %" PRIu64 ": bus error on the burst at 0x%08x, the frame is abandoned",
-               frame->serial, burst.addr);
+  // A response ahead of its burst's last beat is a bus error, and it counts
+  if (burst.bresp != 0 || burst.early_b) {
+    log().info("write-back frame %" PRIu64 ": bus error on the burst at 0x%08x (%s), the frame is abandoned",
+               frame->serial, burst.addr, burst.early_b ? "early B" : "BRESP");
     if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, true);
     frame->error = true;
     frame->error_cycle = cycle;
@@ -408,7 +409,8 @@ void Bench::wb_try_end(WbFrame& frame, uint64_t cycle) {
   if (frame.ended) return;
   if (frame.error || frame.overflowed) {
     bool settled = !frame.error || cycle > frame.error_cycle + 2;
-    if (settled && frame.responses == frame.issued_all() && !out_.awvalid)
+    bool sent = frame.written[0] + frame.written[1] == frame.issued_all();
+    if (settled && sent && frame.responses == frame.issued_all() && !out_.awvalid)
       wb_end(frame, cycle, cycle + kWbEndMargin, false);
     return;
   }
@@ -698,7 +700,7 @@ void Bench::wb_pre_edge() {
     log().error("WVALID %" PRIu64 " cycles after the last beat of a burst, IDLE_CYCLES is %d",
                 cycle_ - wb_last_beat_cycle_, wb_idle_after_);
 
-  // An abandoned frame ends once its presented bursts are answered
+  // An abandoned frame ends once its presented bursts are sent and answered
   if (!wb_frames_.empty()) {
     WbFrame& frame = wb_frames_.back();
     if (!frame.ended && (frame.error || frame.overflowed)) wb_try_end(frame, cycle_);

@@ -694,6 +694,89 @@ TOP_TEST(wb_bresp) {
   return bench.finish(args.name);
 }
 
+// A B response, OKAY, before the last W beat of its burst: it answers that
+// burst and counts as a bus error, so the frame is abandoned and reported,
+// the bursts presented are written in full, no other burst is written, and
+// the next frame is captured bit-exact. Once on the first burst of a frame,
+// once in the middle of an NV12 frame.
+TOP_TEST(wb_early_b) {
+  Bench bench(args.options());
+  SmallScene scene = small_scene(bench, 320, 12, 30);
+  bench.program_output(0, scene.out);
+  bench.program_layer(0, scene.layer);
+  WB_REQUIRE(bench.bring_up(MDP_GO_OUT(0)));
+  WB_REQUIRE(bench.run_frames(0, 1));
+
+  // Bursts never presented keep the surface's old bytes
+  uint64_t untouched = 0;
+  bench.on_wb_frame = [&](const WbFrame& frame) {
+    if (frame.done || !frame.error) return;
+    for (int p = 0; p < 2; ++p) {
+      const auto& list = frame.want.plane[size_t(p)].bursts;
+      for (size_t n = frame.issued[size_t(p)]; n < list.size(); ++n) {
+        for (uint32_t byte = 0; byte < 32u * uint32_t(list[n].beats); ++byte) {
+          uint32_t addr = list[n].addr + byte;
+          ++untouched;
+          if (bench.axi.mem.read8(addr) != bench.axi.mem.background(addr))
+            log().error("write-back frame %" PRIu64 ": byte 0x%08x of plane %d burst %zu, never presented, was written",
+                        frame.serial, addr, p, n);
+        }
+      }
+    }
+  };
+
+  struct Case {
+    int fmt;
+    uint64_t after_aws;
+  };
+  const Case cases[2] = {{MDP_FMT_ARGB8888, 0}, {MDP_FMT_NV12, 9}};
+  for (const Case& c : cases) {
+    WbSetup wb;
+    wb.source = int(MDP_WB_SRC_BLEND(0));
+    wb.fmt = c.fmt;
+    wb.csc_en = c.fmt != MDP_FMT_ARGB8888;
+    wb.csc = rgb_to_yuv();
+    wb.out_w = scene.out.hact;
+    wb.out_h = scene.out.vact;
+    wb_surface(bench, wb, wb.out_w, wb.out_h);
+    program_wb(bench, wb);
+    WB_REQUIRE(wb_commit(bench, 0));
+    uint64_t abandoned = bench.wb_frames_abandoned();
+    uint64_t done = bench.wb_frames_done();
+    uint64_t started = bench.wb_frames_started();
+    uint64_t aws = bench.axi.aw_count();
+    // The frames of the last program may have raised done, so clear it once this capture runs
+    if (c.after_aws > 0) {
+      WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_started() > started; }, 500000, "a capture"));
+      clear_status(bench);
+      WB_REQUIRE(bench.run_until([&] { return bench.axi.aw_count() >= aws + c.after_aws; }, 500000, "the bursts"));
+    }
+    log().info("early B after %" PRIu64 " AWs", bench.axi.aw_count() - aws);
+    bench.axi.request_early_b();
+    WB_REQUIRE(
+        bench.run_until([&] { return bench.wb_frames_abandoned() > abandoned; }, 500000, "the abandoned capture"));
+    const WbFrame* frame = bench.wb_frame();
+    if (!frame || !frame->error) log().error("the capture was not abandoned for a bus error");
+    expect_status(bench, MDP_WB_STATUS_ERROR, MDP_WB_STATUS_DONE | MDP_WB_STATUS_ERROR | MDP_WB_STATUS_OVERFLOW,
+                  "after the early B");
+    uint32_t irq = bench.read(MDP_IRQ_STATUS);
+    if (!(irq & MDP_IRQ_WB_ERROR)) log().error("IRQ_STATUS 0x%08x without WB_ERROR", irq);
+    if (irq & MDP_IRQ_WB_DONE) log().error("IRQ_STATUS 0x%08x with WB_DONE for an abandoned capture", irq);
+    clear_status(bench);
+    WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_done() > done; }, 500000, "the next capture"));
+    WB_REQUIRE(bench.run_frames(0, 1));
+    expect_status(bench, MDP_WB_STATUS_DONE, 0x0E, "after the next capture");
+    clear_status(bench);
+  }
+  log().info("early B: %" PRIu64 " bytes of bursts never presented unchanged, %" PRIu64 " captures exact",
+             untouched, bench.wb_frames_exact());
+  if (untouched == 0) log().error("no burst was left unpresented, so the abandon was not exercised");
+  if (bench.wb_frames_exact() < 2) log().error("%" PRIu64 " of 2 captures after an early B exact", bench.wb_frames_exact());
+  bench.check_status();
+  report_wb(bench, "early B");
+  return bench.finish(args.name);
+}
+
 // The write channels stalled for 30 us from a frame start, so the write FIFO
 // fills and the capture overflows: the frame is abandoned and reported, the
 // display is untouched, and the next frame is captured bit-exact
