@@ -72,6 +72,19 @@ struct Knobs {
   bool fill_writes = false;  // responses slow enough to reach the write limit
   bool reset = false;        // core resets in the middle of frames
   int frames = 40;
+
+  // Set the source's range of widths and rows
+  void sizes(int w_lo, int w_hi, int h_lo, int h_hi) {
+    w_min = w_lo;
+    w_max = w_hi;
+    h_min = h_lo;
+    h_max = h_hi;
+  }
+  // Let the memory take every AW and W at once
+  void ready_memory() {
+    p_awready = 1.0;
+    p_wready = 1.0;
+  }
 };
 
 enum class Outcome { kDone, kError, kOverflow, kSkipCut };
@@ -783,16 +796,10 @@ bool make_knobs(const std::string& test, Knobs& k) {
   if (test == "formats") {
     k.frames = 300;
   } else if (test == "odd") {
-    k.w_min = 1;
-    k.w_max = 9;
-    k.h_min = 1;
-    k.h_max = 5;
+    k.sizes(1, 9, 1, 5);
     k.frames = 300;
   } else if (test == "wide") {
-    k.w_min = 200;
-    k.w_max = 700;
-    k.h_min = 2;
-    k.h_max = 4;
+    k.sizes(200, 700, 2, 4);
     k.frames = 40;
   } else if (test == "crop") {
     k.crop = true;
@@ -808,12 +815,8 @@ bool make_knobs(const std::string& test, Knobs& k) {
   } else if (test == "blend_full_rate") {
     k.blend = true;
     k.p_valid = 1.0;
-    k.p_awready = 1.0;
-    k.p_wready = 1.0;
-    k.w_min = 100;
-    k.w_max = 600;
-    k.h_min = 2;
-    k.h_max = 6;
+    k.ready_memory();
+    k.sizes(100, 600, 2, 6);
     k.frames = 60;
   } else if (test == "interlaced") {
     k.blend = true;
@@ -821,8 +824,7 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.frames = 120;
   } else if (test == "scale") {
     k.scale = 1;
-    k.w_max = 40;
-    k.h_max = 6;
+    k.sizes(1, 40, 1, 6);
     k.frames = 150;
   } else if (test == "scale_interlaced") {
     k.scale = 1;
@@ -830,44 +832,27 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.interlaced = true;
     k.p_valid = 0.25;
     k.field_gap_max = 400;
-    k.w_max = 40;
-    k.h_max = 6;
+    k.sizes(1, 40, 1, 6);
     k.frames = 80;
   } else if (test == "scale_blend") {
     k.scale = 1;
     k.blend = true;
     k.p_valid = 1.0;
-    k.p_awready = 1.0;
-    k.p_wready = 1.0;
-    k.w_min = 64;
-    k.w_max = 400;
-    k.h_min = 4;
-    k.h_max = 8;
+    k.ready_memory();
+    k.sizes(64, 400, 4, 8);
     k.frames = 60;
   } else if (test == "max_width") {
-    k.w_min = 3700;
-    k.w_max = 3840;
-    k.h_min = 1;
-    k.h_max = 4;
+    k.sizes(3700, 3840, 1, 4);
     k.frames = 14;
   } else if (test == "outstanding") {
-    k.w_min = 1000;
-    k.w_max = 2000;
-    k.h_min = 2;
-    k.h_max = 4;
-    k.p_awready = 1.0;
-    k.p_wready = 1.0;
+    k.sizes(1000, 2000, 2, 4);
+    k.ready_memory();
     k.b_delay_max = 3000;
     k.fill_writes = true;
     k.frames = 6;
-  } else if (test == "reset") {
+  } else if (test == "reset" || test == "reset_blend") {
     k.reset = true;
-    k.blend = false;
-    k.p_awready = 0.5;
-    k.frames = 150;
-  } else if (test == "reset_blend") {
-    k.reset = true;
-    k.blend = true;
+    k.blend = test == "reset_blend";
     k.p_awready = 0.5;
     k.frames = 150;
   } else if (test == "idle") {
@@ -880,18 +865,12 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.blend = true;
     k.stall_memory = true;
     k.p_valid = 1.0;
-    k.w_min = 400;
-    k.w_max = 800;
-    k.h_min = 8;
-    k.h_max = 16;
+    k.sizes(400, 800, 8, 16);
     k.frames = 30;
-  } else if (test == "cut") {
+  } else if (test == "cut" || test == "cut_blend") {
     k.cut = true;
-    k.frames = 200;
-  } else if (test == "cut_blend") {
-    k.cut = true;
-    k.blend = true;
-    k.frames = 150;
+    k.blend = test == "cut_blend";
+    k.frames = test == "cut" ? 200 : 150;
   } else if (test == "skip") {
     k.skip = true;
     k.p_awready = 0.3;

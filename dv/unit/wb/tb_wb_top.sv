@@ -185,17 +185,12 @@ module tb_wb_top
     end
   end
 
+  // Ports named as on mdp_wb pass straight through
   mdp_wb u_wb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
       .i_cfg        (cfg),
       .i_out_cfg    (out_cfg),
       .i_layer_cfg  (layer_cfg),
       .i_scoef_wr   (scoef_wr),
-      .i_copy_busy  (i_copy_busy),
-      .i_frame_start(i_frame_start),
-      .i_frame_field(i_frame_field),
-      .i_start      (i_start),
       .i_blend_valid(blend_valid),
       .i_blend_ready(blend_ready),
       .i_blend_beat (blend_beat),
@@ -203,31 +198,7 @@ module tb_wb_top
       .o_layer_ready(layer_ready),
       .i_layer_beat (layer_beat),
       .i_qos_write  (i_qos),
-      .o_awid       (o_awid),
-      .o_awaddr     (o_awaddr),
-      .o_awlen      (o_awlen),
-      .o_awsize     (o_awsize),
-      .o_awburst    (o_awburst),
-      .o_awlock     (o_awlock),
-      .o_awcache    (o_awcache),
-      .o_awprot     (o_awprot),
-      .o_awqos      (o_awqos),
-      .o_awvalid    (o_awvalid),
-      .i_awready    (i_awready),
-      .o_wdata      (o_wdata),
-      .o_wstrb      (o_wstrb),
-      .o_wlast      (o_wlast),
-      .o_wvalid     (o_wvalid),
-      .i_wready     (i_wready),
-      .i_bid        (i_bid),
-      .i_bresp      (i_bresp),
-      .i_bvalid     (i_bvalid),
-      .o_bready     (o_bready),
-      .o_busy       (o_busy),
-      .o_done       (o_done),
-      .o_overflow   (o_overflow),
-      .o_error      (o_error),
-      .o_skip       (o_skip)
+      .*
   );
 
 endmodule
