@@ -321,8 +321,10 @@ a layer owned by write-back receives from it.
    * - ``mdp_wb_axi.sv``
      - AW, W and B, the 64-write limit, the idle gap and the protocol assertions
 
-Write-back also tracks its copy from the phase writes themselves, from the first phase written to the
-last, so a frame start is refused while either source says that a copy runs.
+``i_copy_busy`` rises in the cycle after a write-back commit and falls after the copy's last phase
+write, so it alone refuses a frame start during a copy. An assertion in ``mdp_wb_ctrl`` checks that every
+phase write comes while it is high. The bank of the latest phase write is the copy that the next frame
+latches.
 
 A frame starts in the cycle after the accepted frame start. In that cycle the units are cleared and the
 source is already captured, because a blender may hand over a beat there. The scaler's own instance
@@ -336,6 +338,12 @@ burst lie together even when the luma and chroma bursts interleave. A record rea
 of its words is still to be written, and its words are released to W at the AW handshake. An abandoned
 frame stops both the reservations and AW. Once every burst that reached AW has its data sent and its
 response back, the FIFO is emptied.
+
+``mdp_wb_axi`` matches B responses to bursts by count. It keeps the bursts whose last beat has gone and
+that wait for a response, and the bursts answered early whose last beat has not gone yet. A response
+while no sent burst waits is early: it answers the oldest burst still sending, is reported as an error
+and leaves that burst's last beat uncounted. No AW is presented while an early-answered burst still
+sends, which keeps both counts within the 64-write limit, and the master is idle only once they are zero.
 
 Monitor
 =======
@@ -387,8 +395,10 @@ until their release, so that cycle is masked to avoid a false flag after the las
 
 ``mdp_mon_starve`` keeps the flag to real shortfalls. It counts the words pushed to each plane's consumer
 since the layer's start or hit, and passes the flag only once that count has reached ``LOW`` (and at
-least one word). The count stops there, so it never exceeds ``LOW`` plus one grant. It then ORs the
-planes of each layer, and ``mdp_regs_status`` counts the rising edges.
+least one word). ``LOW`` is latched at the layer's start, like the ring's own thresholds, so a commit
+that changes only the thresholds takes effect at the next frame start. The count stops there, so it
+never exceeds ``LOW`` plus one grant. It then ORs the planes of each layer, and ``mdp_regs_status``
+counts the rising edges.
 
 Crossings
 =========

@@ -4,7 +4,8 @@ Design review
 
 The architecture plan was reviewed before any design work by reviewers who had no part in it and who
 had only the requirements and the plan. They worked concrete cases through it by reading. A second
-reading of the plan found five more cases (DR-14 to DR-18). The table gives each failing case, its
+reading of the plan found five more cases (DR-14 to DR-18), and a review of the RTL against the
+specification found DR-19 and DR-20. The table gives each failing case, its
 severity, the fix that the specification now carries, and the test or run that covers it. A test named
 here is an entry of the project's test list.
 
@@ -138,3 +139,21 @@ here is an entry of the project's test list.
      - The video layers' input side runs at eight pixels per clock (1,920 cycles for 1/4), and the checker's
        line-work rule counts it so.
      - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: ``top_dr18_quarter_budget``
+   * - DR-19
+     - The starvation monitor read ``LOW`` from the active bank in every cycle, so a commit that changed
+       only the thresholds of a running layer moved the end of that frame's prefill and could count
+       starvation in a frame that, by its own settings, was still in its prefill.
+     - Minor
+     - ``LOW`` is taken at the layer's frame start with the rest of the frame's settings, as the ring's
+       thresholds already were, and the new value applies from the next frame start.
+     - ``memory_starve_low_commit`` (monitor flag checked every cycle against the prefill rule in every
+       memory test), ``top_starve``
+   * - DR-20
+     - A slave that sent a B response after AW but before the burst's ``WLAST`` made write-back count it
+       as the burst's response with no error, so an incomplete write could end a frame as done, and only a
+       simulation assertion noticed.
+     - Minor
+     - Such an early response still answers its burst in AW order but is a bus error whatever its
+       ``BRESP``. Write-back sends the rest of the burst, presents no further AW and abandons the frame,
+       so ``WB_STATUS`` and the written bytes follow the bus-error outcome.
+     - ``top_wb_early_b``, ``formal_wb_axi``, ``formal_wb_axi_stray_response``

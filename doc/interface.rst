@@ -1012,7 +1012,9 @@ A plane is *starved* in a core cycle when its ring holds no data, its layer has 
 the plane's frame is not fully delivered, and the plane has left its prefill. The frame is fully
 delivered when the fetch has issued every burst of the plane's frame or field and none of them is
 outstanding. A plane is in its prefill from its layer's frame start until the layer has taken at least
-``LOW`` x 512 bytes of the frame's data from the ring, and at least one beat. During the prefill the
+``LOW`` x 512 bytes of the frame's data from the ring, and at least one beat. ``LOW`` is the value of the
+active bank at that frame start, as for the rest of the frame's settings, so a commit that changes only
+the thresholds of a running layer takes effect at the layer's next frame start. During the prefill the
 layer drains the ring as fast as the first bursts arrive, and gaps between them are normal. A layer
 waiting for the first data of a frame, however long the memory takes, is therefore never starved.
 
@@ -1345,6 +1347,13 @@ outstanding (from the AW handshake to the B response). That is 8 KB, enough for 
 write latency, more than the 3.6 GB/s of ARGB8888 at two pixels per core clock. ``BID`` is not checked,
 and a B response with no write outstanding is ignored.
 
+B responses answer the outstanding bursts in AW order. A B response is *early* when it answers a burst
+whose last W beat has not been transferred in an earlier cycle (a response in the same cycle as that
+beat is early too). An early response still answers its burst, so the burst is no longer outstanding and
+the next response answers the next burst. It is a bus error whatever its ``BRESP``, as a stray ``RID``
+is on the read side (see Errors and containment). Write-back still sends the burst's data and presents
+no further AW until the last beat of that burst has gone.
+
 After each cycle in which the last beat of a burst is transferred (``WVALID``, ``WREADY`` and
 ``WLAST`` high), ``WVALID`` stays low for the next ``IDLE_CYCLES`` core cycles. At 0 bursts can follow
 each other without a gap. During a core reset ``AWVALID``, ``WVALID`` and ``BREADY`` are low, and a reset
@@ -1370,7 +1379,7 @@ frame.
      - ``WB_DONE`` once the frame has received all its source pixels and the B responses of all its
        bursts have arrived
    * - Bus error
-     - A B response other than OKAY
+     - A B response other than OKAY, or an early B response (see Write traffic)
      - ``WB_ERROR`` at that response
    * - Overflow
      - A blender beat arrives while write-back's input is full, because the write FIFO and the
@@ -1380,13 +1389,13 @@ frame.
      - A frame start of the source while the frame is still receiving its source pixels
      - ``WB_SKIP`` at that frame start
 
-Write-back stays busy until its frame has ended and the B responses of all the frame's bursts have
-arrived. While it is busy, a frame start of the source with parity 0, or a ``START`` of a layer source,
-is not captured and raises ``WB_SKIP`` (that ``START`` still restarts the layer). If the running frame is
-still receiving its source pixels, the same frame start cuts it, with a single ``WB_SKIP``. A field-1
-start continues an interlaced frame whose field 0 has been received, cuts the frame (raising
-``WB_SKIP``) if field 0 is still being received, and has no effect otherwise. A frame that has received
-all its pixels and is still being written is never cut.
+Write-back stays busy until its frame has ended, the B responses of all the frame's bursts have
+arrived and every burst presented has sent its last beat. While it is busy, a frame start of the source
+with parity 0, or a ``START`` of a layer source, is not captured and raises ``WB_SKIP`` (that ``START``
+still restarts the layer). If the running frame is still receiving its source pixels, the same frame
+start cuts it, with a single ``WB_SKIP``. A field-1 start continues an interlaced frame whose field 0
+has been received, cuts the frame (raising ``WB_SKIP``) if field 0 is still being received, and has no
+effect otherwise. A frame that has received all its pixels and is still being written is never cut.
 
 ``WB_STATUS`` bits 1 to 4 (done, overflow, bus error, skipped) are set with their event and cleared by
 writing 1. After an abandoned frame, memory holds for each plane a prefix of that plane's bursts in

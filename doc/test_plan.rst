@@ -228,6 +228,30 @@ The seeds keep these limits, so that every frame stays predictable:
 
 Run one seed with ``dv/tests/top/run.sh errors +seed=N``, and add ``+wb=0`` to run it without write-back.
 
+Starvation settings and early write responses
+=============================================
+
+Two directed tests cover rules that the random seeds do not reach.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Check
+   * - ``memory_starve_low_commit``
+     - In the memory testbench, which carries the starvation monitor, a commit lowers ``LOW`` from 16 to
+       1 while a 192-beat frame is in its prefill, and reads stall for 400 cycles after 32 beats. The
+       next frame starts with ``LOW`` 1 and meets the same stall.
+     - no starvation event in the first frame and at least one in the second. In every memory test the
+       monitor's flag matches the prefill rule in every cycle.
+   * - ``top_wb_early_b``
+     - The AXI model answers a write burst with an OKAY B response before its last W beat, once on the
+       first burst of an ARGB8888 capture and once after nine bursts of an NV12 capture
+     - bus-error outcome, ``WB_STATUS`` with bus error and without done, ``WB_ERROR`` in ``IRQ_STATUS``,
+       the bursts presented written in full, the bytes of the others unchanged, and the next capture
+       done and bit-exact
+
 Resets at the top level
 =======================
 
@@ -411,17 +435,20 @@ way, so that induction can relate them to its reference.
      - ``AWVALID``, ``WVALID`` and ``BREADY`` low in reset; at most 64 writes from the AW handshake to the
        response, counting the AW presented; AW and W held while stalled; AW carries the burst taken, one
        at a time, and its words are released at the AW handshake with its ``AWLEN``; fixed AW fields;
-       no W during the idle gap; ``o_error`` only for a counted error response
+       no W during the idle gap; ``o_error`` only for a counted error response; idle exactly when every
+       burst has sent its last beat and has its response; the master's counts match the channels
      - abc pdr
      - full
-     - 42 s
+     - 96 s
      - proved
    * - ``wb_axi``, task ``stray_response``
      - ``mdp_wb_axi``, any B response
-     - a B response with no write past its AW handshake is ignored
+     - every property of ``legal_slave``, with a B response at any time: one with no write past its AW
+       handshake is ignored, and an early one (before the last beat of the burst it answers, or in that
+       beat's cycle) counts and is an error whatever its ``BRESP``
      - abc pdr
      - full
-     - 42 s
+     - 181 s
      - proved
 
 The harnesses assume what the neighbouring units guarantee, and those guarantees are checked by
@@ -430,8 +457,8 @@ that the checker accepts, that reservations fit the free space, that beats arriv
 and are published after they arrive, that grants stay within the data level and that each grant is
 released in the next cycle. The staging queue proof assumes that the buffer takes only a staged beat and
 pushes only into room and never into a plane flushed in the same cycle. The write-back proof assumes that
-a word is held until it is taken and, in ``legal_slave``, that the slave responds only to writes past
-their AW handshake.
+a word is held until it is taken, that a last word comes only for a burst past its AW handshake, and, in
+``legal_slave``, that the slave responds only to bursts whose last beat has gone.
 
 Every task is proved. The run times above are the wall times of one ``make formal`` run on two cores of
 a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks
@@ -608,7 +635,7 @@ No test reaches these points, and they stay in the figures:
    * - ``mdp_vp_writer``, lines 216 and 217
      - a data push without a new read (the line's last push also ends the line, and that reset
        takes priority, so this branch looks unreachable)
-   * - ``mdp_wb_ctrl``, line 178
+   * - ``mdp_wb_ctrl``, line 173
      - a capture accepted while its source is inside a frame (start to drain)
 
 Cases not reached yet
