@@ -4,7 +4,7 @@
 #include <cinttypes>
 
 #include "mdp_regs.h"
-#include "tb_bench.h"
+#include "tb_wb.h"
 
 namespace tb {
 
@@ -89,6 +89,20 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
   bool layer_start = source < 0;
   if (layer_start ? cfg.source < 2 : cfg.source != source) return;
 
+  // A start whose acceptance depends on a running table copy or an unknown frame end
+  auto copy_may_run = [&] {
+    if (cycle >= copy_end_[mdp::kOwnerWb]) return false;
+    log().error("write-back frame start at cycle %" PRIu64 " before its table copy surely ended (cycle %" PRIu64
+                "): acceptance unpredictable",
+                cycle, copy_end_[mdp::kOwnerWb]);
+    return true;
+  };
+  auto end_unknown = [&](const WbFrame& run) {
+    log().error("write-back frame start at cycle %" PRIu64 " while the end of frame %" PRIu64
+                " is unknown: read WB_STATUS first",
+                cycle, run.serial);
+  };
+
   // Busy: not captured, and a frame still receiving its source is cut
   if (!wb_frames_.empty()) {
     WbFrame& run = wb_frames_.back();
@@ -104,17 +118,10 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
     // WB_STATUS read tells which.
     if (busy && !layer_start && !run.ended && run.source_held && run.writes_done && !run.source_done) {
       if (wb_candidate_valid_) {
-        log().error("write-back frame start at cycle %" PRIu64 " while the end of frame %" PRIu64
-                    " is unknown: read WB_STATUS first",
-                    cycle, run.serial);
+        end_unknown(run);
         return;
       }
-      if (cycle < copy_end_[mdp::kOwnerWb]) {
-        log().error("write-back frame start at cycle %" PRIu64 " before its table copy surely ended (cycle %" PRIu64
-                    "): acceptance unpredictable",
-                    cycle, copy_end_[mdp::kOwnerWb]);
-        return;
-      }
+      if (copy_may_run()) return;
       mdp::Model next = model();
       next.wb_frame_start();
       WbFrame candidate;
@@ -128,10 +135,7 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
       return;
     }
     if (busy) {
-      if (!run.ended && (run.may_overflow || run.may_cut) && !run.writes_done)
-        log().error("write-back frame start at cycle %" PRIu64 " while the end of frame %" PRIu64
-                    " is unknown: read WB_STATUS first",
-                    cycle, run.serial);
+      if (!run.ended && (run.may_overflow || run.may_cut) && !run.writes_done) end_unknown(run);
       ++wb_skip_count_;
       wb_status_event(4, cycle, slack + kWbIrqLatency, true);
       bool receiving = layer_start ? run.issued_all() < run.bursts() : !run.source_done;
@@ -148,12 +152,7 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
   }
 
   // A write-back table copy still running refuses the frame
-  if (cycle < copy_end_[mdp::kOwnerWb]) {
-    log().error("write-back frame start at cycle %" PRIu64 " before its table copy surely ended (cycle %" PRIu64
-                "): acceptance unpredictable",
-                cycle, copy_end_[mdp::kOwnerWb]);
-    return;
-  }
+  if (copy_may_run()) return;
   // Accepted: every alternative latches its coefficient copy
   int64_t width = 0;
   int64_t height = 0;
@@ -825,6 +824,156 @@ void Bench::wb_finish() {
       log().info("write-back frame %" PRIu64 " still running at the end: %zu of %zu bursts", frame.serial,
                  frame.issued_all(), frame.bursts());
   }
+}
+
+// Steps of the write-back tests
+
+SmallScene small_scene(Bench& bench, int hact, int vact, int vtotal) {
+  SmallScene scene;
+  const BenchOptions& opt = bench.opt;
+  scene.out = timing_small(hact, hact + 160, vact, vtotal, 4, opt.core_period_ps, opt.port_period_ps[0]);
+  scene.out.bg_color = MDP_COLOR(100, 600, 300);
+  scene.out.underflow_color = MDP_COLOR(1023, 0, 1023);
+  uint32_t base = bench.alloc(pitch_for(MDP_FMT_ARGB8888, hact) * uint32_t(vact));
+  fill_surface(bench, base, pitch_for(MDP_FMT_ARGB8888, hact), (hact - 16) * 4, vact - 2, 4, 0);
+  scene.layer = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, base, hact - 16, vact - 2, 8, 1, ring_of(0, 4));
+  scene.layer.alpha_mode = MDP_ALPHA_PIXEL;
+  return scene;
+}
+
+LayerSetup argb_layer(Bench& bench, int owner, int width, int rows, int surface_rows, int win_x, int win_y,
+                      RingSetup ring) {
+  uint32_t pitch = pitch_for(MDP_FMT_ARGB8888, width);
+  uint32_t base = bench.alloc(pitch * uint32_t(surface_rows));
+  fill_surface(bench, base, pitch, width * 4, surface_rows, 4, 0);
+  return packed_layer(owner, MDP_FMT_ARGB8888, base, width, rows, win_x, win_y, ring);
+}
+
+bool show_scene(Bench& bench, const SmallScene& scene) {
+  bench.program_output(0, scene.out);
+  bench.program_layer(0, scene.layer);
+  return bench.bring_up(MDP_GO_OUT(0)) && bench.run_frames(0, 1);
+}
+
+WbSetup blender_capture(int fmt, int w, int h) {
+  WbSetup wb;
+  wb.source = int(MDP_WB_SRC_BLEND(0));
+  wb.fmt = fmt;
+  wb.csc_en = mdp::format_is_yuv(fmt);
+  if (wb.csc_en) wb.csc = rgb_to_yuv();
+  wb.out_w = w;
+  wb.out_h = h;
+  return wb;
+}
+
+WbSetup scene_capture(const SmallScene& scene, int fmt) { return blender_capture(fmt, scene.out.hact, scene.out.vact); }
+
+WbSetup half_capture(int fmt, int w, int h) {
+  WbSetup wb = blender_capture(fmt, w / 2, h / 2);
+  wb.scale_en = true;
+  wb.hstep = 0x20000;
+  wb.vstep = 0x20000;
+  return wb;
+}
+
+void wb_surface(Bench& bench, WbSetup& s, int w, int rows) {
+  for (int plane = 0; plane < 2; ++plane) {
+    int64_t bytes = mdp::wb_row_bytes(s.fmt, plane, w);
+    uint32_t pitch = uint32_t((bytes + 31) & ~int64_t(31));
+    int plane_rows = plane == 0 ? rows : (rows + 1) / 2 + 1;
+    uint32_t base = bytes > 0 ? bench.alloc(pitch * uint32_t(plane_rows)) : 0;
+    (plane == 0 ? s.base0 : s.base1) = base;
+    (plane == 0 ? s.pitch0 : s.pitch1) = pitch;
+  }
+}
+
+bool wb_commit(Bench& bench, int port) {
+  bench.flush();
+  if (port >= 0 && !bench.run_to_line(port, bench.model().active_output(port).port.commit_line + 1)) return false;
+  bench.go(MDP_GO_WB);
+  if (!bench.wait_go_done(mdp::kOwnerWb)) return false;
+  if (bench.last_outcome(mdp::kOwnerWb) != mdp::Model::Outcome::kCommitted) {
+    log().error("write-back program rejected, cause 0x%05x", bench.model().apb_read(MDP_REJECT_CAUSE(2)).data);
+    return false;
+  }
+  return true;
+}
+
+bool commit_capture(Bench& bench, WbSetup& s, int rows, int port) {
+  wb_surface(bench, s, s.out_w, rows);
+  program_wb(bench, s);
+  return wb_commit(bench, port);
+}
+
+bool wb_start_frame(Bench& bench) {
+  bench.write(MDP_WB_START, 1);
+  bench.flush();
+  return bench.run_wb_frames(1, 300000);
+}
+
+uint32_t expect_status(Bench& bench, uint32_t want, uint32_t mask, const char* when) {
+  uint32_t value = bench.read(MDP_WB_STATUS);
+  log().info("%s: WB_STATUS 0x%02x", when, value);
+  if ((value & mask) != want)
+    log().error("%s: WB_STATUS 0x%02x, expected 0x%02x in bits 0x%02x", when, value, want, mask);
+  return value;
+}
+
+void clear_status(Bench& bench) {
+  bench.write(MDP_WB_STATUS, 0x1E);
+  bench.write(MDP_IRQ_STATUS, MDP_IRQ_WB_DONE | MDP_IRQ_WB_OVERFLOW | MDP_IRQ_WB_ERROR | MDP_IRQ_WB_SKIP);
+  bench.flush();
+}
+
+void expect_irq(Bench& bench, uint32_t bit, const char* name) {
+  uint32_t irq = bench.read(MDP_IRQ_STATUS);
+  if (!(irq & bit)) log().error("IRQ_STATUS 0x%08x without %s", irq, name);
+}
+
+bool expect_bus_error(Bench& bench, uint64_t abandoned, uint32_t mask, const char* when) {
+  if (!bench.run_until([&] { return bench.wb_frames_abandoned() > abandoned; }, 500000, "the abandoned capture"))
+    return false;
+  expect_status(bench, MDP_WB_STATUS_ERROR, mask, when);
+  uint32_t irq = bench.read(MDP_IRQ_STATUS);
+  if (!(irq & MDP_IRQ_WB_ERROR)) log().error("IRQ_STATUS 0x%08x without WB_ERROR", irq);
+  if ((mask & MDP_WB_STATUS_DONE) && (irq & MDP_IRQ_WB_DONE))
+    log().error("IRQ_STATUS 0x%08x with WB_DONE for an abandoned capture", irq);
+  clear_status(bench);
+  return true;
+}
+
+bool expect_next_capture(Bench& bench, uint64_t done, int port_frames) {
+  if (!bench.run_until([&] { return bench.wb_frames_done() > done; }, 500000, "the next capture")) return false;
+  if (port_frames > 0 && !bench.run_frames(0, port_frames)) return false;
+  expect_status(bench, MDP_WB_STATUS_DONE, 0x0E, "after the next capture");
+  clear_status(bench);
+  return true;
+}
+
+void report_wb(Bench& bench, const char* name) {
+  log().info("%s: %" PRIu64 " write-back frames started, %" PRIu64 " done, %" PRIu64 " abandoned, %" PRIu64
+             " skipped; %" PRIu64 " AWs, %" PRIu64 " W beats, at most %d writes outstanding",
+             name, bench.wb_frames_started(), bench.wb_frames_done(), bench.wb_frames_abandoned(), bench.wb_skips(),
+             bench.axi.aw_count(), bench.axi.write_beats(), bench.axi.max_writes_outstanding());
+}
+
+int finish_wb(Bench& bench, const std::string& test, const char* name) {
+  bench.check_status();
+  report_wb(bench, name);
+  return bench.finish(test);
+}
+
+void program_g0_for_wb(mdp::Model& model) {
+  auto write = [&](uint32_t addr, uint32_t data) { model.apb_write(addr, data); };
+  write(MDP_LAYER_CTRL(0), MDP_OWNER_WB | (0xFFu << MDP_LAYER_CTRL_GALPHA_SHIFT));
+  write(MDP_LAYER_FORMAT(0), MDP_FMT_ARGB8888);
+  write(MDP_LAYER_BASE0(0), 0x1000);
+  write(MDP_LAYER_PITCH(0), MDP_PAIR(192, 0));
+  write(MDP_LAYER_CROP_SIZE(0), MDP_PAIR(41, 5));
+  write(MDP_LAYER_WIN_SIZE(0), MDP_PAIR(41, 5));
+  write(MDP_LAYER_RING(0, 0), MDP_RING(0, 2));
+  write(MDP_LAYER_THRESH(0, 0), MDP_THRESH(2, 8, 1));
+  write(MDP_LAYER_FETCH_BUDGET(0), 0xFFFFF);
 }
 
 }  // namespace tb

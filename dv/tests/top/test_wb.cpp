@@ -6,6 +6,7 @@
 #include "mdp_regs.h"
 #include "tb_scene.h"
 #include "tb_test.h"
+#include "tb_wb.h"
 
 using namespace tb;
 
@@ -65,91 +66,6 @@ mdp::ScalerTable filter_table(bool linear) {
   return t;
 }
 
-void write_table(Bench& bench, uint32_t scaler, const mdp::ScalerTable& t) {
-  for (int p = 0; p < mdp::kScalePhases; ++p) {
-    for (int k = 0; k < mdp::kScaleHTaps; ++k)
-      bench.write(MDP_SCOEF_H(scaler, uint32_t(p), uint32_t(k)), uint32_t(t.h[p][k]) & 0x3FFu);
-    for (int k = 0; k < mdp::kScaleVTaps; ++k)
-      bench.write(MDP_SCOEF_V(scaler, uint32_t(p), uint32_t(k)), uint32_t(t.v[p][k]) & 0x3FFu);
-  }
-}
-
-// A fresh surface for a write-back format of w x rows (rows of plane 0)
-void wb_surface(Bench& bench, WbSetup& s, int w, int rows) {
-  for (int plane = 0; plane < 2; ++plane) {
-    int64_t bytes = mdp::wb_row_bytes(s.fmt, plane, w);
-    uint32_t pitch = uint32_t((bytes + 31) & ~int64_t(31));
-    int plane_rows = plane == 0 ? rows : (rows + 1) / 2 + 1;
-    uint32_t base = bytes > 0 ? bench.alloc(pitch * uint32_t(plane_rows)) : 0;
-    (plane == 0 ? s.base0 : s.base1) = base;
-    (plane == 0 ? s.pitch0 : s.pitch1) = pitch;
-  }
-}
-
-// GO for write-back. For a blender source it is written just after the
-// source's commit line, so that its commit and table copy end long before
-// the next frame start.
-bool wb_commit(Bench& bench, int port) {
-  bench.flush();
-  if (port >= 0 && !bench.run_to_line(port, bench.model().active_output(port).port.commit_line + 1)) return false;
-  bench.go(MDP_GO_WB);
-  if (!bench.wait_go_done(mdp::kOwnerWb)) return false;
-  if (bench.last_outcome(mdp::kOwnerWb) != mdp::Model::Outcome::kCommitted) {
-    log().error("write-back program rejected, cause 0x%05x", bench.model().apb_read(MDP_REJECT_CAUSE(2)).data);
-    return false;
-  }
-  return true;
-}
-
-// START of the layers owned by write-back, then the frame
-bool wb_start_frame(Bench& bench) {
-  bench.write(MDP_WB_START, 1);
-  bench.flush();
-  return bench.run_wb_frames(1, 300000);
-}
-
-// WB_STATUS, with the given event bits required and the others required clear
-uint32_t expect_status(Bench& bench, uint32_t want, uint32_t mask, const char* when) {
-  uint32_t value = bench.read(MDP_WB_STATUS);
-  log().info("%s: WB_STATUS 0x%02x", when, value);
-  if ((value & mask) != want)
-    log().error("%s: WB_STATUS 0x%02x, expected 0x%02x in bits 0x%02x", when, value, want, mask);
-  return value;
-}
-
-void clear_status(Bench& bench) {
-  bench.write(MDP_WB_STATUS, 0x1E);
-  bench.write(MDP_IRQ_STATUS, MDP_IRQ_WB_DONE | MDP_IRQ_WB_OVERFLOW | MDP_IRQ_WB_ERROR | MDP_IRQ_WB_SKIP);
-  bench.flush();
-}
-
-// Counters and status at the end of a capture run
-void report_wb(Bench& bench, const char* name) {
-  log().info("%s: %" PRIu64 " write-back frames started, %" PRIu64 " done, %" PRIu64 " abandoned, %" PRIu64
-             " skipped; %" PRIu64 " AWs, %" PRIu64 " W beats, at most %d writes outstanding",
-             name, bench.wb_frames_started(), bench.wb_frames_done(), bench.wb_frames_abandoned(), bench.wb_skips(),
-             bench.axi.aw_count(), bench.axi.write_beats(), bench.axi.max_writes_outstanding());
-}
-
-// A small display on port 0 with one ARGB8888 layer, for captures of blender 0
-struct SmallScene {
-  OutputSetup out;
-  LayerSetup layer;
-};
-
-SmallScene small_scene(Bench& bench, int hact, int vact, int vtotal) {
-  SmallScene scene;
-  const BenchOptions& opt = bench.opt;
-  scene.out = timing_small(hact, hact + 160, vact, vtotal, 4, opt.core_period_ps, opt.port_period_ps[0]);
-  scene.out.bg_color = MDP_COLOR(100, 600, 300);
-  scene.out.underflow_color = MDP_COLOR(1023, 0, 1023);
-  uint32_t base = bench.alloc(pitch_for(MDP_FMT_ARGB8888, hact) * uint32_t(vact));
-  fill_surface(bench, base, pitch_for(MDP_FMT_ARGB8888, hact), (hact - 16) * 4, vact - 2, 4, 0);
-  scene.layer = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, base, hact - 16, vact - 2, 8, 1, ring_of(0, 4));
-  scene.layer.alpha_mode = MDP_ALPHA_PIXEL;
-  return scene;
-}
-
 }  // namespace
 
 // Use case 1 complete: port 0 at 3840 wide with two full-width ARGB8888 layers
@@ -180,13 +96,8 @@ TOP_TEST(wb_uc1) {
   out1.dither = MDP_DITHER_8;
 
   // Two full-width ARGB8888 layers on port 0
-  uint32_t pitch4k = pitch_for(MDP_FMT_ARGB8888, 3840);
-  uint32_t g0_base = bench.alloc(pitch4k * uint32_t(vact));
-  uint32_t g1_base = bench.alloc(pitch4k * uint32_t(vact));
-  fill_surface(bench, g0_base, pitch4k, 3840 * 4, vact, 4, 0);
-  fill_surface(bench, g1_base, pitch4k, 3840 * 4, vact, 4, 0);
-  LayerSetup g0 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, g0_base, 3840, vact, 0, 0, ring_of(0, 12));
-  LayerSetup g1 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, g1_base, 3840, vact, 0, 0, ring_of(12, 12));
+  LayerSetup g0 = argb_layer(bench, MDP_OWNER_OUT0, 3840, vact, vact, 0, 0, ring_of(0, 12));
+  LayerSetup g1 = argb_layer(bench, MDP_OWNER_OUT0, 3840, vact, vact, 0, 0, ring_of(12, 12));
   g1.zorder = 1;
   g1.alpha_mode = MDP_ALPHA_PIXEL;
 
@@ -235,7 +146,7 @@ TOP_TEST(wb_uc1) {
 
   bench.write(MDP_QOS, 0x00000F82);
   mdp::ScalerTable table = filter_table(false);
-  write_table(bench, MDP_SCALER_V0, table);
+  write_scaler(bench, MDP_SCALER_V0, table);
   bench.program_output(0, out0);
   bench.program_output(1, out1);
   bench.program_layer(0, g0);
@@ -246,22 +157,11 @@ TOP_TEST(wb_uc1) {
   WB_REQUIRE(bench.run_frames(0, 1));
 
   // Write-back: port 0 at half size in NV12
-  WbSetup wb;
-  wb.source = int(MDP_WB_SRC_BLEND(0));
-  wb.fmt = MDP_FMT_NV12;
-  wb.csc_en = true;
-  wb.csc = rgb_to_yuv();
-  wb.scale_en = true;
-  wb.out_w = 1920;
-  wb.out_h = vact / 2;
-  wb.hstep = 0x20000;
-  wb.vstep = 0x20000;
+  WbSetup wb = half_capture(MDP_FMT_NV12, 3840, vact);
   wb.hphase = 0x8000;
   wb.vphase = 0x8000;
-  wb_surface(bench, wb, wb.out_w, wb.out_h);
-  write_table(bench, MDP_SCALER_WB, table);
-  program_wb(bench, wb);
-  WB_REQUIRE(wb_commit(bench, 0));
+  write_scaler(bench, MDP_SCALER_WB, table);
+  WB_REQUIRE(commit_capture(bench, wb, wb.out_h, 0));
 
   int frames = int(args.get("frames", 4));
   uint64_t done_before = bench.wb_frames_done();
@@ -439,7 +339,7 @@ TOP_TEST(wb_uc4) {
   run.wb.vphase = run.vphase;
   run.wb.out_h = run.out_h;
   mdp::ScalerTable table = filter_table(false);
-  write_table(bench, MDP_SCALER_WB, table);
+  write_scaler(bench, MDP_SCALER_WB, table);
   uint32_t dest = run.wb.base0;
   for (int k = 0; k < run.strips; ++k) {
     program_strip(bench, run, k, dest);
@@ -452,9 +352,7 @@ TOP_TEST(wb_uc4) {
   expect_status(bench, MDP_WB_STATUS_DONE, 0x1F, "use case 4");
   if (bench.wb_frames_done() != uint64_t(run.strips))
     log().error("%" PRIu64 " of %d strips done", bench.wb_frames_done(), run.strips);
-  bench.check_status();
-  report_wb(bench, "use case 4");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "use case 4");
 }
 
 // The commit line on the first blank line while a half-size capture drains:
@@ -466,25 +364,11 @@ TOP_TEST(wb_dr9) {
   bench.axi.cfg.write_latency_ns = 6000.0;
   SmallScene scene = small_scene(bench, 256, 16, 40);
   scene.out.commit_line = scene.out.vact;
-  bench.program_output(0, scene.out);
-  bench.program_layer(0, scene.layer);
-  WB_REQUIRE(bench.bring_up(MDP_GO_OUT(0)));
-  WB_REQUIRE(bench.run_frames(0, 1));
+  WB_REQUIRE(show_scene(bench, scene));
 
-  WbSetup wb;
-  wb.source = int(MDP_WB_SRC_BLEND(0));
-  wb.fmt = MDP_FMT_NV12;
-  wb.csc_en = true;
-  wb.csc = rgb_to_yuv();
-  wb.scale_en = true;
-  wb.hstep = 0x20000;
-  wb.vstep = 0x20000;
-  wb.out_w = scene.out.hact / 2;
-  wb.out_h = scene.out.vact / 2;
-  wb_surface(bench, wb, wb.out_w, wb.out_h);
-  write_table(bench, MDP_SCALER_WB, filter_table(false));
-  program_wb(bench, wb);
-  WB_REQUIRE(wb_commit(bench, 0));
+  WbSetup wb = half_capture(MDP_FMT_NV12, scene.out.hact, scene.out.vact);
+  write_scaler(bench, MDP_SCALER_WB, filter_table(false));
+  WB_REQUIRE(commit_capture(bench, wb, wb.out_h, 0));
 
   int rounds = int(args.get("rounds", 3));
   for (int round = 0; round < rounds; ++round) {
@@ -514,9 +398,7 @@ TOP_TEST(wb_dr9) {
     expect_status(bench, MDP_WB_STATUS_DONE | MDP_WB_STATUS_SKIPPED, 0x1E, "after the drain");
     clear_status(bench);
   }
-  bench.check_status();
-  report_wb(bench, "DR-9");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "DR-9");
 }
 
 // A commit that changes write-back's coefficients while a strip runs: the
@@ -535,7 +417,7 @@ TOP_TEST(wb_dr15) {
     const mdp::ScalerTable& now = pair == 0 ? first : second;
     const mdp::ScalerTable& next = pair == 0 ? second : first;
     int k = 2 * pair;
-    write_table(bench, MDP_SCALER_WB, now);
+    write_scaler(bench, MDP_SCALER_WB, now);
     program_strip(bench, run, k, dest);
     WB_REQUIRE(wb_commit(bench, -1));
 
@@ -544,7 +426,7 @@ TOP_TEST(wb_dr15) {
     bench.flush();
     WB_REQUIRE(bench.run_until([&] { return bench.axi.aw_count() > 0 && bench.wb_busy(); }, 200000, "strip writes"));
     uint64_t aws_before = bench.axi.aw_count();
-    write_table(bench, MDP_SCALER_WB, next);
+    write_scaler(bench, MDP_SCALER_WB, next);
     program_strip(bench, run, k + 1, dest);
     bench.go(MDP_GO_WB);
     bench.flush();
@@ -586,9 +468,7 @@ TOP_TEST(wb_dr15) {
   bench.run_cycles(300);
   expect_status(bench, MDP_WB_STATUS_DONE, 0x1F, "DR-15");
   if (bench.wb_frames_done() != 4) log().error("%" PRIu64 " of 4 strips done", bench.wb_frames_done());
-  bench.check_status();
-  report_wb(bench, "DR-15");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "DR-15");
 }
 
 // A full-size 4K capture in RGB565 through a 4 us stall of the write channels
@@ -603,10 +483,7 @@ TOP_TEST(wb_dr17) {
   bench.axi.cfg.write_latency_max_ns = 1500.0;
   out.bg_color = MDP_COLOR(64, 128, 192);
   out.underflow_color = MDP_COLOR(1023, 0, 1023);
-  uint32_t pitch = pitch_for(MDP_FMT_ARGB8888, 3840);
-  uint32_t base = bench.alloc(pitch * 16);
-  fill_surface(bench, base, pitch, 3840 * 4, 16, 4, 0);
-  LayerSetup g0 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB8888, base, 3840, 16, 0, 0, ring_of(0, 16));
+  LayerSetup g0 = argb_layer(bench, MDP_OWNER_OUT0, 3840, 16, 16, 0, 0, ring_of(0, 16));
   bench.program_output(0, out);
   bench.program_layer(0, g0);
   WB_REQUIRE(bench.bring_up(MDP_GO_OUT(0)));
@@ -617,9 +494,7 @@ TOP_TEST(wb_dr17) {
   wb.fmt = MDP_FMT_RGB565;
   wb.out_w = 3840;
   wb.out_h = 16;
-  wb_surface(bench, wb, wb.out_w, wb.out_h);
-  program_wb(bench, wb);
-  WB_REQUIRE(wb_commit(bench, 0));
+  WB_REQUIRE(commit_capture(bench, wb, wb.out_h, 0));
 
   int frames = int(args.get("frames", 3));
   uint64_t stalls = 0;
@@ -640,9 +515,7 @@ TOP_TEST(wb_dr17) {
   expect_status(bench, MDP_WB_STATUS_DONE, 0x1E, "DR-17");
   if (bench.wb_frames_done() < uint64_t(frames))
     log().error("%" PRIu64 " captures done in %d frames", bench.wb_frames_done(), frames);
-  bench.check_status();
-  report_wb(bench, "DR-17");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "DR-17");
 }
 
 // A B response with SLVERR, then one with DECERR on the chroma plane: the
@@ -651,10 +524,7 @@ TOP_TEST(wb_dr17) {
 TOP_TEST(wb_bresp) {
   Bench bench(args.options());
   SmallScene scene = small_scene(bench, 320, 12, 30);
-  bench.program_output(0, scene.out);
-  bench.program_layer(0, scene.layer);
-  WB_REQUIRE(bench.bring_up(MDP_GO_OUT(0)));
-  WB_REQUIRE(bench.run_frames(0, 1));
+  WB_REQUIRE(show_scene(bench, scene));
 
   struct Case {
     int fmt;
@@ -664,34 +534,15 @@ TOP_TEST(wb_bresp) {
   };
   const Case cases[2] = {{MDP_FMT_ARGB8888, 0, 7, 2}, {MDP_FMT_NV12, 1, 2, 3}};
   for (const Case& c : cases) {
-    WbSetup wb;
-    wb.source = int(MDP_WB_SRC_BLEND(0));
-    wb.fmt = c.fmt;
-    wb.csc_en = c.fmt != MDP_FMT_ARGB8888;
-    wb.csc = rgb_to_yuv();
-    wb.out_w = scene.out.hact;
-    wb.out_h = scene.out.vact;
-    wb_surface(bench, wb, wb.out_w, wb.out_h);
-    program_wb(bench, wb);
-    WB_REQUIRE(wb_commit(bench, 0));
+    WbSetup wb = scene_capture(scene, c.fmt);
+    WB_REQUIRE(commit_capture(bench, wb, wb.out_h, 0));
     uint64_t abandoned = bench.wb_frames_abandoned();
     uint64_t done = bench.wb_frames_done();
     bench.wb_inject_bresp(c.plane, c.burst, c.bresp);
-    WB_REQUIRE(
-        bench.run_until([&] { return bench.wb_frames_abandoned() > abandoned; }, 500000, "the abandoned capture"));
-    expect_status(bench, MDP_WB_STATUS_ERROR, MDP_WB_STATUS_ERROR | MDP_WB_STATUS_OVERFLOW,
-                  "after the bus error");
-    uint32_t irq = bench.read(MDP_IRQ_STATUS);
-    if (!(irq & MDP_IRQ_WB_ERROR)) log().error("IRQ_STATUS 0x%08x without WB_ERROR", irq);
-    clear_status(bench);
-    WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_done() > done; }, 500000, "the next capture"));
-    WB_REQUIRE(bench.run_frames(0, 1));
-    expect_status(bench, MDP_WB_STATUS_DONE, 0x0E, "after the next capture");
-    clear_status(bench);
+    WB_REQUIRE(expect_bus_error(bench, abandoned, MDP_WB_STATUS_ERROR | MDP_WB_STATUS_OVERFLOW, "after the bus error"));
+    WB_REQUIRE(expect_next_capture(bench, done, 1));
   }
-  bench.check_status();
-  report_wb(bench, "bus error");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "bus error");
 }
 
 // A B response, OKAY, before the last W beat of its burst: it answers that
@@ -702,10 +553,7 @@ TOP_TEST(wb_bresp) {
 TOP_TEST(wb_early_b) {
   Bench bench(args.options());
   SmallScene scene = small_scene(bench, 320, 12, 30);
-  bench.program_output(0, scene.out);
-  bench.program_layer(0, scene.layer);
-  WB_REQUIRE(bench.bring_up(MDP_GO_OUT(0)));
-  WB_REQUIRE(bench.run_frames(0, 1));
+  WB_REQUIRE(show_scene(bench, scene));
 
   // Bursts never presented keep the surface's old bytes
   uint64_t untouched = 0;
@@ -731,16 +579,8 @@ TOP_TEST(wb_early_b) {
   };
   const Case cases[2] = {{MDP_FMT_ARGB8888, 0}, {MDP_FMT_NV12, 9}};
   for (const Case& c : cases) {
-    WbSetup wb;
-    wb.source = int(MDP_WB_SRC_BLEND(0));
-    wb.fmt = c.fmt;
-    wb.csc_en = c.fmt != MDP_FMT_ARGB8888;
-    wb.csc = rgb_to_yuv();
-    wb.out_w = scene.out.hact;
-    wb.out_h = scene.out.vact;
-    wb_surface(bench, wb, wb.out_w, wb.out_h);
-    program_wb(bench, wb);
-    WB_REQUIRE(wb_commit(bench, 0));
+    WbSetup wb = scene_capture(scene, c.fmt);
+    WB_REQUIRE(commit_capture(bench, wb, wb.out_h, 0));
     uint64_t abandoned = bench.wb_frames_abandoned();
     uint64_t done = bench.wb_frames_done();
     uint64_t started = bench.wb_frames_started();
@@ -753,28 +593,17 @@ TOP_TEST(wb_early_b) {
     }
     log().info("early B after %" PRIu64 " AWs", bench.axi.aw_count() - aws);
     bench.axi.request_early_b();
-    WB_REQUIRE(
-        bench.run_until([&] { return bench.wb_frames_abandoned() > abandoned; }, 500000, "the abandoned capture"));
+    WB_REQUIRE(expect_bus_error(bench, abandoned, MDP_WB_STATUS_DONE | MDP_WB_STATUS_ERROR | MDP_WB_STATUS_OVERFLOW,
+                                "after the early B"));
     const WbFrame* frame = bench.wb_frame();
     if (!frame || !frame->error) log().error("the capture was not abandoned for a bus error");
-    expect_status(bench, MDP_WB_STATUS_ERROR, MDP_WB_STATUS_DONE | MDP_WB_STATUS_ERROR | MDP_WB_STATUS_OVERFLOW,
-                  "after the early B");
-    uint32_t irq = bench.read(MDP_IRQ_STATUS);
-    if (!(irq & MDP_IRQ_WB_ERROR)) log().error("IRQ_STATUS 0x%08x without WB_ERROR", irq);
-    if (irq & MDP_IRQ_WB_DONE) log().error("IRQ_STATUS 0x%08x with WB_DONE for an abandoned capture", irq);
-    clear_status(bench);
-    WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_done() > done; }, 500000, "the next capture"));
-    WB_REQUIRE(bench.run_frames(0, 1));
-    expect_status(bench, MDP_WB_STATUS_DONE, 0x0E, "after the next capture");
-    clear_status(bench);
+    WB_REQUIRE(expect_next_capture(bench, done, 1));
   }
   log().info("early B: %" PRIu64 " bytes of bursts never presented unchanged, %" PRIu64 " captures exact",
              untouched, bench.wb_frames_exact());
   if (untouched == 0) log().error("no burst was left unpresented, so the abandon was not exercised");
   if (bench.wb_frames_exact() < 2) log().error("%" PRIu64 " of 2 captures after an early B exact", bench.wb_frames_exact());
-  bench.check_status();
-  report_wb(bench, "early B");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "early B");
 }
 
 // The write channels stalled for 30 us from a frame start, so the write FIFO
@@ -783,19 +612,10 @@ TOP_TEST(wb_early_b) {
 TOP_TEST(wb_overflow) {
   Bench bench(args.options());
   SmallScene scene = small_scene(bench, 640, 24, 60);
-  bench.program_output(0, scene.out);
-  bench.program_layer(0, scene.layer);
-  WB_REQUIRE(bench.bring_up(MDP_GO_OUT(0)));
-  WB_REQUIRE(bench.run_frames(0, 1));
+  WB_REQUIRE(show_scene(bench, scene));
 
-  WbSetup wb;
-  wb.source = int(MDP_WB_SRC_BLEND(0));
-  wb.fmt = MDP_FMT_ARGB8888;
-  wb.out_w = scene.out.hact;
-  wb.out_h = scene.out.vact;
-  wb_surface(bench, wb, wb.out_w, wb.out_h);
-  program_wb(bench, wb);
-  WB_REQUIRE(wb_commit(bench, 0));
+  WbSetup wb = scene_capture(scene, MDP_FMT_ARGB8888);
+  WB_REQUIRE(commit_capture(bench, wb, wb.out_h, 0));
 
   int rounds = int(args.get("rounds", 2));
   for (int round = 0; round < rounds; ++round) {
@@ -816,18 +636,12 @@ TOP_TEST(wb_overflow) {
                bench.wb_frames_abandoned());
     if (!(status & MDP_WB_STATUS_OVERFLOW)) log().error("round %d: no overflow after a 30 us write stall", round);
     if (bench.wb_frames_abandoned() <= uint64_t(round)) log().error("round %d: the capture was not abandoned", round);
-    uint32_t irq = bench.read(MDP_IRQ_STATUS);
-    if (!(irq & MDP_IRQ_WB_OVERFLOW)) log().error("IRQ_STATUS 0x%08x without WB_OVERFLOW", irq);
+    expect_irq(bench, MDP_IRQ_WB_OVERFLOW, "WB_OVERFLOW");
     clear_status(bench);
-    uint64_t done = bench.wb_frames_done();
-    WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_done() > done; }, 500000, "the next capture"));
-    expect_status(bench, MDP_WB_STATUS_DONE, 0x0E, "after the next capture");
-    clear_status(bench);
+    WB_REQUIRE(expect_next_capture(bench, bench.wb_frames_done()));
   }
   WB_REQUIRE(bench.run_frames(0, 1));
-  bench.check_status();
-  report_wb(bench, "overflow");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "overflow");
 }
 
 // Every write-back format at odd sizes, unscaled and scaled with the matrix,
@@ -842,13 +656,10 @@ TOP_TEST(wb_formats) {
   const int formats[7] = {MDP_FMT_ARGB8888, MDP_FMT_RGB565, MDP_FMT_UYVY, MDP_FMT_YUY2,
                           MDP_FMT_NV12,     MDP_FMT_NV21,   MDP_FMT_P010};
   mdp::ScalerTable table = filter_table(false);
-  write_table(bench, MDP_SCALER_WB, table);
+  write_scaler(bench, MDP_SCALER_WB, table);
 
   // G0 owned by write-back, 37 x 11
-  uint32_t pitch = pitch_for(MDP_FMT_ARGB8888, 37);
-  uint32_t base = bench.alloc(pitch * 11);
-  fill_surface(bench, base, pitch, 37 * 4, 11, 4, 0);
-  LayerSetup g0 = packed_layer(MDP_OWNER_WB, MDP_FMT_ARGB8888, base, 37, 11, 0, 0, ring_of(0, 2));
+  LayerSetup g0 = argb_layer(bench, MDP_OWNER_WB, 37, 11, 11, 0, 0, ring_of(0, 2));
   bench.program_layer(0, g0);
   struct Variant {
     bool scale;
@@ -875,9 +686,7 @@ TOP_TEST(wb_formats) {
       wb.hphase = v.hphase;
       wb.vphase = v.vphase;
       wb.idle_cycles = index % 3;
-      wb_surface(bench, wb, wb.out_w, wb.out_h);
-      program_wb(bench, wb);
-      WB_REQUIRE(wb_commit(bench, -1));
+      WB_REQUIRE(commit_capture(bench, wb, wb.out_h, -1));
       WB_REQUIRE(wb_start_frame(bench));
       log().info("layer source: format %d, %dx%d%s, done %" PRIu64, fmt, v.w, v.h, v.scale ? " scaled" : "",
                  bench.wb_frames_done());
@@ -898,10 +707,7 @@ TOP_TEST(wb_formats) {
   out.commit_line = out.vtotal0 + out.vtotal1 - lead;
   out.bg_color = MDP_COLOR(300, 700, 100);
   out.underflow_color = MDP_COLOR(0, 1023, 1023);
-  uint32_t g1_pitch = pitch_for(MDP_FMT_ARGB8888, 80);
-  uint32_t g1_base = bench.alloc(g1_pitch * 14);
-  fill_surface(bench, g1_base, g1_pitch, 80 * 4, 14, 4, 0);
-  LayerSetup g1 = packed_layer(MDP_OWNER_OUT1, MDP_FMT_ARGB8888, g1_base, 80, 7, 6, 0, ring_of(8, 2));
+  LayerSetup g1 = argb_layer(bench, MDP_OWNER_OUT1, 80, 7, 14, 6, 0, ring_of(8, 2));
   g1.field_fetch = true;
   g1.alpha_mode = MDP_ALPHA_PIXEL;
   bench.program_output(1, out);
@@ -923,9 +729,7 @@ TOP_TEST(wb_formats) {
       wb.vstep = uint32_t((int64_t(7) << 16) / v.h);
       wb.hphase = v.hphase;
       wb.vphase = v.vphase;
-      wb_surface(bench, wb, wb.out_w, 2 * wb.out_h);
-      program_wb(bench, wb);
-      WB_REQUIRE(wb_commit(bench, 1));
+      WB_REQUIRE(commit_capture(bench, wb, 2 * wb.out_h, 1));
       WB_REQUIRE(bench.run_wb_frames(1, 600000));
       log().info("interlaced source: format %d, %dx%d per field%s, done %" PRIu64, fmt, v.w, v.h,
                  v.scale ? " scaled" : "", bench.wb_frames_done());
@@ -935,9 +739,7 @@ TOP_TEST(wb_formats) {
   uint64_t want = 7 * 3 + 7 * 2;
   if (bench.wb_frames_done() < want)
     log().error("%" PRIu64 " of %" PRIu64 " captures done", bench.wb_frames_done(), want);
-  bench.check_status();
-  report_wb(bench, "formats");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "formats");
 }
 
 // A core reset in the middle of a write burst, then an APB access, a stray B
@@ -947,19 +749,12 @@ TOP_TEST(wb_reset) {
   Bench bench(args.options());
   bench.axi.cfg.wready_probability = 0.5;
   SmallScene scene = small_scene(bench, 320, 12, 30);
-  WbSetup wb;
-  wb.source = int(MDP_WB_SRC_BLEND(0));
-  wb.fmt = MDP_FMT_ARGB8888;
-  wb.out_w = scene.out.hact;
-  wb.out_h = scene.out.vact;
+  WbSetup wb = scene_capture(scene, MDP_FMT_ARGB8888);
   wb_surface(bench, wb, wb.out_w, wb.out_h);
 
   int rounds = int(args.get("rounds", 2));
   for (int round = 0; round < rounds; ++round) {
-    bench.program_output(0, scene.out);
-    bench.program_layer(0, scene.layer);
-    WB_REQUIRE(bench.bring_up(MDP_GO_OUT(0)));
-    WB_REQUIRE(bench.run_frames(0, 1));
+    WB_REQUIRE(show_scene(bench, scene));
     program_wb(bench, wb);
     WB_REQUIRE(wb_commit(bench, 0));
     uint64_t done = bench.wb_frames_done();
@@ -995,17 +790,10 @@ TOP_TEST(wb_reset) {
   }
 
   // A new program captures bit-exact
-  bench.program_output(0, scene.out);
-  bench.program_layer(0, scene.layer);
-  WB_REQUIRE(bench.bring_up(MDP_GO_OUT(0)));
-  WB_REQUIRE(bench.run_frames(0, 1));
-  wb_surface(bench, wb, wb.out_w, wb.out_h);
-  program_wb(bench, wb);
-  WB_REQUIRE(wb_commit(bench, 0));
+  WB_REQUIRE(show_scene(bench, scene));
+  WB_REQUIRE(commit_capture(bench, wb, wb.out_h, 0));
   uint64_t done = bench.wb_frames_done();
   WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_done() > done + 1; }, 500000, "two captures"));
   expect_status(bench, MDP_WB_STATUS_DONE, 0x0E, "after the new program");
-  bench.check_status();
-  report_wb(bench, "reset");
-  return bench.finish(args.name);
+  return finish_wb(bench, args.name, "reset");
 }

@@ -5,6 +5,7 @@
 #include "mdp_regs.h"
 #include "tb_bench.h"
 #include "tb_test.h"
+#include "tb_wb.h"
 
 using namespace tb;
 
@@ -31,15 +32,7 @@ const char* mistake_name(Mistake m) {
 mdp::WbResult model_frame(const mdp::Memory& mem, int fmt) {
   mdp::Model m;
   auto write = [&](uint32_t addr, uint32_t data) { m.apb_write(addr, data); };
-  write(MDP_LAYER_CTRL(0), MDP_OWNER_WB | (0xFFu << MDP_LAYER_CTRL_GALPHA_SHIFT));
-  write(MDP_LAYER_FORMAT(0), MDP_FMT_ARGB8888);
-  write(MDP_LAYER_BASE0(0), 0x1000);
-  write(MDP_LAYER_PITCH(0), MDP_PAIR(192, 0));
-  write(MDP_LAYER_CROP_SIZE(0), MDP_PAIR(41, 5));
-  write(MDP_LAYER_WIN_SIZE(0), MDP_PAIR(41, 5));
-  write(MDP_LAYER_RING(0, 0), MDP_RING(0, 2));
-  write(MDP_LAYER_THRESH(0, 0), MDP_THRESH(2, 8, 1));
-  write(MDP_LAYER_FETCH_BUDGET(0), 0xFFFFF);
+  program_g0_for_wb(m);
   write(MDP_WB_CTRL, MDP_WB_CTRL_ENABLE | (MDP_WB_SRC_LAYER(0) << MDP_WB_CTRL_SOURCE_SHIFT));
   write(MDP_WB_FORMAT, uint32_t(fmt));
   write(MDP_WB_BASE0, 0x20060);
@@ -56,16 +49,8 @@ mdp::WbResult model_frame(const mdp::Memory& mem, int fmt) {
 mdp::Model fill_model(int fmt, bool scaled) {
   mdp::Model m;
   auto write = [&](uint32_t addr, uint32_t data) { m.apb_write(addr, data); };
-  write(MDP_LAYER_CTRL(0), MDP_OWNER_WB | (0xFFu << MDP_LAYER_CTRL_GALPHA_SHIFT));
-  write(MDP_LAYER_FORMAT(0), MDP_FMT_ARGB8888);
-  write(MDP_LAYER_BASE0(0), 0x1000);
-  write(MDP_LAYER_PITCH(0), MDP_PAIR(192, 0));
-  write(MDP_LAYER_CROP_SIZE(0), MDP_PAIR(41, 5));
-  write(MDP_LAYER_WIN_SIZE(0), MDP_PAIR(41, 5));
+  program_g0_for_wb(m);
   write(MDP_LAYER_FILL_COLOR(0), MDP_COLOR(900, 100, 500));
-  write(MDP_LAYER_RING(0, 0), MDP_RING(0, 2));
-  write(MDP_LAYER_THRESH(0, 0), MDP_THRESH(2, 8, 1));
-  write(MDP_LAYER_FETCH_BUDGET(0), 0xFFFFF);
   mdp::ScalerTable table = scaler_linear();
   for (uint32_t p = 0; p < uint32_t(mdp::kScalePhases); ++p) {
     for (uint32_t t = 0; t < uint32_t(mdp::kScaleHTaps); ++t)
