@@ -635,7 +635,7 @@ No test reaches these points, and they stay in the figures:
    * - ``mdp_vp_writer``, lines 216 and 217
      - a data push without a new read (the line's last push also ends the line, and that reset
        takes priority, so this branch looks unreachable)
-   * - ``mdp_wb_ctrl``, line 173
+   * - ``mdp_wb_ctrl``, line 172
      - a capture accepted while its source is inside a frame (start to drain)
 
 Cases not reached yet
