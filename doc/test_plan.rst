@@ -605,11 +605,13 @@ No test reaches these points, and they stay in the figures:
      - a line tag that arrives on time while the output skips and the pair is not the line's first
    * - ``mdp_vp_writer``, line 163
      - a beat that is not a line's last arriving when the line store is full
-   * - ``mdp_vp_writer``, lines 216 and 217
-     - a data push without a new read (the line's last push also ends the line, and that reset
-       takes priority, so this branch looks unreachable)
    * - ``mdp_wb_ctrl``, line 178
      - a capture accepted while its source is inside a frame (start to drain)
+
+``mdp_vp_writer`` no longer has a branch for a data push without a new read. A push with no read left is
+the line's last, and the end of the line clears the read state first, so that branch could never be taken.
+The assertion ``writer_push_reads_or_ends`` checks this in every test that runs the port. The figures
+above were measured with that branch in place and count its line and its branch as missed.
 
 Cases not reached yet
 =====================

@@ -213,8 +213,6 @@ module mdp_vp_writer
       if (rd_issue) begin
         rd_addr_r   <= rd_addr_r + ADDR_W'(1);
         rd_dvalid_r <= 1'b1;
-      end else if (data_push) begin
-        rd_dvalid_r <= 1'b0;
       end
     end
   end
@@ -294,6 +292,14 @@ module mdp_vp_writer
 
   writer_read_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_full |-> rd_addr_r <= rd_len);
+
+  writer_read_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rd_full |-> rd_addr_r == '0 && !rd_dvalid_r && !rd_hdr_r);
+
+  // A push without a new read is the line's last, so the read word is never dropped
+  writer_push_reads_or_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_push |-> rd_issue || rd_done);
 
   writer_fifo_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
