@@ -373,6 +373,24 @@ way, so that induction can relate them to its reference.
      - full
      - 15 s
      - proved
+   * - ``word_sync``, task ``first_reset``
+     - ``mdp_word_sync``, WIDTH 4, reset of both sides at the start
+     - a word delivered only for a word sent, at most once; a word taken only with none still able to
+       arrive, so words stay in order; the tagged word delivered with its own value; every word delivered
+       by the fourth destination edge after the source edge that took it
+     - abc pdr
+     - full
+     - 18 s
+     - proved
+   * - ``word_sync``, task ``any_reset``
+     - as above, resets of either side at any time
+     - the same, with the bound for a word taken with nothing pending and no hold of either side until
+       delivery, and the tagged word counted as lost at a destination hold unless its source has not been
+       held since it was sent
+     - abc pdr
+     - full
+     - 16 s
+     - proved
    * - ``reset_sync``, task ``reset_seen``
      - ``mdp_reset_sync``
      - a reset of either domain holds the other side by its third edge, and its own side is not released
@@ -440,7 +458,11 @@ first failed on the RTL. Resets of one domain a few cycles apart could hold one 
 again after it was released while the other side ran on, which let an async FIFO read a discarded word
 and a pulse crossing lose a pulse, and write-back counted a B response that came before its AW handshake.
 Both were fixed in the RTL (see the design guide, section Crossings), and the ``lib_afifo_double_*`` and
-``lib_pulse_double_*`` tests repeat the double reset in simulation.
+``lib_pulse_double_*`` tests repeat the double reset in simulation. The ``lib_word_*`` tests send numbered
+words of random value through ``mdp_word_sync`` at clock ratios from 1:16 to 16:1, with resets of either
+side in idle and in mid-traffic and, in ``lib_word_double_*``, with double resets. Every received word must
+be a later word than the last, carry the value it was sent with and lose no more words than there were
+resets, and every word sent after the last reset must arrive.
 
 ``mdp_fetch`` and ``mdp_pbuf`` as a whole are not proved: the 4 KB and surface window rules, the
 128-read limit and one ID per layer are checked by their simulation assertions and the memory unit tests

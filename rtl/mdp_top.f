@@ -15,6 +15,7 @@ rtl/mdp_regs.sv
 rtl/mdp_sync.sv
 rtl/mdp_reset_sync.sv
 rtl/mdp_pulse_sync.sv
+rtl/mdp_word_sync.sv
 rtl/mdp_fifo.sv
 rtl/mdp_afifo.sv
 rtl/mdp_ram_1p.sv
