@@ -365,9 +365,9 @@ while it is open cuts it.
    * - 6
      - compare with ``CRC_EXPECT`` and with the previous result of the parity
    * - 7
-     - run count, frozen decision, request raised on ``mdp_pulse_sync``
+     - run count, frozen decision, result sent on ``mdp_word_sync``
 
-The core side registers the held result on the pulse, so ``CRC_RESULTk`` changes about 7 port clocks plus
+The crossing captures the result on the core side, so ``CRC_RESULTk`` changes about 7 port clocks plus
 4 core clocks after the last active pair, well inside the specified bound. A result that finds the
 crossing busy is dropped, which happens only while the crossing is held in reset. One result per frame
 leaves the crossing idle long before the next one.
@@ -393,7 +393,8 @@ planes of each layer, and ``mdp_regs_status`` counts the rising edges.
 Crossings
 =========
 
-Every crossing goes through ``mdp_sync``, ``mdp_pulse_sync``, ``mdp_reset_sync`` or ``mdp_afifo``.
+Every crossing goes through ``mdp_sync``, ``mdp_pulse_sync``, ``mdp_word_sync``, ``mdp_reset_sync`` or
+``mdp_afifo``.
 ``mdp_reset_sync`` sets a busy flag in a domain on every reset of that domain and holds the crossing logic
 of both sides while either side's flag is seen, whatever the length of the reset. A side that is held
 toggles a tick once per round trip through the other side. The reset side clears its flag after it has
@@ -407,3 +408,12 @@ domain (19 clocks at equal clocks).
 
 ``mdp_pulse_sync`` uses a four-phase request and acknowledge, so a reset only ever lowers a request and never
 makes a pulse.
+
+``mdp_word_sync`` carries a word with such a pulse. Its source register is loaded only while the crossing
+is idle and has no reset, so a source reset in mid-transfer cannot change a word the other side may be
+sampling. The destination captures the word in the cycle of the pulse and raises ``o_dst_valid`` with it
+one cycle later, so the word reaches the destination one clock later than the pulse alone would. Busy
+returns to the source until the acknowledge has come back. The port's settings, its line events, its
+underflow counts and the monitor's results each cross in their own ``mdp_word_sync``, and no register
+outside a wrapper is read by another clock. A word in flight when either side is reset is delivered or
+dropped, but never changed or delivered twice.

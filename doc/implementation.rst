@@ -82,10 +82,11 @@ to paths that start in another clock's domain, so a crossing that bypasses the w
    * - Paths from the storage of ``mdp_afifo`` to the read clock
      - false path
      - a word is stable for at least two read cycles before its pointer arrives
-   * - Paths from the holding registers sent with an ``mdp_pulse_sync`` pulse (``cfg_hold_r``,
-       ``evt_hold_r``, ``uf_hold_r`` in ``mdp_vp``)
+   * - Paths from the held word of ``mdp_word_sync`` (``src_word_r`` of ``u_cfg_sync``, ``u_evt_sync``,
+       ``u_uf_sync`` and ``u_result_sync``) to the other clock
      - false path
-     - the register is stable while the crossing is busy and is sampled in the cycle of the pulse
+     - the word is stable while the crossing is busy and is captured only after the request has passed
+       the synchronizer
 
 RAM macros
 ==========
@@ -300,8 +301,8 @@ and a dash means the unit has no endpoint on that clock. The ``(ports)`` row hol
 
 Every endpoint meets setup on all three clocks. The first timing of the whole design failed by 150 ps on
 the core clock, from the monitor's result holding register (``hold_r``, port clock) into its core-side
-copy. That register is sent with an ``mdp_pulse_sync`` pulse exactly as the port's holding registers are,
-so the constraints now cut it with them. The worst core path lies in ``u_pbuf``, and the worst port-clock
+copy. The result now crosses in an ``mdp_word_sync`` like the port's settings, events and underflow
+counts, and the constraints cut the wrapper's held word. The worst core path lies in ``u_pbuf``, and the worst port-clock
 paths are the Gray-code pointers of the port FIFO, which are bounded by 2,222 ps. The three unconstrained
 endpoints that ``check_setup`` reports are ``o_bready`` and the input-enable flags of the port writers,
 whose only inputs are the core reset. The netlist still has slew and capacitance violations on nets of high

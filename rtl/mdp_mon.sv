@@ -104,10 +104,9 @@ module mdp_mon
 
   logic                                  send;
   logic                                  send_busy;
-  report_t                               hold_r;
-  logic                                  arrive;
-  logic                                  valid_r;
-  report_t                               report_r;
+  report_t                               result;
+  logic                                  valid;
+  report_t                               report;
   logic                                  unused_cfg;
 
   assign unused_cfg = ^{i_port_cfg.hsync_pol, i_port_cfg.vsync_pol, i_port_cfg.de_pol,
@@ -250,42 +249,28 @@ module mdp_mon
   end
 
   // Hand the result to the core; a crossing held in reset drops it
-  assign send = judge_r && !send_busy;
+  assign send   = judge_r && !send_busy;
 
-  always_ff @(posedge i_vp_clk) begin
-    if (send) begin
-      hold_r.crc      <= result_r;
-      hold_r.mismatch <= mismatch_r;
-      hold_r.frozen   <= frozen;
-    end
-  end
+  assign result = '{crc: result_r, mismatch: mismatch_r, frozen: frozen};
 
-  mdp_pulse_sync u_result_sync (
+  mdp_word_sync #(
+      .WIDTH($bits(report_t))
+  ) u_result_sync (
       .i_src_clk  (i_vp_clk),
       .i_src_rst_n(i_vp_rst_n),
-      .i_src_pulse(send),
+      .i_src_send (send),
+      .i_src_word (result),
       .o_src_busy (send_busy),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
-      .o_dst_pulse(arrive)
+      .o_dst_valid(valid),
+      .o_dst_word (report)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r  <= 1'b0;
-      report_r <= '0;
-    end else begin
-      valid_r <= arrive;
-      if (arrive) begin
-        report_r <= hold_r;
-      end
-    end
-  end
-
-  assign o_crc_valid    = valid_r;
-  assign o_crc_result   = report_r.crc;
-  assign o_crc_mismatch = valid_r && report_r.mismatch;
-  assign o_frozen       = valid_r && report_r.frozen;
+  assign o_crc_valid    = valid;
+  assign o_crc_result   = report.crc;
+  assign o_crc_mismatch = valid && report.mismatch;
+  assign o_frozen       = valid && report.frozen;
 
   mon_take_in_frame :
   assert property (@(posedge i_vp_clk) disable iff (!i_vp_rst_n) take != '0 |-> active_r && frame_ok);
@@ -300,15 +285,6 @@ module mdp_mon
 
   mon_no_break_while_judging :
   assert property (@(posedge i_vp_clk) disable iff (!i_vp_rst_n) judge_r |-> !cut && !skip);
-
-  mon_hold_stable :
-  assert property (@(posedge i_vp_clk) disable iff (!i_vp_rst_n) send_busy && $past(
-      send_busy
-  ) && $past(
-      i_vp_rst_n
-  ) |-> $stable(
-      hold_r
-  ));
 
   mon_report_with_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -53,8 +53,8 @@ module mdp_vp
   logic                         send_request;
   logic                         send_fire;
   logic                         cfg_busy;
-  port_cfg_t                    cfg_hold_r;
   logic                         cfg_arrive;
+  port_cfg_t                    cfg_word;
 
   // Port timing and output
   port_cfg_t                    port_cfg;
@@ -81,24 +81,18 @@ module mdp_vp
   // Events to the core
   logic                         evt_pending_r;
   logic      [       EVT_W-1:0] evt_data_r;
-  logic      [       EVT_W-1:0] evt_hold_r;
   logic                         evt_fire;
   logic                         evt_busy;
   logic                         evt_arrive;
-  logic                         commit_evt_r;
-  logic                         field_evt_r;
+  logic      [       EVT_W-1:0] evt_word;
 
   // Underflow counts to the core
   logic                         line_underflow_valid;
   logic      [ UNDERFLOW_W-1:0] line_underflow_pixels;
   logic      [ UNDERFLOW_W-1:0] uf_acc_r;
   logic      [   UNDERFLOW_W:0] uf_sum;
-  logic      [ UNDERFLOW_W-1:0] uf_hold_r;
   logic                         uf_fire;
   logic                         uf_busy;
-  logic                         uf_arrive;
-  logic                         uf_valid_r;
-  logic      [ UNDERFLOW_W-1:0] uf_pixels_r;
 
   // Port FIFO
   logic                         wr_valid;
@@ -151,22 +145,18 @@ module mdp_vp
     end
   end
 
-  // The held settings have no reset, so a core reset during a transfer can never
-  // turn them into reset values while the port may still sample them.
-  always_ff @(posedge i_clk) begin
-    if (send_fire) begin
-      cfg_hold_r <= i_out_cfg.port;
-    end
-  end
-
-  mdp_pulse_sync u_cfg_sync (
+  mdp_word_sync #(
+      .WIDTH($bits(port_cfg_t))
+  ) u_cfg_sync (
       .i_src_clk  (i_clk),
       .i_src_rst_n(i_rst_n),
-      .i_src_pulse(send_fire),
+      .i_src_send (send_fire),
+      .i_src_word (i_out_cfg.port),
       .o_src_busy (cfg_busy),
       .i_dst_clk  (i_vp_clk),
       .i_dst_rst_n(i_vp_rst_n),
-      .o_dst_pulse(cfg_arrive)
+      .o_dst_valid(cfg_arrive),
+      .o_dst_word (cfg_word)
   );
 
   // Generate the port timing
@@ -174,7 +164,7 @@ module mdp_vp
       .i_clk        (i_vp_clk),
       .i_rst_n      (i_vp_rst_n),
       .i_cfg_valid  (cfg_arrive),
-      .i_cfg        (cfg_hold_r),
+      .i_cfg        (cfg_word),
       .o_cfg        (port_cfg),
       .o_running    (running),
       .o_active     (active),
@@ -288,34 +278,22 @@ module mdp_vp
 
   assign evt_fire = evt_pending_r && !evt_busy;
 
-  always_ff @(posedge i_vp_clk) begin
-    if (evt_fire) begin
-      evt_hold_r <= evt_data_r;
-    end
-  end
-
-  mdp_pulse_sync u_evt_sync (
+  mdp_word_sync #(
+      .WIDTH(EVT_W)
+  ) u_evt_sync (
       .i_src_clk  (i_vp_clk),
       .i_src_rst_n(i_vp_rst_n),
-      .i_src_pulse(evt_fire),
+      .i_src_send (evt_fire),
+      .i_src_word (evt_data_r),
       .o_src_busy (evt_busy),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
-      .o_dst_pulse(evt_arrive)
+      .o_dst_valid(evt_arrive),
+      .o_dst_word (evt_word)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_evt_r <= 1'b0;
-      field_evt_r  <= 1'b0;
-    end else begin
-      commit_evt_r <= evt_arrive && !evt_hold_r[CNT_W];
-      field_evt_r  <= evt_arrive && evt_hold_r[CNT_W];
-    end
-  end
-
-  assign o_commit_evt = commit_evt_r;
-  assign o_field_evt = field_evt_r;
+  assign o_commit_evt = evt_arrive && !evt_word[CNT_W];
+  assign o_field_evt = evt_arrive && evt_word[CNT_W];
 
   // Gather underflow pixels until the crossing is free
   assign uf_fire = (uf_acc_r != '0) && !uf_busy;
@@ -330,36 +308,19 @@ module mdp_vp
     end
   end
 
-  always_ff @(posedge i_vp_clk) begin
-    if (uf_fire) begin
-      uf_hold_r <= uf_acc_r;
-    end
-  end
-
-  mdp_pulse_sync u_uf_sync (
+  mdp_word_sync #(
+      .WIDTH(UNDERFLOW_W)
+  ) u_uf_sync (
       .i_src_clk  (i_vp_clk),
       .i_src_rst_n(i_vp_rst_n),
-      .i_src_pulse(uf_fire),
+      .i_src_send (uf_fire),
+      .i_src_word (uf_acc_r),
       .o_src_busy (uf_busy),
       .i_dst_clk  (i_clk),
       .i_dst_rst_n(i_rst_n),
-      .o_dst_pulse(uf_arrive)
+      .o_dst_valid(o_underflow_valid),
+      .o_dst_word (o_underflow_pixels)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      uf_valid_r  <= 1'b0;
-      uf_pixels_r <= '0;
-    end else begin
-      uf_valid_r <= uf_arrive;
-      if (uf_arrive) begin
-        uf_pixels_r <= uf_hold_r;
-      end
-    end
-  end
-
-  assign o_underflow_valid  = uf_valid_r;
-  assign o_underflow_pixels = uf_pixels_r;
 
   // Carry the line count and the running level to the core
   mdp_sync #(
@@ -388,7 +349,7 @@ module mdp_vp
       .i_port_running(core_running),
       .i_count_gray  (core_count_gray),
       .i_evt_valid   (evt_arrive),
-      .i_evt_count   (evt_hold_r[CNT_W-1:0]),
+      .i_evt_count   (evt_word[CNT_W-1:0]),
       .i_frame_start (i_frame_start),
       .i_frame_field (i_frame_field),
       .i_valid       (i_valid),

@@ -92,10 +92,10 @@ if {![info exists ::env(MDP_TIME_RESETS)] || !$::env(MDP_TIME_RESETS)} {
 }
 
 # Clock domain crossings
-# Every crossing goes through mdp_sync, mdp_pulse_sync, mdp_reset_sync or
-# mdp_afifo. Each exception below covers only paths that start in another
-# clock's domain, so no path within a domain is cut, and a crossing that
-# bypasses these wrappers still shows up as a failing path.
+# Every crossing goes through mdp_sync, mdp_pulse_sync, mdp_word_sync,
+# mdp_reset_sync or mdp_afifo. Each exception below covers only paths that
+# start in another clock's domain, so no path within a domain is cut, and a
+# crossing that bypasses these wrappers still shows up as a failing path.
 proc mdp_cell_clocks {cell} {
   foreach pin [get_pins -of_objects $cell] {
     if {[get_property $pin is_clock]} {
@@ -128,6 +128,7 @@ proc mdp_cells {pattern regex} {
 
 set sync_names {u_a_sees_b_busy|u_a_busy_echo|u_a_sees_b_tick|u_a_tick_echo|u_b_sees_a_busy|u_b_busy_echo|u_b_sees_a_tick|u_b_tick_echo|u_dst_req|u_src_ack|u_running_sync}
 set gray_names {u_rd_gray_sync|u_wr_gray_sync|u_count_sync}
+set word_names {u_cfg_sync|u_evt_sync|u_uf_sync|u_result_sync}
 
 # Group the crossing cells by the clocks of the other domains
 # The cells and their clocks are all found before any exception is made,
@@ -147,7 +148,7 @@ proc mdp_group {cells} {
 set level_stages [mdp_group [mdp_cells *meta_r* "($sync_names)\[./\]meta_r"]]
 set gray_stages [mdp_group [mdp_cells *meta_r* "($gray_names)\[./\]meta_r"]]
 set fifo_words [mdp_group [mdp_cells *mem_r* {u_vp[./]u_fifo[./]mem_r|^u_fifo[./]mem_r|^mem_r}]]
-set pulse_data [mdp_group [mdp_cells *hold_r* {(cfg|evt|uf)_hold_r|u_mon[./]hold_r}]]
+set word_data [mdp_group [mdp_cells *src_word_r* "($word_names)\[./\]src_word_r|^src_word_r"]]
 
 # First stage of a level synchronizer (mdp_sync in mdp_reset_sync,
 # mdp_pulse_sync and the port's running flag)
@@ -175,11 +176,12 @@ dict for {others cells} $fifo_words {
   set_false_path -from $cells -to [get_clocks $others]
 }
 
-# Data sent with an mdp_pulse_sync pulse (port settings, line events, the
-# underflow count and the monitor's frame result)
-# The holding register is loaded only while the crossing is idle and keeps its
-# value until the pulse has been acknowledged, and the other side samples it
-# in the cycle of the pulse. It is not timed against the other clock.
-dict for {others cells} $pulse_data {
+# Held word of mdp_word_sync (port settings, line events, the underflow count
+# and the monitor's frame result)
+# The word is loaded only while the crossing is idle and keeps its value until
+# the request has been acknowledged. The other side captures it only after the
+# request has passed its synchronizer, so the path is not timed against the
+# capturing clock.
+dict for {others cells} $word_data {
   set_false_path -from $cells -to [get_clocks $others]
 }
