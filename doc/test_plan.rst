@@ -391,6 +391,14 @@ way, so that induction can relate them to its reference.
      - full
      - 16 s
      - proved
+   * - ``vp_writer``
+     - ``mdp_vp_writer``, package sizes, line RAMs with free read data
+     - an idle reader holds no read state; the read address stays within the line; every data push
+       issues the next read or ends the line
+     - smtbmc yices, k-induction
+     - full
+     - 2 s
+     - proved
    * - ``reset_sync``, task ``reset_seen``
      - ``mdp_reset_sync``
      - a reset of either domain holds the other side by its third edge, and its own side is not released
@@ -632,7 +640,8 @@ No test reaches these points, and they stay in the figures:
 
 ``mdp_vp_writer`` no longer has a branch for a data push without a new read. A push with no read left is
 the line's last, and the end of the line clears the read state first, so that branch could never be taken.
-The assertion ``writer_push_reads_or_ends`` checks this in every test that runs the port. The figures
+The assertion ``writer_push_reads_or_ends`` checks this in every test that runs the port, and the
+``vp_writer`` proof shows it for every input sequence. The figures
 above were measured with that branch in place and count its line and its branch as missed.
 
 Cases not reached yet

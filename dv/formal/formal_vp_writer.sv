@@ -1,0 +1,82 @@
+// Port writer read invariants
+
+module formal_vp_writer
+  import mdp_pkg::*;
+(
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_link_ok,
+    input logic                             i_port_running,
+    input logic       [VP_LINE_COUNT_W-1:0] i_count_gray,
+    input logic                             i_evt_valid,
+    input logic       [VP_LINE_COUNT_W-1:0] i_evt_count,
+    input logic                             i_frame_start,
+    input logic                             i_frame_field,
+    input logic                             i_valid,
+    input port_beat_t                       i_beat,
+    input logic                             i_fifo_ready,
+    // Read state, tied to the writer's own by the proof script
+    input logic                             i_rd_full,
+    input logic                             i_rd_done,
+    input logic                             i_rd_issue,
+    input logic                             i_data_push,
+    input logic       [    LINE_PAIR_W-1:0] i_rd_addr,
+    input logic       [    LINE_PAIR_W-1:0] i_rd_len,
+    input logic                             i_rd_dvalid,
+    input logic                             i_rd_hdr
+);
+
+  logic                            o_ready;
+  logic                            o_fifo_valid;
+  logic                            o_fifo_header;
+  port_pix_t [            PPC-1:0] o_fifo_pix;
+  logic                            o_fifo_sof;
+  logic                            o_fifo_field;
+  logic      [VP_LINE_COUNT_W-1:0] o_fifo_tag;
+  logic                            started_r = 1'b0;
+
+  mdp_vp_writer u_writer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_link_ok     (i_link_ok),
+      .i_port_running(i_port_running),
+      .i_count_gray  (i_count_gray),
+      .i_evt_valid   (i_evt_valid),
+      .i_evt_count   (i_evt_count),
+      .i_frame_start (i_frame_start),
+      .i_frame_field (i_frame_field),
+      .i_valid       (i_valid),
+      .o_ready       (o_ready),
+      .i_beat        (i_beat),
+      .o_fifo_valid  (o_fifo_valid),
+      .i_fifo_ready  (i_fifo_ready),
+      .o_fifo_header (o_fifo_header),
+      .o_fifo_pix    (o_fifo_pix),
+      .o_fifo_sof    (o_fifo_sof),
+      .o_fifo_field  (o_fifo_field),
+      .o_fifo_tag    (o_fifo_tag)
+  );
+
+  // Start in reset
+  // The line RAMs are replaced by a model with free read data, since the read
+  // state does not depend on the data.
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // Check the read state at every edge out of reset
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      read_idle : assert (i_rd_full || (i_rd_addr == '0 && !i_rd_dvalid && !i_rd_hdr));
+      read_in_line : assert (!i_rd_full || i_rd_addr <= i_rd_len);
+      push_reads_or_ends : assert (!i_data_push || i_rd_issue || i_rd_done);
+    end
+  end
+
+endmodule
