@@ -4,7 +4,8 @@ Design review
 
 The architecture plan was reviewed before any design work by reviewers who had no part in it and who
 had only the requirements and the plan. They worked concrete cases through it by reading. A second
-reading of the plan found five more cases (DR-14 to DR-18). The table gives each failing case, its
+reading of the plan found five more cases (DR-14 to DR-18), and a review of the RTL found two (DR-19 and
+DR-20). The table gives each failing case, its
 severity, the fix that the specification now carries, and the test or run that covers it. A test named
 here is an entry of the project's test list.
 
@@ -138,3 +139,24 @@ here is an entry of the project's test list.
      - The video layers' input side runs at eight pixels per clock (1,920 cycles for 1/4), and the checker's
        line-work rule counts it so.
      - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: ``top_dr18_quarter_budget``
+   * - DR-19
+     - The words that ``mdp_vp`` and ``mdp_mon`` send with an ``mdp_pulse_sync`` pulse (port settings, line
+       events, underflow counts, monitor results) sat in holding registers outside any crossing wrapper,
+       and the constraints cut them by register name. A renamed register would lose its exception, and
+       a new register whose name matched would be cut without being a crossing.
+     - Minor
+     - ``mdp_word_sync`` holds the word in its own source register, loaded only while the crossing is
+       idle, and captures it in a destination register after the request has crossed. Both units use it,
+       and the constraints cut only the wrapper's held word.
+     - ``formal_word_sync``, ``formal_word_sync_any_reset``, ``lib_word_*``, ``lib_word_double_*``, every
+       ``vp_*`` test, ``top_mon_*``, ``top_reset_port0``, ``top_reset_core``, ``top_reset_port0_full``,
+       ``make synth TOP=mdp_vp``
+   * - DR-20
+     - ``mdp_vp_writer`` had a branch for a data push without a new read, which coverage never reached.
+       A push with no read left is the line's last, and the end of the line clears the read state first,
+       so the branch could not be taken.
+     - Minor
+     - The branch is removed. Assertions state that an idle reader holds no read state, that the read
+       address stays within the line and that every push issues the next read or ends the line.
+     - ``formal_vp_writer``, and every ``vp_*`` test and every top-level test that runs a port (assertions
+       ``writer_read_idle``, ``writer_read_in_line``, ``writer_push_reads_or_ends``)

@@ -46,13 +46,13 @@ module formal_word_sync #(
   logic             ready;
   logic             src_hold;
   logic             dst_hold;
-  logic [1:0]       credit_r;
+  logic [      1:0] credit_r;
   logic             firm_r;
   logic             tag_used_r;
   logic             tag_out_r;
   logic [WIDTH-1:0] tag_word_r;
   logic             clean_r;
-  logic [2:0]       wait_r;
+  logic [      2:0] wait_r;
 
   // The proof script reads the crossing with the same WIDTH
   mdp_word_sync u_word_sync (
