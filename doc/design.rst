@@ -411,9 +411,9 @@ makes a pulse.
 
 ``mdp_word_sync`` carries a word with such a pulse. Its source register is loaded only while the crossing
 is idle and has no reset, so a source reset in mid-transfer cannot change a word the other side may be
-sampling. The destination captures the word in the cycle of the pulse and raises ``o_dst_valid`` with it
-one cycle later, so the word reaches the destination one clock later than the pulse alone would. Busy
-returns to the source until the acknowledge has come back. The port's settings, its line events, its
+sampling. The destination captures the word at the pulse and shows it on ``o_dst_word`` with
+``o_dst_valid`` from the next cycle, one clock later than the pulse alone. The source sees the crossing
+busy until the acknowledge has come back. The port's settings, its line events, its
 underflow counts and the monitor's results each cross in their own ``mdp_word_sync``, and no register
 outside a wrapper is read by another clock. A word in flight when either side is reset is delivered or
 dropped, but never changed or delivered twice.

@@ -302,10 +302,10 @@ and a dash means the unit has no endpoint on that clock. The ``(ports)`` row hol
 Every endpoint meets setup on all three clocks. The first timing of the whole design failed by 150 ps on
 the core clock, from the monitor's result holding register (``hold_r``, port clock) into its core-side
 copy. The result now crosses in an ``mdp_word_sync`` like the port's settings, events and underflow
-counts, and the constraints cut the wrapper's held word. The worst core path lies in ``u_pbuf``, and the worst port-clock
-paths are the Gray-code pointers of the port FIFO, which are bounded by 2,222 ps. The three unconstrained
-endpoints that ``check_setup`` reports are ``o_bready`` and the input-enable flags of the port writers,
-whose only inputs are the core reset. The netlist still has slew and capacitance violations on nets of high
+counts, and the constraints cut the wrapper's held word. The worst core path lies in ``u_pbuf``, and the
+worst port-clock paths are the Gray-code pointers of the port FIFO, which are bounded by 2,222 ps. The
+three unconstrained endpoints that ``check_setup`` reports are ``o_bready`` and the input-enable flags of
+the port writers, whose only inputs are the core reset. The netlist still has slew and capacitance violations on nets of high
 fanout, which are left to the layout's repair step. Hold and the fast corner were not checked.
 
 The three scalers and their filter lanes make up most of the area. Because read_slang gives every instance
