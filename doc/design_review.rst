@@ -168,3 +168,24 @@ entry of the project's test list.
        ``BRESP``. Write-back sends the rest of the burst, presents no further AW and abandons the frame,
        so ``WB_STATUS`` and the written bytes follow the bus-error outcome.
      - ``top_wb_early_b``, ``formal_wb_axi``, ``formal_wb_axi_stray_response``
+   * - DR-22
+     - The words that ``mdp_vp`` and ``mdp_mon`` send with an ``mdp_pulse_sync`` pulse (port settings, line
+       events, underflow counts, monitor results) sat in holding registers outside any crossing wrapper,
+       and the constraints cut them by register name. A renamed register would lose its exception, and
+       a new register whose name matched would be cut without being a crossing.
+     - Minor
+     - ``mdp_word_sync`` holds the word in its own source register, loaded only while the crossing is
+       idle, and captures it in a destination register after the request has crossed. Both units use it,
+       and the constraints cut only the wrapper's held word.
+     - ``formal_word_sync``, ``formal_word_sync_any_reset``, ``lib_word_*``, ``lib_word_double_*``, every
+       ``vp_*`` test, ``top_mon_*``, ``top_reset_port0``, ``top_reset_core``, ``top_reset_port0_full``,
+       ``make synth TOP=mdp_vp``
+   * - DR-23
+     - ``mdp_vp_writer`` had a branch for a data push without a new read, which coverage never reached.
+       A push with no read left is the line's last, and the end of the line clears the read state first,
+       so the branch could not be taken.
+     - Minor
+     - The branch is removed. Assertions state that an idle reader holds no read state, that the read
+       address stays within the line and that every push issues the next read or ends the line.
+     - ``formal_vp_writer``, and every ``vp_*`` test and every top-level test that runs a port (assertions
+       ``writer_read_idle``, ``writer_read_in_line``, ``writer_push_reads_or_ends``)
