@@ -887,8 +887,12 @@ void Bench::place_start(int port, uint64_t time_ps) {
 void Bench::port_reset_frames(int port) {
   uint64_t window = port_to_core(port, kEventPortClocks + kStartMarginPort) + kEventCoreClocks + kStartMarginCore;
   uint64_t earliest = UINT64_MAX;
+  // A frame start still waiting for the table copies of its commit is not
+  // covered by the reset rules either, so it is taken as uncertain too
+  bool copying = cycle_ < copy_end_[size_t(port)];
   for (auto& event : frame_events_[port]) {
-    if (!event.certain || event.cycle + window < cycle_) continue;
+    bool waiting = copying && event.cycle + kTableCopyCycles >= copy_end_[size_t(port)];
+    if (!event.certain || (event.cycle + window < cycle_ && !waiting)) continue;
     event.certain = false;
     earliest = std::min(earliest, event.cycle);
   }
