@@ -233,11 +233,12 @@ first pixel whose data was lost. Every other byte of the capture is then checked
 ``top_wb_harness_selftest`` shows that this search refuses a changed byte, a fill that starts after its
 bound, and own pixels after the fill.
 
-A capture that has received its whole source may still be writing when the next frame start of its
-blender comes, which is certain when the commit line is ``VACT``, the earliest that the checker allows (30%
-of the outputs use it). If the harness cannot tell whether write-back was idle by then, it accepts both
-outcomes: the frame start is taken, or it is skipped with ``WB_SKIP``. The first AW of either frame, or a
-read of ``WB_STATUS`` that the harness makes in the background, settles which.
+A capture that has received its whole source may end just before the next frame start of its blender.
+If the harness cannot tell whether write-back was idle by then, it accepts both outcomes: the frame start
+is taken, or it is skipped with ``WB_SKIP``. The first AW of either frame, a read of ``WB_STATUS`` that the
+harness makes in the background, or the end of the source's next active area without a burst of the new
+frame settles which. In 30% of the outputs the commit line is ``VACT``, the earliest that the checker
+allows.
 
 A scaled-up capture of a blender may overflow, because the specification allows overflow wherever the
 scaler cannot take the source as fast as the blender delivers it and does not give the scaler's rate. Each
@@ -247,6 +248,9 @@ overflow. The seed's summary line counts the captures that overflowed.
 
 The seeds keep these limits, so that every frame stays predictable:
 
+- A blender is captured only when its output's commit line lies below ``VACT``. At a commit line of
+  ``VACT`` a capture that keeps up ends just before the next frame start, and a write-back GO waiting for
+  that end commits at a point the harness cannot place against the frame start.
 - Write-back's GO is written where its commit point cannot meet a frame start of a captured blender,
   and a commit that turns captures on ends its table copy before the next frame start. While a capture
   may overflow, GO also waits until reads of ``WB_STATUS`` show write-back idle.
@@ -324,8 +328,8 @@ reset and that ``BREADY`` is high outside it.
        settle. A capture that receives its last pixel while the port is held ends done, and write-back
        may then capture the restart's first frame. Every later capture is bit-exact.
    * - ``top_reset_port0_full_own_capture_late``, ``top_reset_port1_full_own_capture_late``
-     - As above, with every second round reset from two lines before the end of the active area to the
-       commit line, so that the blender may have composed the whole captured frame (port 1 interlaced)
+     - As above, with every second round reset between two lines before the end of the active area and
+       the commit line, so that the blender may have composed the whole captured frame (port 1 interlaced)
      - As above. A capture that has received every pixel ends done and bit-exact, and the restart's first
        frame start is taken if write-back is idle by then and skipped otherwise.
 

@@ -312,6 +312,14 @@ void source_size(const Program& program, int source, int* width, int* height) {
   }
 }
 
+// A blender is captured only when its port has at least one blank line
+// between the active area and the commit line. At a commit line of VACT a
+// running capture ends just before the next frame start, so a write-back
+// commit waiting for that end cannot be placed against the frame start.
+bool blender_capturable(const Program& program, int port) {
+  return program.out[port].commit_line > program.out[port].vact;
+}
+
 // Answer a random write burst of the running program with an error
 void plan_bresp(Bench& bench, WriteBack& wb) {
   if (!wb.capture.enable) return;
@@ -384,8 +392,11 @@ void wb_start(Bench& bench, WriteBack& wb) {
 }
 
 void new_capture(Bench& bench, WriteBack& wb, const Program& program) {
-  std::vector<int> blenders = {0, 1};
-  bool layer = wb.rng.chance(0.45);
+  std::vector<int> blenders;
+  for (int port = 0; port < 2; ++port) {
+    if (blender_capturable(program, port)) blenders.push_back(port);
+  }
+  bool layer = blenders.empty() || wb.rng.chance(0.45);
   int source = 0;
   if (layer) {
     int pick = wb.lent >= 0 && wb.rng.chance(0.85) ? wb.lent : int(wb.rng.range(0, 3));

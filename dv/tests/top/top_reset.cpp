@@ -71,10 +71,9 @@ bool to_mid_traffic(Bench& bench, int port, bool mid_burst, int reset_port, bool
       300000, "reads, writes and a capture in flight");
 }
 
-// Late: from two lines before the end of the port's active area to its
-// commit line, while a capture of its blender is written, so that the blender
-// may have composed the whole frame. The first 40 pairs of the commit line
-// stay clear, as above.
+// Late: from two lines before the end of the port's active area to the line
+// before its commit line, while a capture of its blender is written, so that
+// the blender may have composed the whole frame
 bool to_late_point(Bench& bench, int port) {
   const mdp::PortCfg& cfg = bench.sink[port]->cfg();
   int end_line = cfg.interlaced ? cfg.vtotal0 + cfg.vact : cfg.vact;
@@ -85,10 +84,9 @@ bool to_late_point(Bench& bench, int port) {
       [&] {
         const FrameSink& sink = *bench.sink[port];
         int line = sink.frame_line();
-        bool late = line >= end_line - 2 && line <= cfg.commit_line;
-        bool near_event = line == cfg.commit_line && sink.pair() < 40;
+        bool late = line >= end_line - 2 && line < cfg.commit_line;
         const WbFrame* frame = bench.wb_frame();
-        return bench.apb.idle() && frame && !frame->ended && late && !near_event;
+        return bench.apb.idle() && frame && !frame->ended && late;
       },
       300000, "a capture in flight late in the frame");
 }
