@@ -72,6 +72,7 @@ struct FetchSeq {
   std::array<size_t, 2> issued{{0, 0}};
   std::array<size_t, 2> done{{0, 0}};
   bool hit = false;
+  bool hit_unsure = false;  // the hit may have fallen in the frame before
   uint64_t hit_cycle = 0;
   bool excused = false;  // may end in part, its output was reset
   bool read_any = false;

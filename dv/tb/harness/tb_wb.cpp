@@ -487,7 +487,9 @@ void Bench::wb_on_b(const WriteBurst& burst, uint64_t cycle) {
   if (burst.bresp != 0) {
     log().info("write-back frame %" PRIu64 ": bus error on the burst at 0x%08x, the frame is abandoned",
                frame->serial, burst.addr);
-    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, true);
+    // The frame may already have been cut by the restart of its held port, and
+    // a frame ends with one outcome only, so the error then need not be raised
+    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, !frame->source_held && !frame->may_cut);
     frame->error = true;
     frame->error_cycle = cycle;
   }
