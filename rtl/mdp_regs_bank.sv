@@ -158,4 +158,48 @@ module mdp_regs_bank
   bank_copy_and_release_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (layer_copy & layer_release) == '0);
 
+  // Change an active bank only at its owner's commit, to the shadow before it
+  for (genvar k = 0; k < NUM_OUTPUTS; k++) begin : g_out_check
+    bank_output_at_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> out_active_r[k] == $past(
+        i_commit[k] ? out_shadow_r[k] : out_active_r[k]
+    ));
+  end
+
+  bank_wb_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> wb_active_r == $past(
+      i_commit[OWNER_WB_INDEX] ? wb_shadow_r : wb_active_r
+  ));
+
+`ifndef SYNTHESIS
+  // Copy a layer at its shadow owner's commit, else release it at its active owner's
+  // Register the expected value rather than take $past of it, since the
+  // $past of this combinational value fails in Verilator on cycles where the
+  // registered copy shows the bank to be right.
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_layer_check
+    layer_cfg_t released;
+    layer_cfg_t expected;
+    layer_cfg_t expected_r;
+
+    always_comb begin
+      released = layer_active_r[l];
+      released.owner = OWNER_NONE;
+      if (commit_by_owner[layer_shadow_r[l].owner]) begin
+        expected = g_layer[l].committed;
+      end else if (commit_by_owner[layer_active_r[l].owner]) begin
+        expected = released;
+      end else begin
+        expected = layer_active_r[l];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      expected_r <= expected;
+    end
+
+    bank_layer_at_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> layer_active_r[l] == expected_r);
+  end
+`endif
+
 endmodule

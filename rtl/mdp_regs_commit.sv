@@ -225,4 +225,18 @@ module mdp_regs_commit
   commit_field_event_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_commit_evt & i_field_evt) == '0);
 
+  commit_needs_good_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_commit & ~({NUM_OWNERS{i_ready}} & i_good)) == '0);
+
+  reject_needs_bad_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_reject & ~({NUM_OWNERS{i_ready}} & ~i_good)) == '0);
+
+  // Decide a pending GO at every commit point with a ready verdict
+  commit_at_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_commit | o_reject) == (go_r & {NUM_OWNERS{i_ready}} &
+      {!i_wb_busy, i_commit_evt | ~i_port_running}));
+
 endmodule
