@@ -286,6 +286,17 @@ module mdp_vp_output
       count_gray_r ^ $past(count_gray_r)
   ) <= 1);
 
+  // Drive the pins from the timing generator alone, whatever the FIFO holds
+  output_pins_from_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |=> {o_hsync, o_vsync, o_de, o_field, o_frame_pulse, o_active, o_line, o_pair} == $past(
+      {i_running && (i_hsync == i_hsync_pol), i_running && (i_vsync == i_vsync_pol),
+       i_running && (i_active == i_de_pol), i_field, i_frame_pulse, i_active, i_line, i_pair}
+  ));
+
+  output_shown_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_r == MODE_SHOW |-> taken_r);
+
   output_idle_pins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_running |=> !o_hsync && !o_vsync && !o_de && !o_field && (o_data == '0));

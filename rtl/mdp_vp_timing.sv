@@ -322,6 +322,10 @@ module mdp_vp_timing
   timing_events_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit_evt && o_field_evt));
 
+  // The checker puts both event lines below the active area
+  timing_events_in_blanking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_evt || o_field_evt |-> !v_active);
+
   timing_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !running_r |-> !o_active && !o_hsync && !o_vsync && !o_field && !o_commit_evt);
