@@ -301,7 +301,8 @@ Formal proofs
 
 The proofs in ``dv/formal`` cover what random simulation reaches least easily: order and exactly-once
 delivery through the FIFOs and the staging queue, exact flags, the clock crossings under every clock ratio
-and reset sequence, and the limits and handshakes of the write-back AXI master. Each proof reads the RTL
+and reset sequence, the limits and handshakes of the write-back AXI master, the commit of the shadow banks
+and the independence of port timing from memory. Each proof reads the RTL
 with read_slang, as ``make elab`` does, together with a harness (``formal_<name>.sv``) that drives the
 unit's inputs freely within the stated assumptions. The harness states each property as an immediate
 assertion or as a clocked ``assert property`` of one expression, since Yosys takes no other form. The same
@@ -423,6 +424,45 @@ way, so that induction can relate them to its reference.
      - full
      - 42 s
      - proved
+   * - ``regs_commit``, task ``banks``
+     - ``mdp_regs_bank`` with ``mdp_regs_commit``, package sizes (two outputs, four layers, write-back,
+       10,846 bank bits)
+     - every active bank keeps its value except in the cycle after a commit of its owner, when it
+       equals the shadow bank of the commit cycle (a layer with the checker's derived values), or after
+       a reset, when it holds its reset value; a layer is copied by its shadow owner's commit and
+       otherwise released by its active owner's commit, with only ``OWNER`` changed; GO stays pending
+       from its write to its owner's commit or rejection; a commit only with GO pending and a ready,
+       good verdict, a rejection only with a ready, bad one
+     - smtbmc bitwuzla, k-induction, k = 4
+     - full
+     - 15 s
+     - proved
+   * - ``regs_commit``, task ``points``
+     - as above
+     - a pending GO is committed or rejected exactly when its verdict is ready at a commit point:
+       the commit-line event or a stopped port for an output, a cycle with write-back idle for
+       write-back
+     - smtbmc bitwuzla, k-induction, k = 4
+     - full
+     - 3 s
+     - proved
+   * - ``vp_timing``, task ``any_settings``
+     - two copies of ``mdp_vp_timing`` with ``mdp_vp_output``, same settings and resets, each with its
+       own FIFO head
+     - the two copies drive the same sync, DE, field, frame pulse, position and settings in every
+       cycle, report the same running level and send the same commit-line and field-1 events
+     - smtbmc bitwuzla, k-induction, k = 3
+     - full
+     - 11 s
+     - proved
+   * - ``vp_timing``, task ``checked_settings``
+     - as above, enabled settings passing the checker's rules 0 and 1
+     - as above, and the line count sent with the events is the same in both copies outside the
+       active area
+     - smtbmc bitwuzla, k-induction, k = 3
+     - full
+     - 16 s
+     - proved
 
 The harnesses assume what the neighbouring units guarantee, and those guarantees are checked by
 assertions in simulation. The ring proof assumes that a ring is loaded only with a flush and with a ring
@@ -433,8 +473,41 @@ pushes only into room and never into a plane flushed in the same cycle. The writ
 a word is held until it is taken and, in ``legal_slave``, that the slave responds only to writes past
 their AW handshake.
 
+The commit proof drives shadow writes, GO, the checker's verdicts and derived values, commit-line and
+field-1 events, the port running levels, write-back's busy flag and the table signals freely. It assumes
+only a reset at the start and that a port never sends both events in one cycle. Since the verdicts are
+free, the proof also covers a layer whose shadow owner and active owner commit in the same cycle, which
+rule 9 of the checker excludes, and there the copy wins. The task ``banks`` states nothing about when the commit
+point falls, so it holds for any rule that decides it. The task ``points`` states the rule of the
+interface specification, section Commit point, and must follow it when that rule changes. The harness
+connects to the ports of the two modules only. The tables are not covered, since their active copies are
+filled by the sequencers over up to 1,024 cycles and the frame start waits for them.
+
+The port proof runs two copies of the port-side timing generator and output stage from the same settings
+transfers and the same port resets, and gives each copy its own free FIFO head (valid, header flag, tag
+and pixels) in every cycle. Induction needs to know that the copies agree inside, so the proof script
+ties the registers of both timing generators (and, in ``checked_settings``, the line mode and taken flag
+of both output stages) to harness inputs, and the harness asserts that they match. Registers without a
+reset (the arrived settings and the three derivation steps) are asserted equal from one to four cycles
+after the first settings arrive. The task ``checked_settings`` also asserts that enabled settings stay
+checked through the load and that a taken line lies inside the active area. The event queue and the
+event crossing of ``mdp_vp`` are not part of the proof. They read the timing generator's events and
+position, the line count and the crossing's busy flag, and no FIFO state.
+
+A two-copy property cannot be written in one module, so simulation checks its parts. The assertion
+``output_pins_from_timing`` of ``mdp_vp_output`` checks that each pin and position output is the
+registered value of the timing generator's outputs and the polarity bits, whatever the FIFO head.
+``mdp_vp_timing`` has no input from the FIFO. ``output_step_once`` and ``output_step_each_line`` check
+that the line count steps exactly once per active line, ``output_shown_taken`` that a shown line waits
+for its last pair, and ``timing_events_in_blanking`` that both events fall outside the active lines, so
+the count an event carries is the number of active lines since the port reset. The commit properties are
+written as ``bank_output_at_commit``, ``bank_wb_at_commit`` and ``bank_layer_at_commit`` in
+``mdp_regs_bank``, and ``commit_needs_good_verdict``, ``reject_needs_bad_verdict`` and
+``commit_at_point`` in ``mdp_regs_commit``.
+
 Every task is proved. The run times above are the wall times of one ``make formal`` run on two cores of
-a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks
+a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks of
+``regs_commit`` and ``vp_timing`` were timed one at a time on the same machine. The tasks
 ``reset_sync:hold_shared``, ``afifo:any_reset``, ``pulse_sync:any_reset`` and ``wb_axi:stray_response``
 first failed on the RTL. Resets of one domain a few cycles apart could hold one side of the reset bridge
 again after it was released while the other side ran on, which let an async FIFO read a discarded word
