@@ -199,8 +199,9 @@ other, however short it is and whatever the clock ratio, and no toggle returning
 taken as a request.
 
 An event or settings transfer still inside a crossing when a reset of either of its domains begins may
-be delivered or dropped, depending on where the crossing was. For example, a commit-line event sent a few
-cycles before a port reset may or may not start a frame in the core. Nothing depends on such an event,
+be delivered or dropped, depending on where the crossing was. For example, a commit-line event sent fewer
+than 16 port clocks plus 16 core clocks before a port reset may or may not reach the core, so it may or
+may not start a frame or commit a pending GO. An event sent earlier always arrives. Nothing else is lost,
 because the port sends a new commit line after it restarts, and the core resends the settings.
 
 Core reset
@@ -212,7 +213,9 @@ same reset. Each port keeps its own copy of its timing settings, which a core re
 keeps its timing running and drives the underflow color on every active pixel. It ignores any settings
 transfer while its synchronized copy of the core reset, or the acknowledgement described above, is
 active. After the reset it still runs on its kept settings until software commits a new program for
-that output.
+that output. Because the active bank is disabled, that commit takes place as soon as its verdict is ready
+(see Commit point), and a port that still runs loads its settings at the end of the line in which they
+arrive (see Loading new settings).
 
 Port reset
 ----------
@@ -223,9 +226,12 @@ start is sent to the core. The core discards every pixel composed for output k w
 held. A write-back capture of blender k that is still receiving pixels when the reset begins may or may
 not receive the rest of its frame before the first frame start of output k after the restart. If it has
 received every pixel by then, it ends as usual, and write-back captures that frame start if it is idle by
-then. Otherwise that frame start cuts it (``WB_SKIP``) and is not captured. When the port leaves reset, the core sends the output's active settings again, provided the active
-bank of output k is enabled. An idle port that receives enabled settings starts its timing at the start
-of frame line ``COMMIT_LINE`` of those settings, so the first event it sends is a commit line.
+then. Otherwise that frame start cuts it (``WB_SKIP``) and is not captured. When the port leaves
+reset, the core sends the output's active settings again, provided the active bank of output k is
+enabled. An idle port that receives enabled settings starts its timing at the start of frame line
+``COMMIT_LINE`` of those settings, so the first event it sends is a commit line. A GO of an enabled
+output stays pending through a reset of its port, however long, and commits at the first commit line
+after the restart at the earliest (see Commit point).
 
 Register map
 ============
@@ -283,7 +289,8 @@ Global registers
      - status
      - 0
      - [2:0] verdict ready per owner, [6:4] last verdict good per owner, [10:8] table copy running per
-       owner, [13:12] port running (outputs 0 and 1), [14] write-back busy.
+       owner, [13:12] port running (outputs 0 and 1, as the core sees it, not used by the commit), [14]
+       write-back busy.
    * - 0x010, 0x014, 0x018
      - ``REJECT_CAUSE0``, ``1``, ``WB``
      - status
@@ -573,11 +580,8 @@ Tables
 ------
 
 Every table has a staging copy, written and read by APB, and an active copy used by the datapath. The
-active copy is filled from the staging copy by a sequencer at the commit of the table's owner. The
-sequencer runs only for a table whose staging copy has been written since its last copy started, or since
-the end of a core reset, or whose copy is still running. Any other table's active copy already equals its
-staging copy, so the commit leaves it alone and its frame start does not wait for it. Write-back's scaler
-is copied at every write-back commit.
+active copy is filled from the staging copy by a sequencer at a commit of the table's owner (see Table
+copies).
 
 .. list-table::
    :header-rows: 1
@@ -615,9 +619,8 @@ is copied at every write-back commit.
      - [11:0]
      - output 1's commit
 
-The other words of a scaler phase block (offsets 0x18, 0x1C and 0x30 to 0x3C) are unmapped. A copy
-takes at most ``TABLE_COPY_MAX`` (1,024) core cycles from the commit. Write-back's scaler has two active
-copies: a commit fills the one that the running write-back frame does not use, and write-back switches
+The other words of a scaler phase block (offsets 0x18, 0x1C and 0x30 to 0x3C) are unmapped. Write-back's
+scaler has two active copies: a commit fills the one that the running write-back frame does not use, and write-back switches
 copies when it latches its bank at its next frame start.
 
 Commit
@@ -645,17 +648,47 @@ verdict is good when every rule below holds for owner k's set.
 Commit point
 ------------
 
-The commit point of an output is its commit-line event while its port is running (see Timing). For
-an output whose port is not running (idle or disabled) and for write-back, the commit point is every
-cycle. At a commit point of owner k with GO pending:
+The commit point of output k depends only on its active ``ENABLE``. While it is 1, the commit point is
+the output's commit-line event as it reaches the core (see Events sent to the core), and no other cycle.
+While it is 0, every cycle is a commit point. Every cycle is also a commit point of write-back, once
+write-back has finished or abandoned its running frame. At a commit point of owner k with GO pending:
 
 - if the verdict is ready and good, the banks are copied in that cycle, GO clears, the owner's table
-  copies start, and ``COMMIT`` is raised when they have all ended;
+  copies start, and ``COMMIT`` is raised when they have ended (see Table copies);
 - if the verdict is ready and bad, GO clears, the active banks stay as they were, ``REJECT_CAUSEk`` is
   updated and ``REJECT`` is raised;
 - if the verdict is not ready, nothing happens, and GO stays pending for the next commit point.
 
-A write-back commit also waits until write-back has finished or abandoned its running frame.
+The active ``ENABLE`` changes only at a commit of the output and at a core reset, so you can tell from
+your own writes and the commits you have seen which rule applies in every cycle. The port's state plays no
+part. The cases in which a port starts or stops work out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Enabling commit (active ``ENABLE`` 0, shadow 1)
+     - Takes place in the cycle the verdict turns ready. From the next cycle only commit-line events are
+       commit points. The first is the one the port sends when it starts at its commit line, so a GO
+       pending after the enabling commit commits there at the earliest, and the first frame start follows
+       that event.
+   * - Reset of port k while its active bank is enabled
+     - No commit-line event comes while the port is held, so GO stays pending, however long the reset
+       lasts. After the reset the core resends the active settings, the port starts at its commit line,
+       and a GO whose verdict is ready by then commits at that first event. A core reset clears GO.
+   * - Disabling commit (active ``ENABLE`` 1, shadow 0)
+     - Takes place at a commit-line event. From the next cycle every cycle is a commit point, so a later
+       GO commits as soon as its verdict is ready. If the settings of that later commit arrive before the
+       port has reached the end of the disabling commit line, they replace the disabled settings and the
+       port never becomes idle (see Loading new settings).
+   * - Core reset
+     - Every active bank becomes disabled, so the first commit of each output takes place as soon as its
+       verdict is ready, also when the port still runs on its kept settings.
+   * - Write-back
+     - Commits in the cycle its verdict turns ready, or in the first cycle after that in which write-back
+       has finished or abandoned its running frame.
 
 Outcome when requests meet
 --------------------------
@@ -672,14 +705,51 @@ Outcome when requests meet
   If both are pending, each is checked against the other's pending set, so both are rejected.
 - Commits of two owners in the same cycle are both carried out. Each was checked against the other's
   pending set.
-- A staging-table write during its copy is held (``PREADY`` low) until the copy ends and is then
-  written to the staging copy. It is not part of the copy that was running.
-- A table write that completes in the cycle of a commit is part of that commit's copy.
-- A commit that comes while an earlier copy of the same table still runs restarts that copy from entry 0.
-  The frame start and ``COMMIT`` wait for the restarted copy.
 - An interrupt event in the cycle of a write 1 to clear its bit leaves the bit set. A counter event in the
   cycle of a clearing write is counted after the clear.
 - The start of field 1 in interlaced mode never commits.
+
+Table copies
+------------
+
+A commit of owner k covers the gamma table of output k (for an output), write-back's scaler (for
+write-back), and the CLUT or scaler table of every layer whose shadow ``OWNER`` is k. Of these it copies:
+
+- every table whose staging copy has been written since its last copy started, including a write that
+  completes in the cycle of the commit;
+- every table that has not been copied since the end of a core reset;
+- every table whose copy is still running in the cycle of the commit, which restarts from entry 0;
+- write-back's scaler at every write-back commit.
+
+Any other table's active copy already equals its staging copy, so the commit leaves it alone.
+
+All copies of a commit in cycle c start together and run side by side, each in cycles c + 1 to c + L with
+L given below. A copy belongs to the owner whose commit started it last, so a restarted copy belongs to
+the new commit's owner from then on. A commit of one owner never waits for or changes the copies of
+another, except that it restarts the copy of a table that has just moved into its set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - L (core cycles)
+   * - CLUT
+     - 256
+   * - Scaler table (V0, V1 and write-back)
+     - 641
+   * - Gamma table
+     - 1,024 (``TABLE_COPY_MAX``, the longest)
+
+``COMMIT`` of owner k is raised in cycle d + 1, where d is the first cycle after the commit in which no
+copy belonging to owner k runs. A commit that starts no copy while none of its owner's copies runs
+therefore raises it in cycle c + 2. A second commit of the same owner that comes while copies belonging to
+the owner still run shares its ``COMMIT`` with the first. The frame start that follows an event of output
+k in cycle e (see Frame start) comes in cycle d + 1, where d is the first cycle after e in which no copy
+belonging to output k runs, so it comes in cycle e + 2 when none runs.
+
+An APB access to a staging table whose copy is running is held (``PREADY`` low) until the copy has ended
+and then completes normally. A held write is not part of the copy that was running. It sets the table's
+written state, so the next commit of the owner copies the table again.
 
 Checker rules
 -------------
@@ -781,7 +851,7 @@ Frame start
 -----------
 
 The frame start of output k follows every commit-line event of that output, whether or not a commit
-happened, once the table copies of that commit (if any) have ended. In interlaced mode the field-1
+happened, once no table copy of output k is running (see Table copies for the cycle). In interlaced mode the field-1
 start is a second frame start with parity 1. At a frame start every layer whose active owner is k, the
 blender, post and the port writer of output k abandon whatever remains of the previous frame and start
 the new frame or field from the active banks. Each such layer's epoch advances and its rings are emptied.
@@ -838,8 +908,10 @@ A commit of output k sends the committed port settings (timing, polarities, ``UN
 monitor settings) to port k. The port loads them at the end of the commit line, and the next line is
 frame line ``COMMIT_LINE`` + 1 of the new settings. Therefore the frame that the commit starts uses the
 new settings on the port too. The transfer takes fewer than 16 port clocks plus 16 core clocks, which
-the minimum ``HTOTAL`` covers. If settings arrive later than the end of the commit line (possible only
-after a reset), the port loads them at the end of the line in which they arrive, with the same rule.
+the minimum ``HTOTAL`` covers. If settings reach a running port later than the end of the commit line,
+the port loads them at the end of the line in which they arrive, with the same rule. That happens after a
+reset, and for a commit made within a disabling commit line (see Commit point). Settings that arrive
+before earlier ones have been loaded replace them.
 
 A commit-line or field-1 event reaches the core within 16 port clocks plus 16 core clocks. After a port
 reset, the resent settings arrive within 48 port clocks plus 48 core clocks of the end of the reset. An
@@ -1528,8 +1600,9 @@ These choices were left open by the requirements and are fixed here.
 - Addresses are 32 bits. ``ARID`` is the layer index and ``AWID`` is 4.
 - The checker's latency is fixed at 256 core cycles after the last write or commit that could change
   its inputs, for all owners at once. A write to any shadow bank restarts it.
-- An output whose port is not running commits as soon as its verdict is ready, since it has no commit
-  line.
+- An output whose active bank is disabled commits as soon as its verdict is ready, since its port may
+  have no commit line. An enabled output commits only at its commit line, also while its port starts or
+  is held in reset, so the commit never depends on when the core sees the port start or stop.
 - New port settings load at the end of the commit line, so the frame that a commit starts uses the new
   timing and monitor settings.
 - The video layers' input side runs at eight pixels per core clock, so a 4K surface downscaled by 1/4 on a

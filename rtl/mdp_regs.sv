@@ -86,6 +86,7 @@ module mdp_regs
   derived_t [NUM_LAYERS-1:0] derived;
 
   // Commit
+  logic [NUM_OUTPUTS-1:0] out_enable;
   logic [NUM_OWNERS-1:0] commit;
   logic [NUM_OWNERS-1:0] reject;
   logic [NUM_OWNERS-1:0] go;
@@ -245,6 +246,11 @@ module mdp_regs
       .o_derived     (derived)
   );
 
+  // Enable of each output's active bank
+  for (genvar k = 0; k < NUM_OUTPUTS; k++) begin : g_out_enable
+    assign out_enable[k] = o_out_cfg[k].port.enable;
+  end
+
   mdp_regs_commit u_commit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -256,7 +262,7 @@ module mdp_regs
       .i_layers       (check_layers),
       .i_commit_evt   (i_commit_evt),
       .i_field_evt    (i_field_evt),
-      .i_port_running (i_port_running),
+      .i_out_enable   (out_enable),
       .i_wb_busy      (i_wb_busy),
       .i_layer_shadow (layer_shadow),
       .i_layer_active (o_layer_cfg),

@@ -14,7 +14,7 @@ module mdp_regs_commit
     input  logic       [ NUM_OWNERS-1:0][NUM_LAYERS-1:0] i_layers,
     input  logic       [NUM_OUTPUTS-1:0]                 i_commit_evt,
     input  logic       [NUM_OUTPUTS-1:0]                 i_field_evt,
-    input  logic       [NUM_OUTPUTS-1:0]                 i_port_running,
+    input  logic       [NUM_OUTPUTS-1:0]                 i_out_enable,
     input  logic                                         i_wb_busy,
     input  layer_cfg_t [ NUM_LAYERS-1:0]                 i_layer_shadow,
     input  layer_cfg_t [ NUM_LAYERS-1:0]                 i_layer_active,
@@ -79,11 +79,12 @@ module mdp_regs_commit
   end
 
   // Find the commit points
-  // A running port commits at its commit-line event, an idle port and
-  // write-back at any cycle, write-back only between frames.
+  // An enabled output waits for its commit-line event even while its port
+  // starts or is held in reset, so the point never depends on when the port's
+  // running level crosses into the core.
   always_comb begin
     for (int k = 0; k < NUM_OUTPUTS; k++) begin
-      point[k] = go_r[k] && (!i_port_running[k] || i_commit_evt[k]);
+      point[k] = go_r[k] && (!i_out_enable[k] || i_commit_evt[k]);
     end
     point[OWNER_WB_INDEX] = go_r[OWNER_WB_INDEX] && !i_wb_busy;
     o_commit = point & {NUM_OWNERS{i_ready}} & i_good;
@@ -224,5 +225,25 @@ module mdp_regs_commit
 
   commit_field_event_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_commit_evt & i_field_evt) == '0);
+
+  commit_enabled_at_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((o_commit[NUM_OUTPUTS-1:0] | o_reject[NUM_OUTPUTS-1:0]) & i_out_enable & ~i_commit_evt) == '0);
+
+  commit_disabled_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (go_r[NUM_OUTPUTS-1:0] & ~i_out_enable & {NUM_OUTPUTS{i_ready}} &
+       ~(o_commit[NUM_OUTPUTS-1:0] | o_reject[NUM_OUTPUTS-1:0])) == '0);
+
+  commit_copies_only_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_copy_start & ~stale & ~(NUM_TABLES'(1) << TBL_SCOEF_WB)) == '0);
+
+  commit_done_after_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_commit_done & running) == '0);
+
+  commit_frame_start_after_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (frame_start & running[NUM_OUTPUTS-1:0]) == '0);
 
 endmodule
