@@ -59,6 +59,7 @@ module tb_regs;
   // Commit points, seen only to time the checks
   assign bus.commit = dut.commit;
   assign bus.reject = dut.reject;
+  assign bus.commit_done = dut.commit_done;
 
   // Preload a bus error counter next to saturation
   always @(posedge bus.force_bus_error) begin

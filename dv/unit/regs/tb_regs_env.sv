@@ -38,6 +38,25 @@ package tb_regs_env_pkg;
     banks_t act;
     derived_t act_derived[4];
     bit go_m[3];
+    copies_t cp;
+
+    // Last cycle that restarted the checker's count: a shadow or GO write, a commit or a rejection
+    longint last_restart = 0;
+
+    function longint verdict_ready_cycle();
+      return last_restart + CHECK_LATENCY;
+    endfunction
+
+    // Shadow registers and GO, whose writes restart the checker
+    function bit restarts_checker(logic [15:0] addr);
+      int index;
+      index = addr[6:2];
+      if (addr == A_GO) return 1;
+      if (addr[15:8] == 8'h01) return index < OUT_REGS;
+      if (addr[15:9] == 7'h01) return index < ((addr[8:7] >= 2) ? LAYER_REGS : GFX_REGS);
+      if (addr[15:7] == 9'h008) return index < WB_REGS - 1;
+      return 0;
+    endfunction
 
     function active_t active_view();
       active_t a;
@@ -151,7 +170,11 @@ package tb_regs_env_pkg;
       bit err;
       apb(1, addr, data, strb, rdata, err, last_waits, last_done);
       expect_eq($sformatf("PSLVERR of write to 0x%04h", addr), err, want_err);
-      if (!err) model_write(addr, data, strb);
+      if (!err) begin
+        model_write(addr, data, strb);
+        if (restarts_checker(addr)) last_restart = last_done;
+        if (table_of_addr(addr) >= 0) cp.written[table_of_addr(addr)] = 1;
+      end
     endtask
 
     task rd(logic [15:0] addr, output logic [31:0] data, input bit want_err = 0);
@@ -178,6 +201,8 @@ package tb_regs_env_pkg;
       reset_banks(act);
       for (int l = 0; l < 4; l++) act_derived[l] = '{default: 0};
       go_m = '{0, 0, 0};
+      copies_reset(cp);
+      last_restart = vif.cyc;
     endtask
 
     // Monitors of the pulse outputs
@@ -189,6 +214,7 @@ package tb_regs_env_pkg;
     int wb_start_count = 0;
     int commit_cycle[3][$];
     int reject_cycle[3][$];
+    int commit_raised_cycle[3][$];
 
 
     function void clear_monitors();
@@ -204,6 +230,7 @@ package tb_regs_env_pkg;
       for (int k = 0; k < 3; k++) begin
         commit_cycle[k].delete();
         reject_cycle[k].delete();
+        commit_raised_cycle[k].delete();
       end
       wb_start_count = 0;
     endfunction
@@ -246,6 +273,7 @@ package tb_regs_env_pkg;
           for (int k = 0; k < 3; k++) begin
             if (vif.commit[k]) commit_cycle[k].push_back(vif.cyc + 1);
             if (vif.reject[k]) reject_cycle[k].push_back(vif.cyc + 1);
+            if (vif.commit_done[k]) commit_raised_cycle[k].push_back(vif.cyc + 2);
           end
           for (int g = 0; g < 2; g++) begin
             if (vif.clut_wr[g].we) begin
@@ -431,9 +459,23 @@ package tb_regs_env_pkg;
       logic [31:0] irq_bits;
       logic [31:0] cause;
       bit pending[3];
+      logic [1:0] events;
+      int ready;
       pending = go_m;
-      wait_cycles(CHECK_LATENCY + 8);
+
+      // Enabled outputs commit at a commit-line event in the cycle the verdict turns ready
+      ready = int'(verdict_ready_cycle());
+      events = '0;
+      for (int k = 0; k < 2; k++) events[k] = go_m[k] && owners[k] && act.out_r[k][0][0];
+      if (events != '0) begin
+        to_cycle(ready);
+        vif.commit_evt = events;
+        @(negedge vif.clk);
+        vif.commit_evt = '0;
+      end
+      while (vif.cyc < ready + 8) @(negedge vif.clk);
       model_commit_points(owners, v);
+      for (int k = 0; k < 3; k++) if (pending[k] && owners[k]) last_restart = ready;
       wait_cycles(TABLE_COPY_MAX + 8);
       rd(A_IRQ_STATUS, irq_bits);
       for (int k = 0; k < 3; k++) begin

@@ -40,7 +40,7 @@ interface tb_regs_if;
   logic [1:0] crc_mismatch = '0, frozen = '0;
   logic [3:0] qos_normal, qos_urgent, qos_write;
   logic wb_start, irq;
-  logic [2:0] commit, reject;
+  logic [2:0] commit, reject, commit_done;
   logic force_bus_error = 0;
   logic force_starve = 0;
 

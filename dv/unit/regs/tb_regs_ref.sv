@@ -564,6 +564,134 @@ package tb_regs_ref;
     return v;
   endfunction
 
+  // Commit point of owner k in one cycle (the interface specification, section Commit point)
+  function automatic bit is_commit_point(int k, bit active_enable, bit commit_event, bit wb_busy);
+    if (k == WB) return !wb_busy;
+    return active_enable ? commit_event : 1'b1;
+  endfunction
+
+  // First commit point at or after the cycle the verdict turns ready, -1 if none among the events
+  function automatic longint first_commit_point(int k, bit active_enable, longint ready,
+                                                longint events[$]);
+    longint point;
+    point = -1;
+    for (longint c = ready; c <= ready + 100000; c++) begin
+      bit event_here;
+      event_here = 0;
+      foreach (events[i]) if (events[i] == c) event_here = 1;
+      if (is_commit_point(k, active_enable, event_here, 0)) begin
+        point = c;
+        break;
+      end
+    end
+    return point;
+  endfunction
+
+  // Tables: 0, 1 CLUTs, 2 to 4 scalers of V0, V1 and write-back, 5, 6 gamma
+  localparam int TABLES = 7;
+  localparam int T_SCOEF0 = 2;
+  localparam int T_SCOEF_WB = 4;
+  localparam int T_GAMMA0 = 5;
+
+  function automatic longint copy_length(int t);
+    if (t < T_SCOEF0) return 256;
+    if (t < T_GAMMA0) return 641;
+    return 1024;
+  endfunction
+
+  function automatic int layer_table(int l);
+    return (l < 2) ? l : T_SCOEF0 + l - 2;
+  endfunction
+
+  function automatic int table_of_addr(logic [15:0] addr);
+    if (addr >= 16'h8000) return T_GAMMA0 + int'(addr >= 16'hC000);
+    if (addr >= 16'h2000 && addr < 16'h5000) return T_SCOEF0 + int'(addr[15:12]) - 2;
+    if (addr >= 16'h1000 && addr < 16'h1800) return int'(addr[10]);
+    return -1;
+  endfunction
+
+  // One copy run: the cycles in which it runs and the owner it belongs to
+  typedef struct {
+    int t;
+    int owner;
+    longint first;
+    longint last;
+  } copy_run_t;
+
+  // Copy state: tables written since their last copy started, and every run so far
+  typedef struct {
+    bit written[TABLES];
+    copy_run_t runs[$];
+  } copies_t;
+
+  function automatic void copies_reset(ref copies_t s);
+    for (int t = 0; t < TABLES; t++) s.written[t] = 1;
+    s.runs.delete();
+  endfunction
+
+  // Latest run of table t that is running in cycle c, -1 if none
+  function automatic int copy_running(const ref copies_t s, int t, longint c);
+    for (int i = s.runs.size() - 1; i >= 0; i--) begin
+      if (s.runs[i].t == t && s.runs[i].first <= c && c <= s.runs[i].last) return i;
+    end
+    return -1;
+  endfunction
+
+  // Start the copies of a commit of owner k in cycle c, given the shadow layer owners
+  function automatic void copies_commit(ref copies_t s, input int k, input longint c,
+                                        input int shadow_owner[4], output bit started[TABLES]);
+    bit in_set[TABLES];
+    for (int t = 0; t < TABLES; t++) begin
+      in_set[t]  = 0;
+      started[t] = 0;
+    end
+    if (k == WB) in_set[T_SCOEF_WB] = 1;
+    else in_set[T_GAMMA0+k] = 1;
+    for (int l = 0; l < 4; l++) if (shadow_owner[l] == k) in_set[layer_table(l)] = 1;
+    for (int t = 0; t < TABLES; t++) begin
+      int running;
+      if (!in_set[t]) continue;
+      running = copy_running(s, t, c);
+      if (!(s.written[t] || running >= 0 || t == T_SCOEF_WB)) continue;
+      started[t] = 1;
+      s.written[t] = 0;
+      if (running >= 0) s.runs[running].last = c;
+      s.runs.push_back('{t: t, owner: k, first: c + 1, last: c + copy_length(t)});
+    end
+  endfunction
+
+  // First cycle after cycle from in which no copy belonging to owner k runs
+  function automatic longint copies_idle(const ref copies_t s, int k, longint from);
+    longint d;
+    bit moved;
+    d = from + 1;
+    do begin
+      moved = 0;
+      foreach (s.runs[i]) begin
+        if (s.runs[i].owner == k && s.runs[i].first <= d && d <= s.runs[i].last) begin
+          d = s.runs[i].last + 1;
+          moved = 1;
+        end
+      end
+    end while (moved);
+    return d;
+  endfunction
+
+  // Cycles in which table t has run since the runs were cleared
+  function automatic longint copy_cycles(const ref copies_t s, int t);
+    longint n;
+    n = 0;
+    foreach (s.runs[i]) if (s.runs[i].t == t) n += s.runs[i].last - s.runs[i].first + 1;
+    return n;
+  endfunction
+
+  function automatic longint copy_last(const ref copies_t s, int t);
+    longint last;
+    last = -1;
+    foreach (s.runs[i]) if (s.runs[i].t == t && s.runs[i].last > last) last = s.runs[i].last;
+    return last;
+  endfunction
+
   // Register addresses
   localparam logic [15:0] A_ID = 16'h000;
   localparam logic [15:0] A_VERSION = 16'h004;

@@ -768,6 +768,9 @@ task test_wb_rules();
   set_wb(0, 0, 1921, 1080, 7712);
   rule_case("size differs from output 0", R_SCALE, 2);
   vif.port_running[1] = 1;
+  set_timing(1, 1280, 1650, 1390, 1430, 720, 750, 725, 730, 0, 730, 3333, 0);
+  wr(A_GO, 2);
+  settle_and_check("wb_rules: output 1 enabled at 720p", all_owners);
   set_1080p(1);
   set_wb(1, 0, 1920, 1080, 7680);
   wr(A_GO, 2);
@@ -897,6 +900,8 @@ task test_latency();
   set_1080p(0);
   set_1080p(1);
   set_gfx_full(0, 0, 0, 0);
+  wr(A_GO, 3);
+  settle_and_check("latency: outputs enabled");
   vif.port_running = 2'b11;
   clear_monitors();
 
@@ -1196,6 +1201,14 @@ task test_ownership();
   expect_eq("V0 owner 1", vif.layer_cfg[2].owner, OWNER_OUT1);
 endtask
 
+// A layer of output k starts the cycle after the commit, and again with the frame start of the
+// commit-line event at which the commit took place
+task expect_started_by_commit(int l, int k, string what);
+  expect_eq({what, ": starts"}, layer_start_cycle[l].size(), 1 + frame_start_cycle[k].size());
+  if (layer_start_cycle[l].size() > 0 && commit_cycle[k].size() == 1)
+    expect_eq({what, ": the cycle after the commit"}, layer_start_cycle[l][0], commit_cycle[k][0] + 1);
+endtask
+
 // Buffer ranges against every set
 task test_rings();
   verdict_t v;
@@ -1242,8 +1255,8 @@ task test_rings();
   clear_monitors();
   wr(A_GO, 1);
   settle_and_check("rings: swap accepted");
-  expect_eq("G0 started by its ring change", layer_start_cycle[0].size(), 1);
-  expect_eq("V0 started by its ring change", layer_start_cycle[2].size(), 1);
+  expect_started_by_commit(0, 0, "G0 started by its ring change");
+  expect_started_by_commit(2, 0, "V0 started by its ring change");
 
   $display("rings: the two rings of one NV12 layer");
   wr(a_layer(2, L_FORMAT), 12);
@@ -1258,7 +1271,7 @@ task test_rings();
   clear_monitors();
   wr(A_GO, 1);
   settle_and_check("rings: NV12 rings adjacent");
-  expect_eq("V0 started by its second ring", layer_start_cycle[2].size(), 1);
+  expect_started_by_commit(2, 0, "V0 started by its second ring");
 
   $display("rings: a write-back layer's range");
   set_layer(3, WB, 0, 0, 0, 0, 640, 480, 0, 0, 640, 480, 2560, 40, 8);
@@ -1433,7 +1446,7 @@ task test_tables();
   clear_monitors();
   wr(A_GO, 1);
   c = last_done + CHECK_LATENCY;
-  to_cycle(c + 1);
+  pulse_commit(0, c);
   while (!vif.irq) @(negedge vif.clk);
   expect_eq("COMMIT two cycles after the last gamma write", vif.cyc + 1, copy_last[5] + 2);
   expect_eq("staging writes held in the last copy now copied", copy_data[0][7], 128'hAB_CDEF);
@@ -1444,6 +1457,7 @@ task test_tables();
   wr(a_out(0, 8), 32'h1);
   wr(A_GO, 1);
   c = last_done + CHECK_LATENCY;
+  pulse_commit(0, c);
   to_cycle(c + 10);
   rd_check(a_clut(1, 9), 32'(clut_stage[1][9]), "CLUT 1 during gamma 0 copy");
   expect_eq("one wait state", last_waits, 1);
