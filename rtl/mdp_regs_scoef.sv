@@ -115,9 +115,13 @@ module mdp_regs_scoef
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_copy_start |=> reading_r && (read_addr_r == '0) && !data_valid_r);
 
+  scoef_copy_reads_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reading_r && (read_addr_r == LAST_WORD) && !i_copy_start |=> !reading_r && data_valid_r);
+
   scoef_copy_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reading_r && (read_addr_r == LAST_WORD) && !i_copy_start |=> !reading_r ##1 !o_busy);
+      !reading_r && data_valid_r && !i_copy_start |=> !o_busy);
 
   scoef_address_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -382,11 +382,17 @@ package tb_regs_env_pkg;
     endtask
 
     // Apply what the reference expects of owners with GO at their commit point
-    task model_commit_points(bit owners[3], output verdict_t v);
+    task model_commit_points(bit owners[3], longint cycle, output verdict_t v);
+      int shadow_owner[4];
+      bit started[TABLES];
       v = ref_check();
+      for (int l = 0; l < 4; l++) shadow_owner[l] = sh.layer_r[l][0] & 3;
       for (int k = 0; k < 3; k++) begin
         if (go_m[k] && owners[k]) begin
-          if (v.cause[k] == 0) model_commit(k, v);
+          if (v.cause[k] == 0) begin
+            model_commit(k, v);
+            copies_commit(cp, k, cycle, shadow_owner, started);
+          end
           go_m[k] = 0;
         end
       end
@@ -464,8 +470,8 @@ package tb_regs_env_pkg;
       pending = go_m;
 
       // Enabled outputs commit at a commit-line event in the cycle the verdict turns ready
-      ready = int'(verdict_ready_cycle());
-      events = '0;
+      ready   = int'(verdict_ready_cycle());
+      events  = '0;
       for (int k = 0; k < 2; k++) events[k] = go_m[k] && owners[k] && act.out_r[k][0][0];
       if (events != '0) begin
         to_cycle(ready);
@@ -474,7 +480,7 @@ package tb_regs_env_pkg;
         vif.commit_evt = '0;
       end
       while (vif.cyc < ready + 8) @(negedge vif.clk);
-      model_commit_points(owners, v);
+      model_commit_points(owners, ready, v);
       for (int k = 0; k < 3; k++) if (pending[k] && owners[k]) last_restart = ready;
       wait_cycles(TABLE_COPY_MAX + 8);
       rd(A_IRQ_STATUS, irq_bits);
@@ -526,6 +532,7 @@ package tb_regs_env_pkg;
         "interlaced": test_interlaced();
         "tables": test_tables();
         "reset": test_reset();
+        "go_windows": test_go_windows();
         default: begin
           expect_true($sformatf("unknown test %s", test_name), 0);
         end

@@ -630,7 +630,7 @@ package tb_regs_ref;
   endfunction
 
   // Latest run of table t that is running in cycle c, -1 if none
-  function automatic int copy_running(const ref copies_t s, int t, longint c);
+  function automatic int copy_running(input copies_t s, int t, longint c);
     for (int i = s.runs.size() - 1; i >= 0; i--) begin
       if (s.runs[i].t == t && s.runs[i].first <= c && c <= s.runs[i].last) return i;
     end
@@ -653,7 +653,7 @@ package tb_regs_ref;
       if (!in_set[t]) continue;
       running = copy_running(s, t, c);
       if (!(s.written[t] || running >= 0 || t == T_SCOEF_WB)) continue;
-      started[t] = 1;
+      started[t]   = 1;
       s.written[t] = 0;
       if (running >= 0) s.runs[running].last = c;
       s.runs.push_back('{t: t, owner: k, first: c + 1, last: c + copy_length(t)});
@@ -661,7 +661,7 @@ package tb_regs_ref;
   endfunction
 
   // First cycle after cycle from in which no copy belonging to owner k runs
-  function automatic longint copies_idle(const ref copies_t s, int k, longint from);
+  function automatic longint copies_idle(input copies_t s, int k, longint from);
     longint d;
     bit moved;
     d = from + 1;
@@ -678,14 +678,14 @@ package tb_regs_ref;
   endfunction
 
   // Cycles in which table t has run since the runs were cleared
-  function automatic longint copy_cycles(const ref copies_t s, int t);
+  function automatic longint copy_cycles(input copies_t s, int t);
     longint n;
     n = 0;
     foreach (s.runs[i]) if (s.runs[i].t == t) n += s.runs[i].last - s.runs[i].first + 1;
     return n;
   endfunction
 
-  function automatic longint copy_last(const ref copies_t s, int t);
+  function automatic longint copy_end_cycle(input copies_t s, int t);
     longint last;
     last = -1;
     foreach (s.runs[i]) if (s.runs[i].t == t && s.runs[i].last > last) last = s.runs[i].last;

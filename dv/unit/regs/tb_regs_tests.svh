@@ -1641,3 +1641,339 @@ task test_wb_commit_wait();
   end
   rd_check(A_GO, 0, "write-back GO cleared by its commit");
 endtask
+
+// GO across port starts, port resets and the ends of table copies, cycle by cycle. The
+// reference gives every commit point from the active ENABLE and the pulsed events, and every
+// copy, COMMIT and frame start from the copy rules.
+longint window_events[2][$];
+longint window_commits[3][$];
+
+task wait_until(longint c);
+  while (vif.cyc < c) @(negedge vif.clk);
+endtask
+
+// Start a case once every copy has ended
+task window_begin();
+  wait_cycles(TABLE_COPY_MAX + 8);
+  clear_monitors();
+  clear_copies();
+  cp.runs.delete();
+  for (int k = 0; k < 2; k++) window_events[k].delete();
+  for (int k = 0; k < 3; k++) window_commits[k].delete();
+endtask
+
+// Apply a commit of owner k in cycle c to the reference, before any later write
+task window_commit(int k, longint c, string what);
+  verdict_t v;
+  int owners[4];
+  bit started[TABLES];
+  v = ref_check();
+  expect_eq({what, ": reference verdict good"}, v.cause[k], 0);
+  for (int l = 0; l < 4; l++) owners[l] = sh.layer_r[l][0] & 3;
+  model_commit(k, v);
+  go_m[k] = 0;
+  copies_commit(cp, k, c, owners, started);
+  last_restart = c;
+  window_commits[k].push_back(c);
+endtask
+
+function void sorted_unique(ref longint q[$]);
+  longint out[$];
+  q.sort();
+  foreach (q[i]) if (out.size() == 0 || out[out.size()-1] != q[i]) out.push_back(q[i]);
+  q = out;
+endfunction
+
+task expect_cycles(string what, int got[$], longint want[$]);
+  expect_eq({what, ": count"}, got.size(), want.size());
+  foreach (want[i]) begin
+    if (i < got.size()) expect_eq($sformatf("%s: cycle %0d", what, i), got[i], want[i]);
+  end
+endtask
+
+// Compare commits, settings sends, COMMIT, frame starts, copies and banks with the reference
+task window_check(string what);
+  for (int k = 0; k < 3; k++) begin
+    longint raised[$];
+    expect_cycles($sformatf("%s: commits of owner %0d", what, k), commit_cycle[k], window_commits[k]);
+    expect_eq($sformatf("%s: rejects of owner %0d", what, k), reject_cycle[k].size(), 0);
+    foreach (window_commits[k][i]) raised.push_back(copies_idle(cp, k, window_commits[k][i]) + 1);
+    sorted_unique(raised);
+    expect_cycles($sformatf("%s: COMMIT of owner %0d", what, k), commit_raised_cycle[k], raised);
+  end
+  for (int k = 0; k < 2; k++) begin
+    longint sent[$];
+    longint starts[$];
+    foreach (window_commits[k][i]) sent.push_back(window_commits[k][i] + 1);
+    expect_cycles($sformatf("%s: settings of output %0d", what, k), port_send_cycle[k], sent);
+    foreach (window_events[k][i]) starts.push_back(copies_idle(cp, k, window_events[k][i]) + 1);
+    sorted_unique(starts);
+    expect_cycles($sformatf("%s: frame starts of output %0d", what, k), frame_start_cycle[k], starts);
+  end
+  for (int t = 0; t < TABLES; t++) begin
+    longint last;
+    last = copy_end_cycle(cp, t);
+    expect_eq($sformatf("%s: table %0d copied", what, t), copy_count[t] > 0, last >= 0);
+    if (copy_count[t] > 0 && last >= 0)
+      expect_eq($sformatf("%s: table %0d last copy write", what, t), copy_last[t], last);
+    if (t < T_SCOEF0 || t >= T_GAMMA0)
+      expect_eq($sformatf("%s: table %0d copy writes", what, t), copy_count[t], copy_cycles(cp, t));
+  end
+  rd_check(A_GO, {29'h0, go_m[2], go_m[1], go_m[0]}, {what, ": GO"});
+  check_active(what);
+  begin
+    string line;
+    line = what;
+    for (int k = 0; k < 3; k++) begin
+      foreach (window_commits[k][i])
+        line = {line, $sformatf(", owner %0d commits at +%0d", k, window_commits[k][i] - window_commits[k][0])};
+    end
+    for (int t = 0; t < TABLES; t++) begin
+      if (copy_count[t] > 0)
+        line = {line, $sformatf(", table %0d copied in %0d cycles", t, copy_cycles(cp, t))};
+    end
+    for (int k = 0; k < 2; k++) line = {line, $sformatf(", %0d frame starts", frame_start_cycle[k].size())};
+    $display("%s", line);
+  end
+endtask
+
+// Write GO for owner k and pulse a commit-line event in the cycle its verdict turns ready
+task window_go(int k, string what);
+  longint ready, c;
+  longint events[$];
+  bit enable;
+  wr(A_GO, 32'(1) << k);
+  ready = verdict_ready_cycle();
+  enable = (k < 2) && act.out_r[k][0][0];
+  if (enable) events.push_back(ready);
+  c = first_commit_point(k, enable, ready, events);
+  window_commit(k, c, what);
+  if (enable) begin
+    window_events[k].push_back(ready);
+    pulse_commit(k, int'(ready));
+  end
+  wait_until(c + 2);
+endtask
+
+// Bring output k's active ENABLE to the value given
+task window_output_enable(int k, bit enable);
+  if (act.out_r[k][0][0] == enable) return;
+  window_begin();
+  wr(a_out(k, 0), 32'(enable));
+  window_go(k, $sformatf("output %0d ENABLE %0d", k, enable));
+  vif.port_running[k] = enable;
+  wait_until(vif.cyc + TABLE_COPY_MAX + 8);
+  window_check($sformatf("go_windows: output %0d ENABLE %0d", k, enable));
+endtask
+
+// GO ready at every cycle from the enabling commit, which sends the settings, to past the first
+// commit-line event; the core sees the running port one cycle after that event
+task window_port_start();
+  $display("go_windows: GO across a port start");
+  for (int j = 0; j <= 12; j++) begin
+    longint c1, r, e, e2, c2;
+    string what;
+    window_output_enable(0, 0);
+    window_begin();
+    wr(a_gamma(0, 0, j), 32'(j));
+    wr(a_out(0, 0), 32'h1);
+    wr(A_GO, 1);
+    c1 = first_commit_point(0, act.out_r[0][0][0], verdict_ready_cycle(), window_events[0]);
+    window_commit(0, c1, "enabling commit");
+    to_cycle(int'(c1) + j - 1);
+    wr(a_out(0, 8), 32'h100 + 32'(j));
+    expect_eq("shadow write cycle", last_done, c1 + j);
+    wr(A_GO, 1);
+    r = verdict_ready_cycle();
+    e = c1 + 264;
+    e2 = e + 1100;
+    what = $sformatf("go_windows: port start, GO %0d cycles after the commit, ready %0d cycles from the first commit line", j, r - e);
+    window_events[0] = '{e, e2};
+    c2 = first_commit_point(0, act.out_r[0][0][0], r, window_events[0]);
+    fork
+      pulse_commit(0, int'(e));
+      begin
+        to_cycle(int'(e) + 1);
+        vif.port_running[0] = 1;
+      end
+    join
+    pulse_commit(0, int'(e2));
+    window_commit(0, c2, what);
+    wait_until(e2 + TABLE_COPY_MAX + 8);
+    window_check(what);
+    expect_eq({what, ": committed value"}, vif.out_cfg[0].bg_color, 32'h100 + 32'(j));
+  end
+endtask
+
+// GO ready at every cycle across the start of a port reset, its release and the first commit
+// line after the restart; the core sees the port stop and run again at those cycles
+task window_port_reset();
+  string edge_name[3] = '{"reset", "release", "first commit line"};
+  $display("go_windows: GO across a port reset");
+  window_output_enable(0, 1);
+  vif.port_running[0] = 1;
+  for (int mode = 0; mode < 3; mode++) begin
+    for (int d = -3; d <= 3; d++) begin
+      longint r, p, q, e, e2, c;
+      string what;
+      window_begin();
+      wr(a_out(0, 8), 32'h200 + 32'(16 * mode + d + 3));
+      wr(A_GO, 1);
+      r = verdict_ready_cycle();
+      case (mode)
+        0: begin
+          p = r - d;
+          q = p + 60;
+          e = q + 40;
+        end
+        1: begin
+          q = r - d;
+          p = q - 60;
+          e = q + 40;
+        end
+        default: begin
+          e = r - d;
+          q = e - 40;
+          p = q - 60;
+        end
+      endcase
+      e2 = e + 1100;
+      what = $sformatf("go_windows: port %s %0d cycles after GO is ready", edge_name[mode], d);
+      window_events[0] = '{e, e2};
+      c = first_commit_point(0, act.out_r[0][0][0], r, window_events[0]);
+      fork
+        begin
+          to_cycle(int'(p));
+          vif.port_running[0] = 0;
+          to_cycle(int'(q));
+          vif.port_running[0] = 1;
+        end
+        begin
+          pulse_commit(0, int'(e));
+          pulse_commit(0, int'(e2));
+        end
+      join
+      window_commit(0, c, what);
+      wait_until(e2 + TABLE_COPY_MAX + 8);
+      window_check(what);
+    end
+  end
+endtask
+
+// An idle output's GO ready at every cycle across the ends of the CLUT and gamma copies of its
+// last commit
+task window_idle_copy_end();
+  int gaps[11] = '{256, 257, 258, 259, 1021, 1022, 1023, 1024, 1025, 1026, 1027};
+  $display("go_windows: idle output's GO across the end of its copies");
+  window_output_enable(0, 0);
+  foreach (gaps[i]) begin
+    longint c1, r, c2;
+    string what;
+    window_begin();
+    wr(a_clut(0, gaps[i] % 256), 32'(gaps[i]));
+    wr(a_gamma(0, 1, gaps[i] % 1024), 32'(gaps[i]));
+    wr(a_out(0, 8), 32'h300 + 32'(i));
+    wr(A_GO, 1);
+    c1 = first_commit_point(0, act.out_r[0][0][0], verdict_ready_cycle(), window_events[0]);
+    window_commit(0, c1, "first commit");
+    to_cycle(int'(c1) + gaps[i] - CHECK_LATENCY - 1);
+    wr(A_GO, 1);
+    r = verdict_ready_cycle();
+    what = $sformatf("go_windows: idle output 0, GO ready %0d cycles after its commit", r - c1);
+    c2 = first_commit_point(0, act.out_r[0][0][0], r, window_events[0]);
+    window_commit(0, c2, what);
+    wait_until(c2 + TABLE_COPY_MAX + 8);
+    window_check(what);
+  end
+endtask
+
+// Write-back's GO ready at every cycle across the end of the V0 scaler copy of its last commit
+task window_wb_copy_end();
+  $display("go_windows: write-back's GO across the end of its copies");
+  window_begin();
+  set_layer(2, WB, 1, 0, 0, 0, 640, 480, 0, 0, 640, 480, 2560, 16, 8);
+  set_wb(4, 0, 640, 480, 2560);
+  for (int gap = 638; gap <= 644; gap++) begin
+    longint c1, r, c2;
+    string what;
+    window_begin();
+    wr(a_scoef(0, gap % 64, 1), 32'(gap));
+    wr(A_GO, 4);
+    c1 = first_commit_point(WB, 0, verdict_ready_cycle(), window_events[0]);
+    window_commit(WB, c1, "first write-back commit");
+    to_cycle(int'(c1) + gap - CHECK_LATENCY - 1);
+    wr(A_GO, 4);
+    r = verdict_ready_cycle();
+    what = $sformatf("go_windows: write-back GO ready %0d cycles after its commit", r - c1);
+    c2 = first_commit_point(WB, 0, r, window_events[0]);
+    window_commit(WB, c2, what);
+    wait_until(c2 + TABLE_COPY_MAX + 8);
+    window_check(what);
+  end
+endtask
+
+// An enabled output's commit-line event at every cycle across the end of the gamma copy of its
+// last commit, and an idle output's commit while that copy runs
+task window_output_copy_end();
+  $display("go_windows: enabled output's commit line across the end of its copies");
+  window_output_enable(0, 1);
+  for (int gap = 1021; gap <= 1027; gap++) begin
+    longint e1, e2, e3, c2;
+    string what;
+    window_begin();
+    wr(a_gamma(0, 2, gap % 1024), 32'(gap));
+    wr(a_out(0, 8), 32'h400 + 32'(gap));
+    wr(A_GO, 1);
+    e1 = verdict_ready_cycle() + 4;
+    window_events[0].push_back(e1);
+    window_commit(0, first_commit_point(0, 1, verdict_ready_cycle(), window_events[0]),
+                  "first commit");
+    pulse_commit(0, int'(e1));
+    wr(a_out(0, 8), 32'h500 + 32'(gap));
+    wr(A_GO, 1);
+    e2 = e1 + gap;
+    e3 = e2 + 1100;
+    what = $sformatf("go_windows: output 0 commit line %0d cycles after its last commit", gap);
+    window_events[0].push_back(e2);
+    window_events[0].push_back(e3);
+    c2 = first_commit_point(0, 1, verdict_ready_cycle(), '{e2, e3});
+    window_commit(0, c2, what);
+    pulse_commit(0, int'(e2));
+    pulse_commit(0, int'(e3));
+    wait_until(e3 + TABLE_COPY_MAX + 8);
+    window_check(what);
+  end
+
+  $display("go_windows: an idle output commits while another output's copy runs");
+  begin
+    longint e1, r;
+    window_begin();
+    wr(a_gamma(0, 2, 7), 32'h7);
+    wr(a_out(0, 8), 32'h600);
+    wr(A_GO, 1);
+    e1 = verdict_ready_cycle() + 4;
+    window_events[0].push_back(e1);
+    window_commit(0, first_commit_point(0, 1, verdict_ready_cycle(), window_events[0]),
+                  "output 0 commit");
+    pulse_commit(0, int'(e1));
+    to_cycle(int'(e1) + 100);
+    wr(a_out(1, 8), 32'h601);
+    wr(A_GO, 2);
+    r = verdict_ready_cycle();
+    window_commit(1, first_commit_point(1, act.out_r[1][0][0], r, window_events[1]), "output 1 commit");
+    wait_until(r + TABLE_COPY_MAX + 8);
+    window_check("go_windows: output 1 commits during output 0's gamma copy");
+  end
+endtask
+
+task test_go_windows();
+  set_1080p(0);
+  set_gfx_full(0, 0, 0, 0);
+  wr(A_GO, 1);
+  settle_and_check("go_windows: output 0 committed");
+  window_port_start();
+  window_port_reset();
+  window_idle_copy_end();
+  window_output_copy_end();
+  window_wb_copy_end();
+endtask
