@@ -113,13 +113,25 @@ graphics layer. A layer start flushes every stage, so nothing of an older frame 
 Pulses and banks
 ================
 
+``mdp_regs_commit`` takes an output's commit point from the ``ENABLE`` of its active bank
+(``i_out_enable``): the commit-line event while it is set, every cycle while it is clear. The port's
+running level (``o_port_running`` of ``mdp_vp``) reaches the core through a synchronizer, so it only
+feeds ``COMMIT_STATUS`` and the port writer and never decides a commit.
+
 ``mdp_regs`` updates an active bank in the cycle after its commit. ``o_port_cfg_send`` and the
-``o_layer_start`` pulses of layers that a commit released, moved or re-ringed come in that same cycle. The
-frame start of an output comes two cycles after the last table write of its commit, or two cycles after
-the commit-line event when nothing was copied. ``mdp_regs_commit`` keeps one flag per table that is set by
-a completed staging write and by a core reset and cleared when a copy starts, and a commit starts only the
-copies whose flag is set (or that are still running), except write-back's scaler. The layer starts of the
-output's layers come in the same cycle as its frame start, with the field parity.
+``o_layer_start`` pulses of layers that a commit released, moved or re-ringed come in that same cycle.
+``mdp_regs_commit`` keeps one flag per table that is set by a completed staging write and by a core reset
+and cleared when a copy starts, and a commit starts only the copies whose flag is set or whose sequencer is
+still busy, and write-back's scaler always. All copies start in the commit's cycle and are busy from the
+next. ``mdp_regs_table`` writes one entry per cycle and keeps entry 0 in flops, so a CLUT or gamma copy is
+busy for exactly 256 or 1,024 cycles. ``mdp_regs_scoef`` reads one word per cycle and writes a phase after
+its tenth word, so it is busy for 640 reads and one more cycle, 641 in all. A copy start while the
+sequencer is busy restarts it from entry 0. Each table remembers the owner that started its copy last, and
+an owner's copies are running while any of its tables is busy. ``o_commit_done`` pulses in the first cycle
+after the commit with none running, and ``mdp_regs_status`` sets ``COMMIT`` at the end of that cycle. The
+frame start of an output is registered from the first cycle after its event with none running, so it
+comes two cycles after the last table write, or two cycles after the event when nothing runs. The layer
+starts of the output's layers come in the same cycle as its frame start, with the field parity.
 
 A layer start advances the layer's epoch and empties its rings. The fetch walks a new frame only when the
 start comes with a frame start of the layer's owner (or write-back's start), so a release or a move empties

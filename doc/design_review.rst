@@ -4,7 +4,8 @@ Design review
 
 The architecture plan was reviewed before any design work by reviewers who had no part in it and who
 had only the requirements and the plan. They worked concrete cases through it by reading. A second
-reading of the plan found five more cases (DR-14 to DR-18). The table gives each failing case, its
+reading of the plan found five more cases (DR-14 to DR-18), and a later review of the specification's
+commit rules found DR-19. The table gives each failing case, its
 severity, the fix that the specification now carries, and the test or run that covers it. A test named
 here is an entry of the project's test list.
 
@@ -138,3 +139,17 @@ here is an entry of the project's test list.
      - The video layers' input side runs at eight pixels per clock (1,920 cycles for 1/4), and the checker's
        line-work rule counts it so.
      - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: ``top_dr18_quarter_budget``
+   * - DR-19
+     - A GO whose verdict turns ready while its port starts (after the settings of an enabling commit, or
+       those resent after a port reset, and before the port's first commit-line event) commits either at
+       once, sending settings to a running port outside its commit line, or at that event, depending on
+       when the port's running level crosses into the core. A GO of an idle owner that meets a table copy
+       of its last commit, whose end was only bounded, raises ``COMMIT`` and starts its frame in a cycle
+       that no testbench can predict.
+     - Serious
+     - The commit point of an output depends only on its active ``ENABLE``: its commit-line event while
+       enabled, every cycle while disabled, so a GO pending during a port start or reset commits at the
+       first commit line. The copies of a commit run side by side for exactly 256 (CLUT), 641 (scaler) or
+       1,024 (gamma) cycles, a commit restarts a running copy, and ``COMMIT`` and the frame start come in
+       the cycle after the first cycle in which no copy of the owner runs.
+     - ``regs_go_windows``, ``regs_tables``, ``regs_latency``, ``regs_commit_race``

@@ -745,7 +745,8 @@ copy belonging to owner k runs. A commit that starts no copy while none of its o
 therefore raises it in cycle c + 2. A second commit of the same owner that comes while copies belonging to
 the owner still run shares its ``COMMIT`` with the first. The frame start that follows an event of output
 k in cycle e (see Frame start) comes in cycle d + 1, where d is the first cycle after e in which no copy
-belonging to output k runs, so it comes in cycle e + 2 when none runs.
+belonging to output k runs, so it comes in cycle e + 2 when none runs. Events whose frame starts would
+come in the same cycle share one frame start, with the parity of the later event.
 
 An APB access to a staging table whose copy is running is held (``PREADY`` low) until the copy has ended
 and then completes normally. A held write is not part of the copy that was running. It sets the table's

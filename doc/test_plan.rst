@@ -72,13 +72,29 @@ The port's 10-bit values are rounded to 8 bits.
 Port starts and table contents
 ==============================
 
-A port that starts, from an idle port's commit or from the end of its reset, runs from its first commit-line
-event, so the harness takes that event as the output's only commit point while the port starts. An APB
-access completing between the event and the port's first visible sync is applied after it. A GO whose
-verdict turns ready between the settings and the first commit line meets both kinds of commit point, and the
-harness reports it as an unpredictable outcome, so a test must keep it out of that window. It does the same
-for an idle owner whose verdict turns ready while the table copies of its last commit may still run, since a
-copy can end anywhere up to 1,056 cycles after its commit. ``top_start_go_pending`` starts port 0 on a 1080p
+The specification fixes the commit point of an output by its active ``ENABLE`` alone and gives the exact
+cycles of the table copies, ``COMMIT`` and the frame start (the interface specification, sections Commit
+point and Table copies). ``regs_go_windows`` checks these rules cycle by cycle at the register file. Its
+reference gives every commit point from the active ``ENABLE`` and the events that the testbench pulses,
+and every copy, ``COMMIT`` and frame start from the copy rules. It lands a GO's verdict at every cycle
+across these windows:
+
+- an enabling commit (the GO written from the commit's own cycle onward, which covers the settings
+  being sent in the next cycle) up to and past the first commit-line event, with the port's running level
+  reaching the core one cycle after that event;
+- the start of a port reset, its release and the first commit line after it;
+- the last cycle of the CLUT and gamma copies of an idle output, of the gamma copy of an enabled output
+  (its commit-line event moved across it) and of a video layer's scaler copy under write-back, and an idle
+  output that commits while another output's copy runs.
+
+The top-level harness does not follow these rules yet. A port that starts, from an idle port's commit or
+from the end of its reset, runs from its first commit-line event, so the harness takes that event as the
+output's only commit point while the port starts. An APB access completing between the event and the
+port's first visible sync is applied after it. The harness reports a GO whose verdict turns ready between
+the settings and the first commit line as an unpredictable outcome, so a test must keep it out of that
+window. It does the same for an idle owner whose verdict turns ready while the table copies of its last
+commit may still run, since it places a copy's end only within 1,056 cycles of its commit.
+``top_start_go_pending`` starts port 0 on a 1080p
 line, whose first sync comes 1,004 pairs into the commit line. In the first round GO and two shadow writes
 follow the commit that starts the port. In the second GO is written in the last cycles of a port reset, so
 it is pending at the first commit line, and two shadow writes land after that line. Each time the test
