@@ -620,8 +620,8 @@ copies).
      - output 1's commit
 
 The other words of a scaler phase block (offsets 0x18, 0x1C and 0x30 to 0x3C) are unmapped. Write-back's
-scaler has two active copies: a commit fills the one that the running write-back frame does not use, and write-back switches
-copies when it latches its bank at its next frame start.
+scaler has two active copies: a commit fills the one that the running write-back frame does not use, and
+write-back switches copies when it latches its bank at its next frame start.
 
 Commit
 ======
@@ -681,8 +681,9 @@ part. The cases in which a port starts or stops work out as follows.
    * - Disabling commit (active ``ENABLE`` 1, shadow 0)
      - Takes place at a commit-line event. From the next cycle every cycle is a commit point, so a later
        GO commits as soon as its verdict is ready. If the settings of that later commit arrive before the
-       port has reached the end of the disabling commit line, they replace the disabled settings and the
-       port never becomes idle (see Loading new settings).
+       port has reached the end of the disabling commit line, they replace the disabled settings, the port
+       never becomes idle and loads them at the end of that line, and its next commit-line event comes a
+       frame later (see Loading new settings).
    * - Core reset
      - Every active bank becomes disabled, so the first commit of each output takes place as soon as its
        verdict is ready, also when the port still runs on its kept settings.
@@ -852,10 +853,10 @@ Frame start
 -----------
 
 The frame start of output k follows every commit-line event of that output, whether or not a commit
-happened, once no table copy of output k is running (see Table copies for the cycle). In interlaced mode the field-1
-start is a second frame start with parity 1. At a frame start every layer whose active owner is k, the
-blender, post and the port writer of output k abandon whatever remains of the previous frame and start
-the new frame or field from the active banks. Each such layer's epoch advances and its rings are emptied.
+happened, once no table copy of output k is running (see Table copies for the cycle). In interlaced mode
+the field-1 start is a second frame start with parity 1. At a frame start every layer whose active owner
+is k, the blender, post and the port writer of output k abandon whatever remains of the previous frame
+and start the new frame or field from the active banks. Each such layer's epoch advances and its rings are emptied.
 A commit that disables a layer, changes its owner or changes its rings also advances its epoch and empties
 its rings in the cycle of the commit. Therefore a frame is always composed from one active set.
 
