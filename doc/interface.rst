@@ -215,7 +215,10 @@ transfer while its synchronized copy of the core reset, or the acknowledgement d
 active. After the reset it still runs on its kept settings until software commits a new program for
 that output. Because the active bank is disabled, that commit takes place as soon as its verdict is ready
 (see Commit point), and a port that still runs loads its settings at the end of the line in which they
-arrive (see Loading new settings).
+arrive (see Loading new settings). Its timing can therefore jump within a frame, which shows the underflow
+color. To keep the timing continuous, write that GO at a ``FRAMEk`` interrupt: the commit then comes
+``CHECK_LATENCY`` core cycles later, and on a line long enough to hold those cycles and the transfer the
+settings arrive within the commit line.
 
 Port reset
 ----------
