@@ -189,3 +189,17 @@ entry of the project's test list.
        address stays within the line and that every push issues the next read or ends the line.
      - ``formal_vp_writer``, and every ``vp_*`` test and every top-level test that runs a port (assertions
        ``writer_read_idle``, ``writer_read_in_line``, ``writer_push_reads_or_ends``)
+   * - DR-24
+     - A GO whose verdict turns ready while its port starts (after the settings of an enabling commit, or
+       those resent after a port reset, and before the port's first commit-line event) commits either at
+       once, sending settings to a running port outside its commit line, or at that event, depending on
+       when the port's running level crosses into the core. A GO of an idle owner that meets a table copy
+       of its last commit, whose end was only bounded, raises ``COMMIT`` and starts its frame in a cycle
+       that no testbench can predict.
+     - Serious
+     - The commit point of an output depends only on its active ``ENABLE``: its commit-line event while
+       enabled, every cycle while disabled, so a GO pending during a port start or reset commits at the
+       first commit line. The copies of a commit run side by side for exactly 256 (CLUT), 641 (scaler) or
+       1,024 (gamma) cycles, a commit restarts a running copy, and ``COMMIT`` and the frame start come in
+       the cycle after the first cycle in which no copy of the owner runs.
+     - ``regs_go_windows``, ``regs_tables``, ``regs_latency``, ``regs_commit_race``

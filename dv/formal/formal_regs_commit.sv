@@ -25,7 +25,6 @@ module formal_regs_commit
     input logic      [ NUM_OWNERS-1:0][NUM_LAYERS-1:0] i_layers,
     input logic      [NUM_OUTPUTS-1:0]                 i_commit_evt,
     input logic      [NUM_OUTPUTS-1:0]                 i_field_evt,
-    input logic      [NUM_OUTPUTS-1:0]                 i_port_running,
     input logic                                        i_wb_busy,
     input logic                                        i_wb_start,
     input logic      [ NUM_TABLES-1:0]                 i_table_write,
@@ -109,7 +108,7 @@ module formal_regs_commit
       .i_layers       (i_layers),
       .i_commit_evt   (i_commit_evt),
       .i_field_evt    (i_field_evt),
-      .i_port_running (i_port_running),
+      .i_out_enable   (out_enable),
       .i_wb_busy      (i_wb_busy),
       .i_layer_shadow (layer_shadow),
       .i_layer_active (layer_active),
@@ -192,7 +191,8 @@ module formal_regs_commit
   // Find the commit points of the specification
   always_comb begin
     for (int k = 0; k < NUM_OUTPUTS; k++) begin
-      point[k] = i_commit_evt[k] || !i_port_running[k];
+      out_enable[k] = out_active[k].port.enable;
+      point[k] = i_commit_evt[k] || !out_enable[k];
     end
     point[OWNER_WB_INDEX] = !i_wb_busy;
   end
