@@ -4,10 +4,10 @@ Design review
 
 The architecture plan was reviewed before any design work by reviewers who had no part in it and who
 had only the requirements and the plan. They worked concrete cases through it by reading. A second
-reading of the plan found five more cases (DR-14 to DR-18), and a later review of the specification's
-commit rules found DR-19. The table gives each failing case, its
-severity, the fix that the specification now carries, and the test or run that covers it. A test named
-here is an entry of the project's test list.
+reading of the plan found five more cases (DR-14 to DR-18), and later reviews of the specification, the
+RTL and the testbenches found the cases from DR-19 on. The table gives each failing case, its severity,
+the fix that the specification now carries, and the test or run that covers it. A test named here is an
+entry of the project's test list.
 
 .. list-table::
    :header-rows: 1
@@ -140,6 +140,34 @@ here is an entry of the project's test list.
        line-work rule counts it so.
      - Unpacker at eight pixels: ``unpack_v_nv12`` and the other eight-pixel unpacker tests, ``regs_rules`` (quarter-scale line work at 1,920 cycles). Scaler: ``top_dr18_quarter_budget``
    * - DR-19
+     - The specification gave the scaler no throughput, so its testbench bounded each frame by three input
+       rows plus 32 cycles ahead of the output. A frame whose first output row needs input row 4 or later,
+       or whose first output column lies far into its newest input row, misses that bound with any design
+       (189x7 to 400x1 with the newest tap on row 6 needs at least 344 cycles against 304).
+     - Minor
+     - The specification states the scaler's throughput (see Scaler throughput): the first output row
+       within 24 cycles of the starting beat of its newest input row, each later row within the larger of
+       its new input rows and its output beats plus 8 cycles, and 32 cycles of setup. The testbench checks
+       every frame against these figures.
+     - ``scale_full_rate``, ``scale_wide_rate``, ``scale_edges_rate``
+   * - DR-20
+     - The starvation monitor read ``LOW`` from the active bank in every cycle, so a commit that changed
+       only the thresholds of a running layer moved the end of that frame's prefill and could count
+       starvation in a frame that, by its own settings, was still in its prefill.
+     - Minor
+     - ``LOW`` is taken at the layer's frame start with the rest of the frame's settings, as the ring's
+       thresholds already were, and the new value applies from the next frame start.
+     - ``memory_starve_low_commit`` (monitor flag checked every cycle against the prefill rule in every
+       memory test), ``top_starve``
+   * - DR-21
+     - A slave that sent a B response after AW but before the burst's ``WLAST`` made write-back count it
+       as the burst's response with no error, so an incomplete write could end a frame as done, and only a
+       simulation assertion noticed.
+     - Minor
+     - Such an early response still answers its burst in AW order but is a bus error whatever its
+       ``BRESP``. Write-back sends the rest of the burst, presents no further AW and abandons the frame,
+       so ``WB_STATUS`` and the written bytes follow the bus-error outcome.
+     - ``top_wb_early_b``, ``formal_wb_axi``, ``formal_wb_axi_stray_response``
      - A GO whose verdict turns ready while its port starts (after the settings of an enabling commit, or
        those resent after a port reset, and before the port's first commit-line event) commits either at
        once, sending settings to a running port outside its commit line, or at that event, depending on

@@ -866,8 +866,9 @@ and underflow). The lead from the commit line to the first active line, (``VTOTA
 (up to ``TABLE_COPY_MAX``), the memory latency of the first bursts, the source rows that each layer's
 first output line needs, and the composition of that line. A scaled video layer needs up to four source
 rows for its first output line (six in field 1), at ceil(``src_w`` / G) cycles each (G as in rule 7), and
-emits that line while it takes the last of them. The checker does not test the lead, and a shorter one can
-show underflow pixels in the first lines of the frame that follows the commit.
+emits that line while it takes the last of them, within the latency given under Scaler throughput. The
+checker does not test the lead, and a shorter one can show underflow pixels in the first lines of the frame
+that follows the commit.
 
 Timing
 ======
@@ -1086,7 +1087,9 @@ A plane is *starved* in a core cycle when its ring holds no data, its layer has 
 the plane's frame is not fully delivered, and the plane has left its prefill. The frame is fully
 delivered when the fetch has issued every burst of the plane's frame or field and none of them is
 outstanding. A plane is in its prefill from its layer's frame start until the layer has taken at least
-``LOW`` x 512 bytes of the frame's data from the ring, and at least one beat. During the prefill the
+``LOW`` x 512 bytes of the frame's data from the ring, and at least one beat. ``LOW`` is the value of the
+active bank at that frame start, as for the rest of the frame's settings, so a commit that changes only
+the thresholds of a running layer takes effect at the layer's next frame start. During the prefill the
 layer drains the ring as fast as the first bursts arrive, and gaps between them are normal. A layer
 waiting for the first data of a frame, however long the memory takes, is therefore never starved.
 
@@ -1202,6 +1205,50 @@ columns n - 2 to n + 3 (clamped to 0 to ``src_w`` - 1) with horizontal coefficie
 In interlaced output, field 1 adds floor(``VSTEP`` / 2) to the vertical start position. A frame can be
 processed in strips: software fetches each strip with the overlap that its taps need and programs
 ``HPHASE`` so that the strip's first output column lands where it would in the whole frame.
+
+Scaler throughput
+~~~~~~~~~~~~~~~~~
+
+The scaler takes an input row in beats of eight pixels and emits an output row in beats of two pixels, one
+beat per core cycle on each side. It starts an output row while the newest input row of its taps is still
+arriving, and it emits two pixels per cycle for as long as its input keeps up and its output is ready. A row
+that scales down therefore runs at the rate of its input. In a video layer the input arrives at G pixels per
+cycle (G as in rule 7) and in write-back at two pixels per cycle.
+
+The figures below hold whenever the input offers a beat at that rate and the output is ready in every cycle.
+For a frame, W_in is the number of cycles in which one input row arrives (ceil(``src_w`` / 8) at one beat
+per cycle, ceil(``src_w`` / G) in a video layer and ceil(``src_w`` / 2) in write-back), and W_out =
+ceil(w / 2) for output rows of w pixels (the visible window's width). Output row j has its newest tap on
+input row m_j = clamp(n + 2, 0, ``src_h`` - 1) with n as above, and it needs R_j = m_j - m_(j-1) input
+rows that no earlier row has needed (m_(-1) = -1). Input rows after m_last, the newest tap row of the last
+output row, are still taken and dropped.
+
+The first output row starts from one beat of input row m_0, the *starting beat*. The horizontal filter works
+on a window of three input beats, so the starting beat is the second beat after the one that holds the
+first tap column of output column 0, clamp(floor(``src_hphase`` / 2^16) - 2, 0, ``src_w`` - 1). It is the
+row's last beat when the row has no such beat or when the output row is a single beat. The last beat of
+every output row also waits for the last beat of its newest input row, since that beat completes the row
+the filter reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - No later than
+   * - First beat of output row 0
+     - 24 cycles after the starting beat is taken
+   * - Last beat of output row 0
+     - W_out + 7 cycles after the first beat of row 0, or 24 cycles after the last beat of input row m_0
+       is taken, whichever is later
+   * - Last beat of output row j > 0
+     - max(R_j x W_in, W_out) + 8 cycles after the last beat of row j - 1, or after the 32nd cycle from
+       the start, whichever is later
+   * - Last input beat of the frame
+     - (``src_h`` - 1 - m_last) x W_in + 8 cycles after the last beat of the last output row
+
+Each row after the first therefore costs the larger of its new input rows and its output beats plus at most
+eight cycles. The 32 cycles after the start cover the setup of the frame, before which a row that needs no
+new input row cannot start.
 
 Output stage and fill
 ---------------------
@@ -1419,6 +1466,13 @@ outstanding (from the AW handshake to the B response). That is 8 KB, enough for 
 write latency, more than the 3.6 GB/s of ARGB8888 at two pixels per core clock. ``BID`` is not checked,
 and a B response with no write outstanding is ignored.
 
+B responses answer the outstanding bursts in AW order. A B response is *early* when it answers a burst
+whose last W beat has not been transferred in an earlier cycle (a response in the same cycle as that
+beat is early too). An early response still answers its burst, so the burst is no longer outstanding and
+the next response answers the next burst. It is a bus error whatever its ``BRESP``, as a stray ``RID``
+is on the read side (see Errors and containment). Write-back still sends the burst's data and presents
+no further AW until the last beat of that burst has gone.
+
 After each cycle in which the last beat of a burst is transferred (``WVALID``, ``WREADY`` and
 ``WLAST`` high), ``WVALID`` stays low for the next ``IDLE_CYCLES`` core cycles. At 0 bursts can follow
 each other without a gap. During a core reset ``AWVALID``, ``WVALID`` and ``BREADY`` are low, and a reset
@@ -1444,7 +1498,7 @@ frame.
      - ``WB_DONE`` once the frame has received all its source pixels and the B responses of all its
        bursts have arrived
    * - Bus error
-     - A B response other than OKAY
+     - A B response other than OKAY, or an early B response (see Write traffic)
      - ``WB_ERROR`` at that response
    * - Overflow
      - A blender beat arrives while write-back's input is full, because the write FIFO and the
@@ -1454,13 +1508,13 @@ frame.
      - A frame start of the source while the frame is still receiving its source pixels
      - ``WB_SKIP`` at that frame start
 
-Write-back stays busy until its frame has ended and the B responses of all the frame's bursts have
-arrived. While it is busy, a frame start of the source with parity 0, or a ``START`` of a layer source,
-is not captured and raises ``WB_SKIP`` (that ``START`` still restarts the layer). If the running frame is
-still receiving its source pixels, the same frame start cuts it, with a single ``WB_SKIP``. A field-1
-start continues an interlaced frame whose field 0 has been received, cuts the frame (raising
-``WB_SKIP``) if field 0 is still being received, and has no effect otherwise. A frame that has received
-all its pixels and is still being written is never cut.
+Write-back stays busy until its frame has ended, the B responses of all the frame's bursts have
+arrived and every burst presented has sent its last beat. While it is busy, a frame start of the source
+with parity 0, or a ``START`` of a layer source, is not captured and raises ``WB_SKIP`` (that ``START``
+still restarts the layer). If the running frame is still receiving its source pixels, the same frame
+start cuts it, with a single ``WB_SKIP``. A field-1 start continues an interlaced frame whose field 0
+has been received, cuts the frame (raising ``WB_SKIP``) if field 0 is still being received, and has no
+effect otherwise. A frame that has received all its pixels and is still being written is never cut.
 
 ``WB_STATUS`` bits 1 to 4 (done, overflow, bus error, skipped) are set with their event and cleared by
 writing 1. After an abandoned frame, memory holds for each plane a prefix of that plane's bursts in

@@ -4,8 +4,6 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <memory>
 #include <random>
 #include <string>
@@ -13,8 +11,7 @@
 
 #include "Vtb_scale_top.h"
 #include "mdp_model.h"
-#include "../../tb/coverage/tb_coverage.h"
-#include "verilated.h"
+#include "../lib/tb_unit.h"
 
 namespace {
 
@@ -25,6 +22,11 @@ constexpr uint32_t kStepMax = 0x40000;
 constexpr int kCoefMin = -512;
 constexpr int kCoefMax = 511;
 constexpr uint64_t kStallCycles = 40000;
+
+// Throughput promise of the interface specification, section Scaler
+constexpr uint64_t kFirstRowLatency = 24;
+constexpr uint64_t kRowOverhead = 8;
+constexpr uint64_t kSetupCycles = 32;
 
 enum TableKind { kTableRandom, kTableSinc, kTableLinear, kTableNormalized, kTableIdentity, kTableCubic, kTableKinds };
 const char *const kTableNames[kTableKinds] = {"random", "sinc", "linear", "normalized", "identity", "cubic"};
@@ -40,7 +42,7 @@ struct InBeat {
 struct OutBeat {
   uint16_t pix[kOutPixels][4];
   unsigned pv = 0;
-  bool sol = false, eol = false, eof = false;
+  bool premult = false, sol = false, eol = false, eof = false;
 };
 
 // One frame: settings, source, expected and seen output
@@ -52,8 +54,12 @@ struct Job {
   mdp::Image in, expected, seen;
   std::vector<InBeat> beats;
   std::vector<OutBeat> out;
-  uint64_t bound = 0;
-  std::vector<uint64_t> row_bound;  // each output row's own bound
+  uint64_t bound = 0;  // rough frame length, for the cut draws
+
+  // Promise figures: the first row's starting beat and each row's new input rows
+  size_t first_beat = 0;
+  std::vector<int> new_rows;
+  int spare_rows = 0;
 };
 
 // What a test varies
@@ -68,7 +74,7 @@ struct Knobs {
   double p_restart = 0.0;     // start again before the frame ends
   double p_reset = 0.0;       // core reset in the middle of a frame
   double p_new_table = 0.3;
-  bool throughput = false;  // measure every frame against the bound
+  bool throughput = false;  // check every frame against the throughput promise
   bool edges = false;       // frames from the list of edge cases
   bool accuracy = false;    // the use-case-3 sweep of ratios and phases
   bool any_filter = false;  // the sweep with random normalized taps
@@ -76,22 +82,13 @@ struct Knobs {
   bool verbose = false;
 };
 
-class Bench {
+class Bench final : public tb_unit::UnitBench<Vtb_scale_top, OutBeat> {
  public:
   Bench(int copies, uint64_t seed, const Knobs &knobs, const std::string &dump)
-      : copies_(copies), rng_(seed), knobs_(knobs), top_(new Vtb_scale_top), dump_path_(dump) {}
-  ~Bench() {
-    if (dump_) std::fclose(dump_);
-    top_->final();
-  }
+      : UnitBench(seed, dump), copies_(copies), knobs_(knobs) {}
   bool run();
 
  private:
-  int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
-  int64_t rand64(int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng_); }
-  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
-  uint32_t rand_bits(int n) { return uint32_t(rng_()) & ((1u << n) - 1); }
-
   mdp::ScalerTable make_table(int kind, uint32_t hstep = 0x10000, uint32_t vstep = 0x10000);
   void make_image(mdp::Image &img, int kind);
   uint32_t random_step();
@@ -100,24 +97,19 @@ class Bench {
   std::vector<Job> edge_jobs();
   std::vector<Job> accuracy_jobs();
   void finish_job(Job &job);
+  void check_rate(const Job &job);
 
   void drive_idle_settings();
   void drive_settings(const Job &job);
-  void cycle();
-  void reset(int length);
+  void cycle() override;
+  void reset(int length) override;
+  void drive_coef_write(int copy, int phase, const mdp::ScalerTable &table);
   void write_table(int copy, const mdp::ScalerTable &table);
   bool run_job(Job &job, Job *next);
   void dump_job(const Job &job);
-  bool fail(const std::string &what);
 
   int copies_;
-  std::mt19937_64 rng_;
   Knobs knobs_;
-  std::unique_ptr<Vtb_scale_top> top_;
-  std::string dump_path_;
-  FILE *dump_ = nullptr;
-  uint64_t cycle_ = 0;
-  bool failed_ = false;
 
   // Coefficient copies as written
   mdp::ScalerTable table_[2];
@@ -130,31 +122,26 @@ class Bench {
   Job *job_ = nullptr;
   size_t in_at_ = 0, out_at_ = 0;
   bool offering_ = false;
-  bool hold_check_ = false;
-  OutBeat held_;
-  uint64_t start_cycle_ = 0, last_handshake_ = 0, last_progress_ = 0;
-  int reset_edges_ = 0;
+  uint64_t start_ = 0, last_progress_ = 0;
 
   // Statistics
   int frames_done_ = 0, restarts_ = 0, restart_mid_in_ = 0, restart_mid_out_ = 0;
   int resets_ = 0, reset_mid_line_ = 0, copy_writes_in_frame_ = 0;
   int table_uses_[kTableKinds] = {};
   uint64_t comps_ = 0, comps_clamped_ = 0;
-  double worst_ratio_ = 0.0;
-  int over_bound_ = 0;
-  std::vector<uint64_t> row_end_;
-  uint64_t rows_timed_ = 0, rows_over_ = 0;
-  double worst_row_ratio_ = 0.0;
-  std::string worst_row_job_;
-  std::string worst_ratio_job_;
+  std::vector<uint64_t> in_taken_, row_start_, row_end_;
+  struct Margin {
+    const char *what;
+    uint64_t checked = 0, over = 0;
+    int64_t worst = INT64_MIN;  // cycles past the promise, negative when within it
+    std::string where;
+  };
+  Margin first_row_{"first output beats after their starting input beat"};
+  Margin first_rest_{"first rows after their first beat"};
+  Margin later_rows_{"later rows after the row before"};
+  Margin spare_in_{"frame ends after the last output row"};
   int widest_ = 0;
 };
-
-bool Bench::fail(const std::string &what) {
-  if (!failed_) std::printf("FAIL: cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
-  failed_ = true;
-  return false;
-}
 
 // Coefficient tables
 
@@ -463,22 +450,82 @@ void Bench::finish_job(Job &job) {
     }
   }
 
-  // Throughput bound: per row max(input beats x new rows, output beats) + 32, plus the first three rows
+  // Rough frame length: three input rows, then each row's new input rows or
+  // its output beats, with 32 cycles a row
   const uint64_t cost_in = uint64_t(in_beats), cost_out = uint64_t(out_beats);
   int64_t high_prev = -1;
   uint64_t total = 3 * cost_in;
-  job.row_bound.clear();
   for (int j = 0; j < job.out_h; j++) {
     const int64_t pos = job.vphase + int64_t(j) * job.vstep;
     const int64_t high = std::clamp<int64_t>((pos >> 16) + 2, 0, job.src_h - 1);
     int64_t rows = std::max<int64_t>(0, high - high_prev);
     high_prev = std::max(high_prev, high);
-    if (j == job.out_h - 1) rows += job.src_h - 1 - high_prev;  // rows no output needs still come in
-    const uint64_t row = std::max(cost_in * uint64_t(rows), cost_out) + 32;
-    total += row;
-    job.row_bound.push_back(row);
+    if (j == job.out_h - 1) rows += job.src_h - 1 - high_prev;
+    total += std::max(cost_in * uint64_t(rows), cost_out) + 32;
   }
   job.bound = total;
+
+  // Promise figures: each row's newest tap row, and the beat of the first
+  // row's newest tap row that ends the three beats from its first tap column
+  job.new_rows.clear();
+  int newest_prev = -1;
+  for (int j = 0; j < job.out_h; j++) {
+    const int64_t pos = job.vphase + int64_t(j) * job.vstep;
+    const int newest = int(std::clamp<int64_t>((pos >> 16) + 2, 0, job.src_h - 1));
+    job.new_rows.push_back(newest - newest_prev);
+    newest_prev = newest;
+  }
+  job.spare_rows = job.src_h - 1 - newest_prev;
+  const int64_t first_col = std::clamp<int64_t>((job.hphase >> 16) - 2, 0, job.src_w - 1);
+  const int first_newest = job.new_rows[0] - 1;
+  const int64_t first_word = out_beats == 1 ? in_beats - 1 : std::min<int64_t>(first_col / kInPixels + 2, in_beats - 1);
+  job.first_beat = size_t(first_newest) * size_t(in_beats) + size_t(first_word);
+}
+
+// Check a frame, run with both sides always ready, against the throughput
+// promise: the first row's latency from its starting input beat, the rest of
+// that row at one beat a cycle or after its newest input row, every later row
+// within the larger of its new input rows and its output beats, and the
+// unused input rows after the last output row
+void Bench::check_rate(const Job &job) {
+  const uint64_t in_beats = uint64_t((job.src_w + kInPixels - 1) / kInPixels);
+  const uint64_t out_beats = uint64_t((job.out_w + 1) / 2);
+  char where[200];
+  std::snprintf(where, sizeof(where), "%dx%d to %dx%d, steps 0x%x 0x%x, phases %lld %lld", job.src_w, job.src_h,
+                job.out_w, job.out_h, job.hstep, job.vstep, (long long)job.hphase, (long long)job.vphase);
+  auto measure = [&](Margin &m, uint64_t used, uint64_t allowed, int row) {
+    const int64_t past = int64_t(used) - int64_t(allowed);
+    m.checked++;
+    if (past > 0) {
+      m.over++;
+      std::printf("over the promise: %s: %s, row %d, %llu cycles against %llu\n", m.what, where, row,
+                  (unsigned long long)used, (unsigned long long)allowed);
+    }
+    if (past > m.worst) {
+      m.worst = past;
+      m.where = std::string(where) + ", row " + std::to_string(row) + ": " + std::to_string(used) + " cycles against " +
+                std::to_string(allowed);
+    }
+  };
+  if (row_start_.size() != size_t(job.out_h) || row_end_.size() != size_t(job.out_h) ||
+      in_taken_.size() != job.beats.size()) {
+    fail("frame timing incomplete");
+    return;
+  }
+  measure(first_row_, row_start_[0] - in_taken_[job.first_beat], kFirstRowLatency, 0);
+  const uint64_t first_input_end = in_taken_[job.first_beat - job.first_beat % in_beats + in_beats - 1];
+  const uint64_t first_end =
+      std::max(row_start_[0] + out_beats - 1 + kRowOverhead, first_input_end + kFirstRowLatency);
+  measure(first_rest_, row_end_[0] - row_start_[0], first_end - row_start_[0], 0);
+  for (int j = 1; j < job.out_h; j++) {
+    const uint64_t allowed = std::max(uint64_t(job.new_rows[size_t(j)]) * in_beats, out_beats) + kRowOverhead;
+    const uint64_t from = std::max(row_end_[size_t(j) - 1], start_ + kSetupCycles);
+    measure(later_rows_, row_end_[size_t(j)] > from ? row_end_[size_t(j)] - from : 0, allowed, j);
+  }
+  const uint64_t last_in = in_taken_.back();
+  const uint64_t last_out = row_end_.back();
+  measure(spare_in_, last_in > last_out ? last_in - last_out : 0, uint64_t(job.spare_rows) * in_beats + kRowOverhead,
+          job.out_h - 1);
 }
 
 // Pins
@@ -540,30 +587,10 @@ void Bench::cycle() {
   top_->i_clk = 0;
   top_->eval();
 
-  // Output beat
+  // Output beat, never premultiplied
   const bool out_valid = top_->o_valid;
-  OutBeat got;
-  for (int p = 0; p < kOutPixels; p++) {
-    for (int n = 0; n < 4; n++) got.pix[p][n] = top_->o_pix[p][n];
-  }
-  got.pv = top_->o_pv;
-  got.sol = top_->o_sol;
-  got.eol = top_->o_eol;
-  got.eof = top_->o_eof;
-
-  // A beat not taken holds, unless a start or reset came in between
-  if (hold_check_ && top_->i_rst_n && !start) {
-    bool same = out_valid && got.pv == held_.pv && got.sol == held_.sol && got.eol == held_.eol &&
-                got.eof == held_.eof && top_->o_premult == 0;
-    for (int p = 0; p < kOutPixels; p++) {
-      for (int n = 0; n < 4; n++) same = same && got.pix[p][n] == held_.pix[p][n];
-    }
-    if (!same) fail("output beat changed or dropped before it was taken");
-  }
-  hold_check_ = top_->i_rst_n && !start && out_valid && !top_->i_ready;
-  held_ = got;
-
-  if (!top_->i_rst_n && out_valid && reset_edges_ > 0) fail("output valid during reset");
+  const OutBeat got = output_beat();
+  check_output(got, start, true);
 
   // Check a taken output beat
   if (running && out_valid && top_->i_ready) {
@@ -574,7 +601,6 @@ void Bench::cycle() {
       const OutBeat &e = job_->out[out_at_];
       const int row = int(out_at_ / ((job_->out_w + 1) / 2));
       const int col = int(out_at_ % ((job_->out_w + 1) / 2)) * 2;
-      bool same = got.pv == e.pv && got.sol == e.sol && got.eol == e.eol && got.eof == e.eof && !top_->o_premult;
       for (int p = 0; p < kOutPixels; p++) {
         if (!((e.pv >> p) & 1)) continue;
         mdp::Pixel &s = job_->seen.at(col + p, row);
@@ -582,22 +608,21 @@ void Bench::cycle() {
         s.c0 = got.pix[p][1];
         s.c1 = got.pix[p][2];
         s.c2 = got.pix[p][3];
-        for (int n = 0; n < 4; n++) same = same && got.pix[p][n] == e.pix[p][n];
       }
-      if (!same) {
+      if (!matches(got, e)) {
         char text[512];
         std::snprintf(text, sizeof(text),
                       "row %d column %d: expected pv %u sol %d eol %d eof %d {%u %u %u %u} {%u %u %u %u}, "
                       "seen pv %u sol %d eol %d eof %d premult %d {%u %u %u %u} {%u %u %u %u}",
                       row, col, e.pv, e.sol, e.eol, e.eof, e.pix[0][0], e.pix[0][1], e.pix[0][2], e.pix[0][3],
                       e.pix[1][0], e.pix[1][1], e.pix[1][2], e.pix[1][3], got.pv, got.sol, got.eol, got.eof,
-                      top_->o_premult, got.pix[0][0], got.pix[0][1], got.pix[0][2], got.pix[0][3],
+                      got.premult, got.pix[0][0], got.pix[0][1], got.pix[0][2], got.pix[0][3],
                       got.pix[1][0], got.pix[1][1], got.pix[1][2], got.pix[1][3]);
         fail(text);
       }
+      if (e.sol) row_start_.push_back(cycle_);
       if (e.eol) row_end_.push_back(cycle_);
       out_at_++;
-      last_handshake_ = cycle_;
     }
   } else if (!job_ && top_->i_rst_n && out_valid && top_->i_ready && !start) {
     fail("output beat with no frame running");
@@ -605,16 +630,13 @@ void Bench::cycle() {
 
   // Input taken
   if (running && top_->i_valid && top_->o_ready) {
+    in_taken_.push_back(cycle_);
     offering_ = false;
     in_at_++;
     last_progress_ = cycle_;
-    last_handshake_ = cycle_;
   }
 
-  top_->i_clk = 1;
-  top_->eval();
-  cycle_++;
-  reset_edges_ = top_->i_rst_n ? 0 : reset_edges_ + 1;
+  clock_edge();
 
   // Settings are sampled in the start cycle only
   if (start) {
@@ -624,23 +646,23 @@ void Bench::cycle() {
 }
 
 void Bench::reset(int length) {
-  top_->i_rst_n = 0;
-  top_->i_start = 0;
   top_->i_coef_we = 0;
   offering_ = false;
-  hold_check_ = false;
-  for (int i = 0; i < length; i++) cycle();
-  top_->i_rst_n = 1;
+  hold_reset(length);
+}
+
+void Bench::drive_coef_write(int copy, int phase, const mdp::ScalerTable &table) {
+  top_->i_coef_we = 1;
+  top_->i_coef_bank = uint8_t(copy);
+  top_->i_coef_addr = uint8_t(phase);
+  for (int t = 0; t < mdp::kScaleVTaps; t++) top_->i_vcoef[t] = uint16_t(table.v[phase][t] & 0x3FF);
+  for (int t = 0; t < mdp::kScaleHTaps; t++) top_->i_hcoef[t] = uint16_t(table.h[phase][t] & 0x3FF);
 }
 
 // Write one copy, a phase per cycle
 void Bench::write_table(int copy, const mdp::ScalerTable &table) {
   for (int p = 0; p < mdp::kScalePhases; p++) {
-    top_->i_coef_we = 1;
-    top_->i_coef_bank = uint8_t(copy);
-    top_->i_coef_addr = uint8_t(p);
-    for (int t = 0; t < mdp::kScaleVTaps; t++) top_->i_vcoef[t] = uint16_t(table.v[p][t] & 0x3FF);
-    for (int t = 0; t < mdp::kScaleHTaps; t++) top_->i_hcoef[t] = uint16_t(table.h[p][t] & 0x3FF);
+    drive_coef_write(copy, p, table);
     cycle();
     if (rand_int(0, 7) == 0) {
       top_->i_coef_we = 0;
@@ -689,11 +711,12 @@ bool Bench::run_job(Job &job, Job *next) {
   in_at_ = 0;
   out_at_ = 0;
   offering_ = false;
+  in_taken_.clear();
+  row_start_.clear();
   row_end_.clear();
   drive_settings(job);
   top_->i_start = 1;
-  start_cycle_ = cycle_;
-  last_handshake_ = cycle_;
+  start_ = cycle_;
   last_progress_ = cycle_;
   table_uses_[table_kind_[job.copy]]++;
 
@@ -722,6 +745,15 @@ bool Bench::run_job(Job &job, Job *next) {
   const Cut restart_at = draw_cut(knobs_.p_restart);
   const Cut reset_at = draw_cut(knobs_.p_reset);
 
+  // Where a cut leaves the frame
+  auto mid_row_in = [&] { return in_at_ % size_t((job.src_w + kInPixels - 1) / kInPixels) != 0; };
+  auto mid_row_out = [&] { return out_at_ % size_t((job.out_w + 1) / 2) != 0; };
+  auto report_cut = [&](const char *what) {
+    if (!knobs_.verbose) return;
+    std::printf("%s at input beat %zu of %zu, output beat %zu of %zu\n", what, in_at_, job.beats.size(), out_at_,
+                job.out.size());
+  };
+
   // Rewrite the other copy while this frame runs, unless a restart cut the
   // last rewrite short
   const int other = 1 - job.copy;
@@ -738,26 +770,16 @@ bool Bench::run_job(Job &job, Job *next) {
 
     // Restart, on the same copy while the other one is incomplete
     if (restart_at.reached(cycle_, in_at_, out_at_) && (!pending_writes_.empty() || cycle_ >= last_write_ + 2) && !done) {
-      const size_t beats_in = (job.src_w + kInPixels - 1) / kInPixels;
-      const size_t beats_out = (job.out_w + 1) / 2;
       restarts_++;
-      restart_mid_in_ += in_at_ % beats_in != 0;
-      restart_mid_out_ += out_at_ % beats_out != 0;
-      if (knobs_.verbose) {
-        std::printf("restart at input beat %zu of %zu, output beat %zu of %zu\n", in_at_, job.beats.size(),
-                    out_at_, job.out.size());
-      }
+      restart_mid_in_ += mid_row_in();
+      restart_mid_out_ += mid_row_out();
+      report_cut("restart");
       return false;
     }
     if (reset_at.reached(cycle_, in_at_, out_at_) && !done) {
-      const size_t beats_in = (job.src_w + kInPixels - 1) / kInPixels;
-      const size_t beats_out = (job.out_w + 1) / 2;
       resets_++;
-      reset_mid_line_ += in_at_ % beats_in != 0 || out_at_ % beats_out != 0;
-      if (knobs_.verbose) {
-        std::printf("reset at input beat %zu of %zu, output beat %zu of %zu\n", in_at_, job.beats.size(),
-                    out_at_, job.out.size());
-      }
+      reset_mid_line_ += mid_row_in() || mid_row_out();
+      report_cut("reset");
       pending_writes_.clear();
       job_ = nullptr;
       reset(rand_int(1, 6));
@@ -765,12 +787,7 @@ bool Bench::run_job(Job &job, Job *next) {
     }
 
     if (!pending_writes_.empty() && !top_->i_start && chance(0.5)) {
-      const int p = pending_writes_.front().second;
-      top_->i_coef_we = 1;
-      top_->i_coef_bank = uint8_t(other);
-      top_->i_coef_addr = uint8_t(p);
-      for (int t = 0; t < mdp::kScaleVTaps; t++) top_->i_vcoef[t] = uint16_t(pending_table_.v[p][t] & 0x3FF);
-      for (int t = 0; t < mdp::kScaleHTaps; t++) top_->i_hcoef[t] = uint16_t(pending_table_.h[p][t] & 0x3FF);
+      drive_coef_write(other, pending_writes_.front().second, pending_table_);
       pending_writes_.erase(pending_writes_.begin());
       if (!done) copy_writes_in_frame_++;
       if (pending_writes_.empty()) {
@@ -795,44 +812,8 @@ bool Bench::run_job(Job &job, Job *next) {
   if (failed_) return false;
 
   // Throughput of a frame with both sides always ready
-  const uint64_t used = last_handshake_ - start_cycle_;
-  if (knobs_.throughput) {
-    const double ratio = double(used) / double(job.bound);
-    if (ratio > worst_ratio_) {
-      worst_ratio_ = ratio;
-      char text[200];
-      std::snprintf(text, sizeof(text), "%dx%d to %dx%d, %llu cycles against %llu", job.src_w, job.src_h, job.out_w,
-                    job.out_h, (unsigned long long)used, (unsigned long long)job.bound);
-      worst_ratio_job_ = text;
-    }
-    if (job.src_w >= 1000 || knobs_.verbose) {
-      std::printf("throughput: %dx%d to %dx%d, steps 0x%x 0x%x: %llu cycles, bound %llu\n", job.src_w, job.src_h,
-                  job.out_w, job.out_h, job.hstep, job.vstep, (unsigned long long)used,
-                  (unsigned long long)job.bound);
-    }
-    // Time each row after the first on its own
-    for (size_t j = 1; j < row_end_.size() && j < job.row_bound.size(); j++) {
-      const double row_ratio = double(row_end_[j] - row_end_[j - 1]) / double(job.row_bound[j]);
-      rows_timed_++;
-      rows_over_ += row_ratio > 1.0;
-      if (row_ratio > worst_row_ratio_) {
-        worst_row_ratio_ = row_ratio;
-        char text[200];
-        std::snprintf(text, sizeof(text), "row %zu of %dx%d to %dx%d, steps 0x%x 0x%x: %llu cycles against %llu", j,
-                      job.src_w, job.src_h, job.out_w, job.out_h, job.hstep, job.vstep,
-                      (unsigned long long)(row_end_[j] - row_end_[j - 1]), (unsigned long long)job.row_bound[j]);
-        worst_row_job_ = text;
-      }
-    }
-
-    // Report every frame over the bound, and fail at the end
-    if (used > job.bound) {
-      over_bound_++;
-      std::printf("over the bound: %dx%d to %dx%d, steps 0x%x 0x%x, phases %lld %lld: %llu cycles, bound %llu\n",
-                  job.src_w, job.src_h, job.out_w, job.out_h, job.hstep, job.vstep, (long long)job.hphase,
-                  (long long)job.vphase, (unsigned long long)used, (unsigned long long)job.bound);
-    }
-  }
+  if (knobs_.throughput) check_rate(job);
+  if (failed_) return false;
 
   // Statistics
   for (const auto &p : job.expected.pixels) {
@@ -849,10 +830,7 @@ bool Bench::run_job(Job &job, Job *next) {
 }
 
 bool Bench::run() {
-  if (!dump_path_.empty()) {
-    dump_ = std::fopen(dump_path_.c_str(), "w");
-    if (!dump_) return fail("cannot open " + dump_path_);
-  }
+  if (!open_dump()) return false;
 
   // Reset from random state, then fill the copies
   top_->i_rst_n = 0;
@@ -861,13 +839,7 @@ bool Bench::run() {
   top_->i_valid = 0;
   top_->i_ready = 0;
   drive_idle_settings();
-
-  // Check assertions from the end of the first reset: the RAM wrappers' address
-  // checks see random state at the first edges
-  Verilated::assertOn(false);
-  reset(8);
-  Verilated::assertOn(true);
-  for (int i = 0; i < 3; i++) cycle();
+  first_reset(3);
   for (int c = 0; c < copies_; c++) {
     table_kind_[c] = knobs_.accuracy ? kTableSinc : rand_int(0, kTableKinds - 1);
     write_table(c, make_table(table_kind_[c]));
@@ -936,18 +908,20 @@ bool Bench::run() {
   std::printf("; widest source %d; %.1f%% of output components clamped\n", widest_,
               comps_ ? 100.0 * double(comps_clamped_) / double(comps_) : 0.0);
   if (knobs_.swap_copies) std::printf("scale: %d coefficient writes while a frame ran\n", copy_writes_in_frame_);
-  if (knobs_.throughput) {
-    std::printf("scale: %d of %d frames over the throughput bound, worst %.3f of the bound (%s)\n", over_bound_,
-                frames_done_, worst_ratio_, worst_ratio_job_.c_str());
-    std::printf("scale: %llu of %llu rows after the first over their own bound, worst %.3f (%s)\n",
-                (unsigned long long)rows_over_, (unsigned long long)rows_timed_, worst_row_ratio_,
-                worst_row_job_.c_str());
+  uint64_t over_promise = 0;
+  for (const Margin *m : {&first_row_, &first_rest_, &later_rows_, &spare_in_}) {
+    if (!m->checked) continue;
+    std::printf("scale: %llu of %llu %s over the promise, worst %+lld cycles (%s)\n", (unsigned long long)m->over,
+                (unsigned long long)m->checked, m->what, (long long)m->worst, m->where.c_str());
+    over_promise += m->over;
   }
 
   // The test must have reached what it is for
   if (frames_done_ == 0) return fail("no frame completed");
-  if (over_bound_ > 0) return fail(std::to_string(over_bound_) + " frames over the throughput bound");
-  if (rows_over_ > 0) return fail(std::to_string(rows_over_) + " rows over their own throughput bound");
+  if (knobs_.throughput && first_row_.checked != uint64_t(frames_done_)) {
+    return fail("a frame went unchecked for throughput");
+  }
+  if (over_promise > 0) return fail(std::to_string(over_promise) + " figures over the throughput promise");
   if (knobs_.p_restart > 0 && (restart_mid_in_ == 0 || restart_mid_out_ == 0)) return fail("no restart in the middle of a row");
   if (knobs_.p_reset > 0 && reset_mid_line_ == 0) return fail("no reset in the middle of a line");
   if (knobs_.swap_copies && copy_writes_in_frame_ == 0) return fail("no coefficient write while a frame ran");
@@ -957,8 +931,7 @@ bool Bench::run() {
 
 bool make_knobs(const std::string &test, Knobs &k) {
   if (test == "random") {
-    k.p_valid = 0.7;
-    k.p_ready = 0.7;
+    tb_unit::set_handshake(k, 0.7, 0.7);
   } else if (test == "full_rate") {
     k.throughput = true;
     k.junk_settings = false;
@@ -968,43 +941,36 @@ bool make_knobs(const std::string &test, Knobs &k) {
   } else if (test == "wide") {
     k.frames = 12;
     k.p_wide = 0.7;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "wide_rate") {
     k.frames = 10;
     k.p_wide = 1.0;
     k.throughput = true;
   } else if (test == "edges") {
     k.edges = true;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "edges_rate") {
     k.edges = true;
     k.throughput = true;
   } else if (test == "restart") {
     k.p_restart = 0.5;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "reset") {
     k.p_reset = 0.3;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "copies") {
     k.swap_copies = true;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
     k.src_w_max = 96;
   } else if (test == "copies_restart") {
     k.swap_copies = true;
     k.p_restart = 0.4;
     k.p_reset = 0.05;
-    k.p_valid = 0.8;
-    k.p_ready = 0.8;
+    tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "accuracy" || test == "accuracy_any_filter") {
     k.accuracy = true;
     k.any_filter = test == "accuracy_any_filter";
-    k.p_valid = 0.9;
-    k.p_ready = 0.9;
+    tb_unit::set_handshake(k, 0.9, 0.9);
   } else {
     return false;
   }
@@ -1015,34 +981,15 @@ bool make_knobs(const std::string &test, Knobs &k) {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  std::string test, dump;
-  uint64_t seed = 1;
-  int copies = 1;
+  const tb_unit::Args args = tb_unit::parse_args(argc, argv);
   Knobs knobs;
-  for (int i = 1; i < argc; i++) {
-    if (!std::strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
-    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
-    if (!std::strncmp(argv[i], "+copies=", 8)) copies = std::atoi(argv[i] + 8);
-    if (!std::strncmp(argv[i], "+dump=", 6)) dump = argv[i] + 6;
-  }
-  if (!make_knobs(test, knobs)) {
-    std::printf("FAIL: unknown test '%s'\n", test.c_str());
+  if (!tb_unit::test_knobs(args, make_knobs, knobs)) return 2;
+  if (knobs.swap_copies && args.copies != 2) {
+    std::printf("FAIL: test %s needs the COPIES=2 build\n", args.test.c_str());
     return 2;
   }
-  for (int i = 1; i < argc; i++) {
-    if (!std::strcmp(argv[i], "+verbose")) knobs.verbose = true;
-  }
-  if (knobs.swap_copies && copies != 2) {
-    std::printf("FAIL: test %s needs the COPIES=2 build\n", test.c_str());
-    return 2;
-  }
-  std::printf("scale test %s, COPIES=%d, seed %llu\n", test.c_str(), copies, (unsigned long long)seed);
-  bool ok;
-  {
-    Bench bench(copies, seed, knobs, dump);
-    ok = bench.run();
-    tb_coverage::save(Verilated::threadContextp());
-  }
-  std::printf("%s: scale %s seed %llu\n", ok ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed);
-  return ok ? 0 : 1;
+  std::printf("scale test %s, COPIES=%d, seed %llu\n", args.test.c_str(), args.copies, (unsigned long long)args.seed);
+  return tb_unit::run_to_verdict("scale", args, [&] {
+    return std::make_unique<Bench>(args.copies, args.seed, knobs, args.dump);
+  });
 }
