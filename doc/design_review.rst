@@ -168,6 +168,7 @@ entry of the project's test list.
        ``BRESP``. Write-back sends the rest of the burst, presents no further AW and abandons the frame,
        so ``WB_STATUS`` and the written bytes follow the bus-error outcome.
      - ``top_wb_early_b``, ``formal_wb_axi``, ``formal_wb_axi_stray_response``
+   * - DR-22
      - A GO whose verdict turns ready while its port starts (after the settings of an enabling commit, or
        those resent after a port reset, and before the port's first commit-line event) commits either at
        once, sending settings to a running port outside its commit line, or at that event, depending on
