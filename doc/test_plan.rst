@@ -413,6 +413,32 @@ way, so that induction can relate them to its reference.
      - full
      - 15 s
      - proved
+   * - ``word_sync``, task ``first_reset``
+     - ``mdp_word_sync``, WIDTH 4, reset of both sides at the start
+     - a word delivered only for a word sent, at most once; a word taken only with none still able to
+       arrive, so words stay in order; the tagged word delivered with its own value; every word delivered
+       by the fourth destination edge after the source edge that took it
+     - abc pdr
+     - full
+     - 18 s
+     - proved
+   * - ``word_sync``, task ``any_reset``
+     - as above, resets of either side at any time
+     - the same, with the bound for a word taken with nothing pending and no hold of either side until
+       delivery, and the tagged word counted as lost at a destination hold unless its source has not been
+       held since it was sent
+     - abc pdr
+     - full
+     - 16 s
+     - proved
+   * - ``vp_writer``
+     - ``mdp_vp_writer``, package sizes, line RAMs with free read data
+     - an idle reader holds no read state; the read address stays within the line; every data push
+       issues the next read or ends the line
+     - smtbmc yices, k-induction
+     - full
+     - 2 s
+     - proved
    * - ``reset_sync``, task ``reset_seen``
      - ``mdp_reset_sync``
      - a reset of either domain holds the other side by its third edge, and its own side is not released
@@ -483,7 +509,11 @@ first failed on the RTL. Resets of one domain a few cycles apart could hold one 
 again after it was released while the other side ran on, which let an async FIFO read a discarded word
 and a pulse crossing lose a pulse, and write-back counted a B response that came before its AW handshake.
 Both were fixed in the RTL (see the design guide, section Crossings), and the ``lib_afifo_double_*`` and
-``lib_pulse_double_*`` tests repeat the double reset in simulation.
+``lib_pulse_double_*`` tests repeat the double reset in simulation. The ``lib_word_*`` tests send numbered
+words of random value through ``mdp_word_sync`` at clock ratios from 1:16 to 16:1, with resets of either
+side in idle and in mid-traffic and, in ``lib_word_double_*``, with double resets. Every received word must
+be a later word than the last, carry the value it was sent with and lose no more words than there were
+resets, and every word sent after the last reset must arrive.
 
 ``mdp_fetch`` and ``mdp_pbuf`` as a whole are not proved: the 4 KB and surface window rules, the
 128-read limit and one ID per layer are checked by their simulation assertions and the memory unit tests
@@ -648,11 +678,14 @@ No test reaches these points, and they stay in the figures:
      - a line tag that arrives on time while the output skips and the pair is not the line's first
    * - ``mdp_vp_writer``, line 163
      - a beat that is not a line's last arriving when the line store is full
-   * - ``mdp_vp_writer``, lines 216 and 217
-     - a data push without a new read (the line's last push also ends the line, and that reset
-       takes priority, so this branch looks unreachable)
    * - ``mdp_wb_ctrl``, line 172
      - a capture accepted while its source is inside a frame (start to drain)
+
+``mdp_vp_writer`` no longer has a branch for a data push without a new read. A push with no read left is
+the line's last, and the end of the line clears the read state first, so that branch could never be taken.
+The assertion ``writer_push_reads_or_ends`` checks this in every test that runs the port, and the
+``vp_writer`` proof shows it for every input sequence. The figures
+above were measured with that branch in place and count its line and its branch as missed.
 
 Cases not reached yet
 =====================
