@@ -459,6 +459,10 @@ void Model::reset(uint64_t cycle) {
   for (int l = 0; l < kLayers; ++l) active_layer_[l] = decode_layer(shadow_.layer[l].data(), l);
   active_wb_ = decode_wb(shadow_.wb.data());
   wb_running_ = wb_filled_;
+
+  // No table has been copied since the reset
+  copy_written_.fill(true);
+  copy_runs_.clear();
 }
 
 OutputCfg Model::shadow_output(int k) const { return decode_output(shadow_.out[k].data()); }
@@ -498,6 +502,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
         return r;
       }
       staging_clut_[(addr - 0x1000) >> 10][(addr & 0x3FF) >> 2] = data & 0xFFFFFF;
+      copy_written_[(addr - 0x1000) >> 10] = true;
       clut_written_[(addr - 0x1000) >> 10][(addr & 0x3FF) >> 2] = true;
     } else if (addr >= 0x2000 && addr < 0x5000) {
       const int s = int((addr - 0x2000) >> 12);
@@ -511,6 +516,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
           return r;
         }
         staging_scaler_[s].h[phase][off >> 2] = coef;
+        copy_written_[size_t(2 + s)] = true;
         scaler_written_[s][phase][off >> 2] = true;
       } else if (off >= 0x20 && off < 0x30) {
         mapped = true;
@@ -519,6 +525,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
           return r;
         }
         staging_scaler_[s].v[phase][(off - 0x20) >> 2] = coef;
+        copy_written_[size_t(2 + s)] = true;
         scaler_written_[s][phase][kScaleHTaps + ((off - 0x20) >> 2)] = true;
       }
     } else if ((addr >= 0x8000 && addr < 0xB000) || (addr >= 0xC000 && addr < 0xF000)) {
@@ -530,6 +537,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
       const int k = addr >= 0xC000 ? 1 : 0;
       const int channel = int(((addr - (k ? 0xC000 : 0x8000)) >> 12) & 3);
       staging_gamma_[k][channel][(addr & 0xFFF) >> 2] = uint16_t(data & 0xFFF);
+      copy_written_[size_t(5 + k)] = true;
       gamma_written_[k][channel][(addr & 0xFFF) >> 2] = true;
     }
     if (!mapped) r.slverr = true;
@@ -977,6 +985,7 @@ Model::Outcome Model::commit_point(int owner, uint64_t cycle, Verdict* verdict) 
   go_ &= ~(1u << owner);
   last_event_cycle_ = cycle;
   if (v.good) {
+    start_copies(owner, cycle, v);
     commit(owner);
     return Outcome::kCommitted;
   }
@@ -994,6 +1003,7 @@ std::array<Model::Outcome, kOwners> Model::commit_points(uint32_t owners, uint64
   for (int o = 0; o < kOwners; ++o) {
     if (!((owners >> o) & 1u) || !go_pending(o)) continue;
     if (verdicts[o].good) {
+      start_copies(o, cycle, verdicts[o]);
       commit(o);
       result[o] = Outcome::kCommitted;
     } else {
@@ -1006,6 +1016,70 @@ std::array<Model::Outcome, kOwners> Model::commit_points(uint32_t owners, uint64
   }
   if (owners) last_event_cycle_ = cycle;
   return result;
+}
+
+// Table copies
+
+uint64_t Model::copy_length(int table) {
+  if (table < 2) return uint64_t(kClutDepth);
+  if (table < 5) return 641;
+  return uint64_t(kGammaDepth);
+}
+
+// Copies of a commit in cycle c run in cycles c + 1 to c + L. A table is
+// copied when written since its last copy started, when its copy still runs
+// (which restarts it), and write-back's scaler at every write-back commit.
+void Model::start_copies(int owner, uint64_t cycle, const Verdict& v) {
+  std::array<bool, 7> in_set{};
+  in_set[size_t(owner == kOwnerWb ? 4 : 5 + owner)] = true;
+  for (int l = 0; l < kLayers; ++l) {
+    if (v.in_set[l]) in_set[size_t(l)] = true;
+  }
+  for (int t = 0; t < 7; ++t) {
+    if (!in_set[size_t(t)]) continue;
+    CopyRun* running = nullptr;
+    for (auto& run : copy_runs_) {
+      if (run.table == t && run.first <= cycle && cycle <= run.last) running = &run;
+    }
+    if (!copy_written_[size_t(t)] && !running && t != 4) continue;
+    copy_written_[size_t(t)] = false;
+    if (running) running->last = cycle;
+    CopyRun run;
+    run.table = t;
+    run.owner = owner;
+    run.first = cycle + 1;
+    run.last = cycle + copy_length(t);
+    copy_runs_.push_back(run);
+  }
+
+  // Forget runs long over
+  std::vector<CopyRun> kept;
+  for (const auto& run : copy_runs_) {
+    if (run.last + 4 * kGammaDepth >= cycle) kept.push_back(run);
+  }
+  copy_runs_ = std::move(kept);
+}
+
+bool Model::copy_running(int owner, uint64_t cycle) const {
+  for (const auto& run : copy_runs_) {
+    if (run.owner == owner && run.first <= cycle && cycle <= run.last) return true;
+  }
+  return false;
+}
+
+uint64_t Model::copies_idle(int owner, uint64_t from) const {
+  uint64_t d = from + 1;
+  bool moved = true;
+  while (moved) {
+    moved = false;
+    for (const auto& run : copy_runs_) {
+      if (run.owner == owner && run.first <= d && d <= run.last) {
+        d = run.last + 1;
+        moved = true;
+      }
+    }
+  }
+  return d;
 }
 
 }  // namespace mdp

@@ -491,6 +491,22 @@ class Model {
   // release its layers that moved away, without a check
   void commit(int owner);
 
+  // Table copies of the commits made through commit_point() and
+  // commit_points(), in core cycles. Tables 0 and 1 are the CLUTs, 2 to 4 the
+  // scalers of V0, V1 and write-back, 5 and 6 the gamma tables.
+  struct CopyRun {
+    int table = 0;
+    int owner = 0;
+    uint64_t first = 0;
+    uint64_t last = 0;
+  };
+  static uint64_t copy_length(int table);
+  // First cycle after cycle from in which no copy belonging to the owner runs
+  uint64_t copies_idle(int owner, uint64_t from) const;
+  // A copy belonging to the owner runs in this cycle
+  bool copy_running(int owner, uint64_t cycle) const;
+  const std::vector<CopyRun>& copy_runs() const { return copy_runs_; }
+
   // Active banks and tables
   const OutputCfg& active_output(int k) const { return active_out_[k]; }
   const LayerCfg& active_layer(int l) const { return active_layer_[l]; }
@@ -576,6 +592,11 @@ class Model {
   std::array<ScalerWritten, 2> active_scaler_written_{};
   std::array<ScalerWritten, 2> wb_copy_written_{};
   std::array<std::array<std::array<bool, kGammaDepth>, 3>, kOutputs> active_gamma_written_{};
+  // Copy state: tables written since their last copy started, and the runs
+  void start_copies(int owner, uint64_t cycle, const Verdict& v);
+  std::array<bool, 7> copy_written_{};
+  std::vector<CopyRun> copy_runs_;
+
   mutable std::string unwritten_;
   void note_unwritten(const std::string& what) const {
     if (unwritten_.empty()) unwritten_ = what;
