@@ -1612,7 +1612,10 @@ Interrupts
 ==========
 
 ``IRQ_STATUS`` bits are set by their event and cleared by writing 1. ``o_irq`` is high while any bit is
-set whose enable is set.
+set whose enable is set. An event in cycle x sets its bit at the end of that cycle, so the bit reads as 1
+and drives ``o_irq`` from cycle x + 1. ``COMMITk`` is therefore high from cycle d + 1 and ``FRAMEk``
+from the cycle after the frame start (see Table copies), which is cycle e + 3 for a commit-line event in
+cycle e while no copy of output k runs. You can place the event from ``o_irq`` in this way.
 
 .. list-table::
    :header-rows: 1
