@@ -87,19 +87,52 @@ across these windows:
   (its commit-line event moved across it) and of a video layer's scaler copy under write-back, and an idle
   output that commits while another output's copy runs.
 
-The top-level harness does not follow these rules yet. A port that starts, from an idle port's commit or
-from the end of its reset, runs from its first commit-line event, so the harness takes that event as the
-output's only commit point while the port starts. An APB access completing between the event and the
-port's first visible sync is applied after it. The harness reports a GO whose verdict turns ready between
-the settings and the first commit line as an unpredictable outcome, so a test must keep it out of that
-window. It does the same for an idle owner whose verdict turns ready while the table copies of its last
-commit may still run, since it places a copy's end only within 1,056 cycles of its commit.
-``top_start_go_pending`` starts port 0 on a 1080p
-line, whose first sync comes 1,004 pairs into the commit line. In the first round GO and two shadow writes
-follow the commit that starts the port. In the second GO is written in the last cycles of a port reset, so
-it is pending at the first commit line, and two shadow writes land after that line. Each time the test
-checks where every access landed, that GO is still pending when the first sync shows, and every frame
-against the model. The GO and the writes commit together at the next commit line.
+The top-level harness follows the same rules. The model keeps the table copies of every commit (written
+state, restarts and owner), so the harness knows the cycle in which an owner's copies end and no longer
+defers a commit point for them. A disabled output and write-back commit in the cycle their verdict turns
+ready, also while their copies run, and an enabled output commits only at its commit-line events, also
+while its port starts or is held in reset.
+
+The harness places a commit-line event exactly when the test watches the output's frame interrupt
+(``FRAMEk`` alone enabled). The frame start follows the event by two cycles, or in the cycle after the
+owner's copies end, and ``o_irq`` rises in the cycle after the frame start (the interface specification,
+sections Table copies and Interrupts). The harness tries every cycle that the event's crossing allows,
+keeps the one whose predicted frame start matches ``o_irq``, and carries out the commit point there.
+Accesses that complete while an event is on its way are held and applied on either side of it by their
+completion cycle. When a test watches ``COMMITk`` instead, the harness checks that every ``COMMIT`` is
+raised in the cycle the copy rules give. Without the frame interrupt the harness places a starting port's
+first event from the port's levels, to within the crossing's latency, and reports an error when a GO
+would commit at some of those cycles and not at others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Check
+   * - ``top_start_go_window``
+     - GO and a shadow write at 27 offsets from two cycles before the commit that starts an idle port to
+       past its first commit-line event
+     - the first event placed exactly, no commit there, the GO committed at the second commit line, every
+       frame against the model
+   * - ``top_start_reset_window``
+     - GO whose verdict turns ready during a port reset, across its release and from 10 cycles before to
+       260 cycles after the first commit-line event after it
+     - a verdict ready by that event commits there and a later one at the next commit line, with at least
+       one of each within 12 cycles of the event, every frame against the model
+   * - ``top_start_copy_window``
+     - A second GO ready at every cycle from six before to six after the last cycle of the copies of a
+       disabled output (gamma) and of write-back (scaler)
+     - the commit in the copy's last cycle or earlier restarts it and shares its ``COMMIT``, a later one
+       raises its own, each ``COMMIT`` in the cycle the copy rules give
+   * - ``top_start_go_pending``
+     - Port 0 started on a 1080p line, whose first sync comes 1,004 pairs into the commit line, with GO
+       and two shadow writes after the enabling commit, then GO written in the last cycles of a port reset
+     - where every access landed, GO still pending when the first sync shows, every frame against the
+       model, the GO and the writes committed together at the next commit line
+
+An enabled output whose next commit line comes while the copies of its previous commit still run is not
+covered by a directed test yet.
 
 Table entries are undefined from power-up until written. The model marks the entries written and
 carries the marks into the active copies at each commit. A frame or write-back result that needs an
@@ -663,9 +696,12 @@ design and write no coverage.
 
 Every one of the 66 cover points is hit. The write-back rule points are hit only in the register
 file's unit testbench (``regs_wb_rules`` hits all five, ``regs_random`` four), because no top-level test
-yet commits a write-back program that breaks a rule. ``go_on_commit_line`` is hit once, by a seed of
-``top_random_b``. ``top_corner_go_commit_line`` steps its GO writes three cycles apart around the
-predicted commit point and never lands one in the cycle of the commit-line event.
+yet commits a write-back program that breaks a rule. ``go_on_commit_line`` is hit by
+``top_corner_go_commit_line``, which places every commit-line event of output 0 by its frame interrupt and
+steps a GO one cycle at a time from ten cycles before to ten cycles after the event, repeating any offset
+from -8 to +8 that the clock crossing skipped. A line of its log names the step whose GO completed in the
+event's cycle. ``top_corner_write_commit_line`` does the same with a shadow write. The figures above were
+measured before these tests changed.
 
 No test reaches these points, and they stay in the figures:
 

@@ -22,8 +22,8 @@ constexpr uint64_t kIrqLatency = 64;
 constexpr uint64_t kCommitIrqLatency = 1300;
 constexpr uint64_t kTagValid = 1ull << 63;
 constexpr uint64_t kIdleCommitMargin = 16;
-// The design defers a commit point of an owner whose table copies still run
-constexpr uint64_t kTableCopyCycles = mdp::kGammaDepth + 32;
+// A commit point placed only to within the event's crossing
+constexpr uint64_t kCopyEndMargin = 64;
 // Transfer latencies, in port clocks plus core clocks: settings from a commit
 // to an idle port, settings resent after a port reset, events to the core
 constexpr uint64_t kSettingsPortClocks = 16;
@@ -225,6 +225,7 @@ bool Bench::run_to_line(int port, int frame_line, uint64_t max_cycles) {
 
 void Bench::core_pre_edge() {
   dut_->sample_core(out_);
+  irq_pre_edge();
   if (on_core_edge) on_core_edge();
 
   // Nothing may be accepted or issued in reset
@@ -252,6 +253,9 @@ void Bench::core_post_edge() {
   if (core_reset_driven_ && !core_reset_active_) {
     core_reset_active_ = true;
     log().info("core reset");
+    release_held(UINT64_MAX);
+    for (auto& wait : waiting_) wait = Waiting();
+    for (auto& unraised : commit_unraised_) unraised.clear();
     apb.abandon(in_);
     axi.reset(in_);
     for (auto& alt : alts_) {
@@ -322,6 +326,11 @@ void Bench::port_post_edge(int port) {
     sink[port]->reset_asserted(4);
     mon.port_reset(port, cycle_);
     start_[port].armed = false;
+    if (waiting_[port].active) {
+      log().info("port %d reset while its commit-line event waits to be placed", port);
+      waiting_[port] = Waiting();
+      release_held(UINT64_MAX);
+    }
     expects_[port].clear();
     for (int layer = 0; layer < 4; ++layer) {
       if (current_[layer].valid && current_[layer].owner == port) current_[layer].excused = true;
@@ -364,7 +373,7 @@ void Bench::write(uint32_t addr, uint32_t data, uint32_t strb) {
   op.data = data;
   op.strb = strb;
   op.done = [this](const ApbOp& done, const ApbResult& result) { apb_done(done, result); };
-  apb.push(op);
+  enqueue(op);
 }
 
 void Bench::write_at(uint32_t addr, uint32_t data, uint64_t not_before, bool guarded) {
@@ -375,7 +384,7 @@ void Bench::write_at(uint32_t addr, uint32_t data, uint64_t not_before, bool gua
   op.not_before = not_before;
   op.guarded = guarded;
   op.done = [this](const ApbOp& done, const ApbResult& result) { apb_done(done, result); };
-  apb.push(op);
+  enqueue(op);
 }
 
 void Bench::write_racing_commit(int owner, uint32_t addr, uint32_t data, uint64_t not_before) {
@@ -417,7 +426,7 @@ void Bench::write_racing_commit(int owner, uint32_t addr, uint32_t data, uint64_
     log().info("write 0x%04x = 0x%08x races the commit point of owner %d: %zu alternatives", done.addr, done.data,
                owner, alts_.size());
   };
-  apb.push(op);
+  enqueue(op);
 }
 
 void Bench::push(ApbOp op) {
@@ -426,7 +435,7 @@ void Bench::push(ApbOp op) {
     apb_done(done, result);
     if (user) user(done, result);
   };
-  apb.push(op);
+  enqueue(op);
 }
 
 ApbResult Bench::access(const ApbOp& request) {
@@ -437,7 +446,7 @@ ApbResult Bench::access(const ApbOp& request) {
     apb_result_ = result;
     apb_waiting_ = false;
   };
-  apb.push(op);
+  enqueue(op);
   run_until([this] { return !apb_waiting_; }, 400000, "an APB access");
   return apb_result_;
 }
@@ -450,7 +459,9 @@ ApbResult Bench::read_raw(uint32_t addr) {
 
 uint32_t Bench::read(uint32_t addr) { return read_raw(addr).rdata; }
 
-void Bench::flush() { run_until([this] { return apb.idle(); }, 1000000, "the APB queue to drain"); }
+void Bench::flush() {
+  run_until([this] { return apb.idle() && held_.empty(); }, 1000000, "the APB queue to drain");
+}
 
 void Bench::prune(const std::vector<int>& keep_ids, const char* reason) {
   if (keep_ids.size() == alts_.size()) return;
@@ -570,11 +581,11 @@ int64_t Bench::predicted_commit_cycle(int port) const {
          int64_t(kCommitLatency);
 }
 
-// A starting port commits at its first commit line at the earliest, from the
-// cycle its start is armed; a verdict turning ready before that line is
-// reported by idle_commits()
+// An enabled output commits only at its commit-line events, also while its
+// port starts or is held in reset
 bool Bench::commits_at_events(int owner) const {
-  return owner < kPorts && (port_running_[owner] || start_[owner].armed);
+  if (owner >= kPorts) return false;
+  return port_running_[owner] || start_[owner].armed || alts_.front().model.active_output(owner).port.enable;
 }
 
 // Commits
@@ -583,37 +594,21 @@ void Bench::idle_commits() {
   uint32_t mask = 0;
   const mdp::Model& first = model();
 
-  // A verdict turning ready before a starting port's first commit line meets
-  // both kinds of commit point, each cycle while idle and the event once running
-  for (int port = 0; port < kPorts; ++port) {
-    const PortStart& start = start_[port];
-    if (!start.armed || start.unsure_reported || !first.go_pending(port)) continue;
-    uint64_t event_latest = start.latest_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
-    if (first.verdict_ready_cycle() > event_latest + kUnsure) continue;
-    start_[port].unsure_reported = true;
-    log().error("GO of output %d turns ready at cycle %" PRIu64 ", before its port's first commit line at cycle %" PRIu64
-                " at the latest: outcome unpredictable",
-                port, first.verdict_ready_cycle(), event_latest);
-  }
-
+  // Every cycle is a commit point of a disabled output, and of write-back once
+  // idle, whether or not the owner's table copies still run
   for (int owner = 0; owner < 3; ++owner) {
     if (commits_at_events(owner) || !first.go_pending(owner)) continue;
-    // A write-back commit waits until write-back is idle
     if (owner == mdp::kOwnerWb && wb_busy()) continue;
-    // The copies of the previous commit end anywhere up to copy_end_, and
-    // sooner when its tables were not written, so a verdict ready before then
-    // meets a commit point the harness cannot place
-    if (cycle_ >= first.verdict_ready_cycle() && cycle_ < copy_end_[size_t(owner)] &&
-        copy_end_[size_t(owner)] != copy_unsure_reported_[size_t(owner)]) {
-      copy_unsure_reported_[size_t(owner)] = copy_end_[size_t(owner)];
-      log().error("GO of owner %d has its verdict ready at cycle %" PRIu64 ", while the table copies of its last commit "
-                  "may run until cycle %" PRIu64 ": commit point unpredictable",
-                  owner, first.verdict_ready_cycle(), copy_end_[size_t(owner)]);
-    }
-    if (cycle_ >= first.verdict_ready_cycle() && cycle_ >= copy_end_[size_t(owner)]) mask |= 1u << owner;
+    if (cycle_ >= first.verdict_ready_cycle()) mask |= 1u << owner;
   }
   if (!mask) return;
+  if (!held_.empty())
+    log().error("commit point of owners 0x%x at cycle %" PRIu64 " while %zu accesses wait for a commit-line event: "
+                "order not followed",
+                mask, cycle_, held_.size());
   idle_commit_cycle_ = cycle_;
+  point_cycle_ = cycle_;
+  point_exact_ = true;
   mdp::Model before = first;
   std::array<mdp::Model::Outcome, mdp::kOwners> outcomes{};
   for (size_t i = 0; i < alts_.size(); ++i) {
@@ -656,10 +651,7 @@ void Bench::commit_point(int owner, uint64_t cycle, bool at_event) {
   // The verdict turns ready too close to this point to tell (the estimate of
   // the commit point is good to a few cycles; the guard keeps accesses further away)
   int64_t ready = int64_t(model().verdict_ready_cycle());
-  // A verdict not ready leaves GO pending whether the copy runs or not
-  if (any_go && cycle < copy_end_[size_t(owner)] && ready <= int64_t(cycle + kUnsure))
-    log().error("commit point of owner %d while its table copy may still run: outcome not specified", owner);
-  if (any_go && std::llabs(ready - int64_t(cycle)) < int64_t(kUnsure)) {
+  if (any_go && !placing_exact_ && std::llabs(ready - int64_t(cycle)) < int64_t(kUnsure)) {
     log().error("commit point of owner %d %" PRId64 " cycles from its verdict turning ready: outcome unpredictable",
                 owner, int64_t(cycle) - ready);
   }
@@ -685,6 +677,8 @@ void Bench::commit_point(int owner, uint64_t cycle, bool at_event) {
 
   mdp::Model before = model();
   event_commit_until_ = cycle + kGuard;
+  point_cycle_ = cycle;
+  point_exact_ = placing_exact_;
   mdp::Model::Outcome first_outcome = mdp::Model::Outcome::kNoGo;
   mdp::Verdict verdict;
   bool port_differs = false;
@@ -729,12 +723,23 @@ void Bench::commit_point(int owner, uint64_t cycle, bool at_event) {
 void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& after, bool at_event) {
   last_commit_cycle_ = cycle_;
   ++commits_seen_;
-  copy_end_[size_t(owner)] = cycle_ + kTableCopyCycles;
+  // The copies end exactly when the commit cycle is known
+  copy_end_[size_t(owner)] = after.copies_idle(owner, point_cycle_) + (point_exact_ ? 0 : kCopyEndMargin);
+  commit_unraised_[size_t(owner)].push_back(point_cycle_);
   irq_event(owner, cycle_, kCommitIrqLatency, true);
   if (owner == mdp::kOwnerWb && after.active_wb().enable) wb_ever_enabled_ = true;
   if (owner < kPorts) {
     const mdp::PortCfg& cfg = after.active_output(owner).port;
-    if (at_event && sink[owner]->running()) {
+    bool same = same_port(before.active_output(owner).port, cfg);
+    if (at_event && start_[owner].armed) {
+      // First event of a starting port, placed before its first levels
+      start_load_pending_[owner] = !same;
+      start_load_[owner] = cfg;
+    } else if (at_event && sink[owner]->running() && placing_exact_ && same) {
+      // Nothing to load, and the commit line may have ended by the placement
+    } else if (at_event && sink[owner]->running()) {
+      if (placing_exact_ && sink[owner]->frame_line() != sink[owner]->cfg().commit_line)
+        log().error("output %d: new port settings committed at an event placed after its commit line ended", owner);
       sink[owner]->load_at_line_end(cfg);
     } else if (!sink[owner]->running() && cfg.enable) {
       arm_start(owner, cfg, kSettingsPortClocks, kSettingsCoreClocks);
@@ -766,6 +771,18 @@ void Bench::sink_event(int port, bool commit_line, int parity, uint64_t time_ps)
   }
   uint64_t commits = commits_seen_;
   log().debug("port %d %s", port, commit_line ? "commit-line event" : "field-1 start");
+  // Placed at its frame start by the frame interrupt
+  if (commit_line && (irq_watch_ & (1u << (6 + port)))) {
+    Waiting& wait = waiting_[port];
+    wait = Waiting();
+    wait.active = true;
+    wait.by_irq = true;
+    wait.since = cycle_ + 1;
+    wait.hi = cycle_ + port_to_core(port, kEventPortClocks + kStartMarginPort) + kEventCoreClocks + kStartMarginCore;
+    wait.parity = parity;
+    if (on_event) on_event(port, commit_line, parity);
+    return;
+  }
   if (commit_line) commit_point(port, cycle_ + kCommitLatency, true);
   committed_at_event_[port] = commits_seen_ != commits;
   frame_start(port, parity, cycle_, committed_at_event_[port] ? kFrameStartSlack : kEventSlack);
@@ -790,7 +807,17 @@ void Bench::arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, u
       cycle_ + port_to_core(port, port_clocks + kStartMarginPort) + core_clocks + kStartMarginCore;
   start.serial = 0;
   start.unsure_reported = false;
+  start_load_pending_[port] = false;
   if (core_reset_active_) return;
+
+  // The first event waits to be placed
+  Waiting& wait = waiting_[port];
+  wait = Waiting();
+  wait.active = true;
+  wait.start = true;
+  wait.by_irq = (irq_watch_ & (1u << (6 + port))) != 0;
+  wait.since = cycle_ + 2;
+  wait.hi = start.latest_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
 
   // Frame start at the latest
   uint64_t event_latest = start.latest_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
@@ -815,18 +842,28 @@ void Bench::place_start(int port, uint64_t time_ps) {
   start.event_cycle = event_cycle;
   start.seen_cycle = cycle_;
 
-  // A GO pending here has a verdict that was not ready at the event (checked
-  // every cycle while the start was armed), so it waits for the next commit
-  // line, and the accesses since the event need no reordering
+  // The GO pending at the first event commits there when its verdict is
+  // ready; the frame interrupt may have placed the event already
+  if (waiting_[port].active) {
+    uint64_t lo = std::max(waiting_[port].since, event_cycle + 1);
+    uint64_t hi = event_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
+    place_event(port, lo, hi, -1);
+  }
+  const PlacedEvent& placed = placed_[port];
+  committed_at_event_[port] = placed.valid && placed.start && placed.committed;
+  if (placed.valid && placed.start && placed.exact) {
+    start.event_cycle = placed.event;
+    log().info("port %d: first commit-line event at cycle %" PRIu64 " by its frame start", port, placed.event);
+  }
+  if (start_load_pending_[port]) {
+    start_load_pending_[port] = false;
+    sink[port]->load_at_line_end(start_load_[port]);
+  }
   bool go_pending = false;
   for (auto& alt : alts_) go_pending |= alt.model.go_pending(port);
   if (go_pending)
-    log().info("port %d: GO pending when its first commit line is placed, verdict ready at cycle %" PRIu64 ", kept for the next",
-               port, model().verdict_ready_cycle());
-  uint64_t commits = commits_seen_;
-  commit_point(port, event_cycle + kCommitLatency, true);
-  committed_at_event_[port] = commits_seen_ != commits;
-  if (committed_at_event_[port]) log().error("port %d: a GO committed at its first commit line after the fact", port);
+    log().info("port %d: GO pending after its first commit line, verdict ready at cycle %" PRIu64, port,
+               model().verdict_ready_cycle());
   uint64_t event_latest = event_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
   uint64_t slack = std::max(event_latest, copy_end_[size_t(port)]) - event_cycle;
   if (committed_at_event_[port] || start.serial == 0) {
@@ -1031,7 +1068,7 @@ void Bench::mon_frame(int port, int parity, const mdp::Frame& frame, const mdp::
   op.addr = MDP_CRC_RESULT(port);
   op.not_before = latest + 1;
   op.done = [this](const ApbOp& done, const ApbResult& result) { apb_done(done, result); };
-  apb.push(op);
+  enqueue(op);
 }
 
 void Bench::sink_line(int port, int frame_line, uint64_t time_ps) {
@@ -1734,6 +1771,185 @@ int Bench::finish(const std::string& test_name) {
   }
   std::fflush(stdout);
   return errors == 0 ? 0 : 1;
+}
+
+// Placement of commit-line events
+
+void Bench::enqueue(ApbOp op) {
+  auto body = op.done;
+  op.done = [this, body](const ApbOp& done, const ApbResult& result) {
+    if (holding()) {
+      held_.push_back({done, result, body});
+      return;
+    }
+    // A commit point in the cycle of a shadow or GO write takes the values from before it
+    if (done.write && restarts_checker(done.addr) && result.cycle == cycle_ && !core_reset_active_) idle_commits();
+    if (body) body(done, result);
+  };
+  apb.push(op);
+}
+
+// Accesses wait while an event placed by the frame interrupt is on its way,
+// and while a starting port's GO may commit at its first event
+bool Bench::holding() const {
+  if (!held_.empty()) return true;
+  for (int port = 0; port < kPorts; ++port) {
+    const Waiting& wait = waiting_[port];
+    if (!wait.active) continue;
+    if (wait.by_irq) return true;
+    for (const auto& alt : alts_) {
+      if (alt.model.go_pending(port)) return true;
+    }
+  }
+  return false;
+}
+
+void Bench::release_held(uint64_t before) {
+  while (!held_.empty() && held_.front().result.cycle < before) {
+    Held access = std::move(held_.front());
+    held_.erase(held_.begin());
+    if (access.body) access.body(access.op, access.result);
+  }
+}
+
+void Bench::watch_irq(uint32_t bits) {
+  irq_watch_ = bits;
+  for (auto& unraised : commit_unraised_) unraised.clear();
+  write(MDP_IRQ_STATUS, bits);
+  write(MDP_IRQ_ENABLE, bits);
+  flush();
+  log().info("o_irq watched for IRQ_STATUS bits 0x%08x", bits);
+}
+
+// Take the event of output port at the cycle in [lo, hi] whose frame start
+// falls in cycle start_at (any cycle when it is negative), carry out its
+// commit point there, and release the held accesses around it
+void Bench::place_event(int port, uint64_t lo, uint64_t hi, int64_t start_at) {
+  Waiting wait = waiting_[port];
+  waiting_[port] = Waiting();
+  if (hi < lo) hi = lo;
+
+  // Outcome at every cycle that fits, from the first alternative
+  struct Fit {
+    uint64_t cycle;
+    bool committed;
+  };
+  std::vector<Fit> fits;
+  for (uint64_t e = lo; e <= hi; ++e) {
+    mdp::Model trial = model();
+    for (const auto& access : held_) {
+      if (access.result.cycle >= e) break;
+      if (access.op.write && !access.result.slverr)
+        trial.apb_write(access.op.addr, access.op.data, access.op.strb, access.result.cycle);
+    }
+    bool commit = trial.go_pending(port) && e >= trial.verdict_ready_cycle() && trial.check(port).good;
+    if (trial.go_pending(port) && e >= trial.verdict_ready_cycle()) trial.commit_point(port, e);
+    if (start_at >= 0 && int64_t(trial.copies_idle(port, e) + 1) != start_at) continue;
+    fits.push_back({e, commit});
+  }
+
+  PlacedEvent placed;
+  placed.valid = true;
+  placed.start = wait.start;
+  placed.frame_start = start_at >= 0 ? uint64_t(start_at) : 0;
+  if (fits.empty()) {
+    log().error("output %d: frame start at cycle %" PRId64 " fits no cycle %" PRIu64 " to %" PRIu64
+                " of its commit-line event",
+                port, start_at, lo, hi);
+    fits.push_back({hi, false});
+  }
+  placed.lo = fits.front().cycle;
+  placed.hi = fits.back().cycle;
+  placed.exact = fits.size() == 1;
+  bool mixed = false;
+  for (const auto& fit : fits) mixed |= fit.committed != fits.front().committed;
+  if (mixed)
+    log().error("output %d: its GO commits at some cycles %" PRIu64 " to %" PRIu64
+                " of its commit-line event and not at others, and the harness cannot tell which",
+                port, placed.lo, placed.hi);
+  placed.event = fits.back().cycle;
+
+  // Carry out the commit point in order with the held accesses
+  release_held(placed.event);
+  uint64_t commits = commits_seen_;
+  placing_exact_ = placed.exact;
+  commit_point(port, placed.event, true);
+  placing_exact_ = false;
+  placed.committed = commits_seen_ != commits;
+  placed_[port] = placed;
+  log().info("output %d: commit-line event at cycle %" PRIu64 "%s, frame start at cycle %" PRId64 "%s", port,
+             placed.event, placed.exact ? "" : strf(" (fits %" PRIu64 " to %" PRIu64 ")", placed.lo, placed.hi).c_str(),
+             start_at, placed.committed ? ", GO committed" : "");
+  if (!wait.start) {
+    committed_at_event_[port] = placed.committed;
+    uint64_t start_cycle = start_at >= 0 ? uint64_t(start_at) : cycle_;
+    frame_start(port, wait.parity, start_cycle, 0);
+  }
+  release_held(UINT64_MAX);
+}
+
+// o_irq before the edge of this cycle, with only the watched bits enabled
+void Bench::irq_pre_edge() {
+  bool level = out_.irq;
+  bool rise = level && !irq_level_;
+  irq_level_ = level;
+  if (!irq_watch_ || core_reset_active_ || cycle_ < core_release_cycle_ + kResetAck) return;
+
+  // Events that waited too long for their frame start
+  for (int port = 0; port < kPorts; ++port) {
+    Waiting& wait = waiting_[port];
+    if (!wait.active || !wait.by_irq || wait.start) continue;
+    if (cycle_ <= wait.hi + mdp::kGammaDepth + 16) continue;
+    log().error("output %d: no frame interrupt by cycle %" PRIu64 " for the commit-line event of cycle %" PRIu64
+                " at the latest",
+                port, cycle_, wait.hi);
+    place_event(port, wait.since, wait.hi, -1);
+  }
+
+  // COMMIT raised in the cycle after the owner's copies have ended
+  bool raised = false;
+  for (int owner = 0; owner < 3; ++owner) {
+    if (!(irq_watch_ & (1u << owner))) continue;
+    auto& unraised = commit_unraised_[size_t(owner)];
+    if (unraised.empty()) continue;
+    uint64_t due = UINT64_MAX;
+    for (uint64_t commit : unraised) due = std::min(due, model().copies_idle(owner, commit) + 1);
+    if (cycle_ < due) continue;
+    if (cycle_ == due) {
+      raised = true;
+      ++commits_raised_[size_t(owner)];
+      if (!level) log().error("COMMIT of owner %d not raised in cycle %" PRIu64, owner, due);
+      else log().info("COMMIT of owner %d raised in cycle %" PRIu64 "%s", owner, due, rise ? "" : " (o_irq already high)");
+    }
+    std::vector<uint64_t> kept;
+    for (uint64_t commit : unraised) {
+      if (model().copies_idle(owner, commit) + 1 > cycle_) kept.push_back(commit);
+    }
+    unraised = kept;
+  }
+  if (!rise && !raised) return;
+
+  // Place the event whose frame start set FRAME
+  bool explained = raised;
+  uint64_t start = cycle_ - 1;
+  for (int port = 0; port < kPorts && rise; ++port) {
+    if (!(irq_watch_ & (1u << (6 + port)))) continue;
+    Waiting& wait = waiting_[port];
+    if (!wait.active || !wait.by_irq) continue;
+    explained = true;
+    uint64_t hi = std::min(wait.hi, start >= 2 ? start - 2 : 0);
+    place_event(port, wait.since, hi, int64_t(start));
+  }
+  if (rise && !explained && (irq_watch_ & 7u)) log().error("o_irq rose in cycle %" PRIu64 " with no COMMIT due", cycle_);
+
+  // Clear the watched bits
+  ApbOp op;
+  op.write = true;
+  op.addr = MDP_IRQ_STATUS;
+  op.data = irq_watch_;
+  op.guarded = false;
+  op.done = [this](const ApbOp& done, const ApbResult& result) { apb_done(done, result); };
+  enqueue(op);
 }
 
 }  // namespace tb

@@ -270,6 +270,24 @@ class Bench : public SinkListener {
   // Error for a result the model predicted from a table entry never written
   void check_table_use(const mdp::Model& model);
 
+  // Interrupt watch: IRQ_ENABLE holds only these bits, and the harness clears
+  // each one after o_irq rises. With FRAMEk enabled the harness places every
+  // commit-line event of output k exactly from its frame start; with COMMITk
+  // it checks the cycle in which each COMMIT of owner k is raised.
+  void watch_irq(uint32_t bits);
+  struct PlacedEvent {
+    bool valid = false;
+    bool exact = false;      // one cycle fits the frame start
+    uint64_t lo = 0;         // cycles that fit it
+    uint64_t hi = 0;
+    uint64_t event = 0;      // cycle taken
+    uint64_t frame_start = 0;
+    bool committed = false;  // the GO pending there committed
+    bool start = false;      // first event of a starting port
+  };
+  const PlacedEvent& placed_event(int port) const { return placed_[port]; }
+  uint64_t commits_raised(int owner) const { return commits_raised_[size_t(owner)]; }
+
   // Write-back
   uint64_t wb_frames_started() const { return wb_serial_; }
   uint64_t wb_frames_done() const { return wb_done_count_; }
@@ -341,6 +359,13 @@ class Bench : public SinkListener {
   bool commits_at_events(int owner) const;
   void irq_event(int bit, uint64_t cycle, uint64_t latency, bool certain);
   void check_read(uint32_t addr, const ApbResult& result);
+  // Accesses completed while a commit-line event waits to be placed are held
+  // and replayed around it
+  void enqueue(ApbOp op);
+  bool holding() const;
+  void release_held(uint64_t before);
+  void irq_pre_edge();
+  void place_event(int port, uint64_t lo, uint64_t hi, int64_t start_at);
   void prune(const std::vector<int>& keep_ids, const char* reason);
 
   // Fetch tracking
@@ -438,6 +463,33 @@ class Bench : public SinkListener {
     uint64_t seen_cycle = 0;
   };
   std::array<PortStart, kPorts> start_{};
+
+  // Events waiting to be placed, held accesses and the interrupt watch
+  struct Waiting {
+    bool active = false;
+    bool start = false;
+    bool by_irq = false;
+    uint64_t since = 0;  // earliest core cycle of the event
+    uint64_t hi = 0;     // latest
+    int parity = 0;
+  };
+  std::array<Waiting, kPorts> waiting_{};
+  std::array<PlacedEvent, kPorts> placed_{};
+  struct Held {
+    ApbOp op;
+    ApbResult result;
+    std::function<void(const ApbOp&, const ApbResult&)> body;
+  };
+  std::vector<Held> held_;
+  uint32_t irq_watch_ = 0;
+  bool irq_level_ = false;
+  std::array<std::vector<uint64_t>, 3> commit_unraised_;
+  std::array<uint64_t, 3> commits_raised_{};
+  std::array<bool, kPorts> start_load_pending_{};
+  bool placing_exact_ = false;  // a commit point at an exactly placed cycle
+  uint64_t point_cycle_ = 0;    // cycle of the commit point being carried out
+  bool point_exact_ = false;
+  std::array<mdp::PortCfg, kPorts> start_load_{};
 
   // Fetch
   std::array<FetchSeq, 4> current_;

@@ -1,6 +1,8 @@
 // Corner cases of the requirements
 
+#include <algorithm>
 #include <cinttypes>
+#include <vector>
 
 #include "mdp_regs.h"
 #include "tb_scene.h"
@@ -33,20 +35,102 @@ void basic_scene(Bench& bench, OutputSetup& out0, OutputSetup& out1, LayerSetup&
   bench.program_layer(1, g1);
 }
 
-// Start of the next commit-line window far enough ahead to aim an access at it
-int64_t next_commit_point(Bench& bench, int port, int64_t margin) {
-  int64_t point = bench.predicted_commit_cycle(port);
-  while (point < 0 || point - int64_t(bench.cycle()) < margin) {
-    bench.run_cycles(uint64_t(margin));
-    point = bench.predicted_commit_cycle(port);
+// Commit-line events of output 0 placed by its frame interrupt: the frame
+// start follows the event by two cycles and raises FRAME0 in the cycle after
+struct EventClock {
+  Bench& bench;
+  uint64_t last = 0;
+  uint64_t period = 0;
+
+  explicit EventClock(Bench& b) : bench(b) {}
+  // Run to the next placed event
+  uint64_t next() {
+    uint64_t before = bench.placed_event(0).event;
+    bench.run_until([&] { return bench.placed_event(0).valid && bench.placed_event(0).event != before; }, 400000,
+                    "a commit-line event of output 0");
+    uint64_t event = bench.placed_event(0).event;
+    if (!bench.placed_event(0).exact) log().error("commit-line event of output 0 not placed exactly");
+    last = event;
+    return event;
   }
-  return point;
+  void start() {
+    bench.watch_irq(MDP_IRQ_FRAME(0));
+    uint64_t first = next();
+    period = next() - first;
+  }
+};
+
+// Offsets from the event reached so far, and the ones still missing
+struct Offsets {
+  std::vector<int> seen;
+  bool has(int offset) const { return std::find(seen.begin(), seen.end(), offset) != seen.end(); }
+  std::vector<int> missing(int low, int high) const {
+    std::vector<int> out;
+    for (int offset = low; offset <= high; ++offset) {
+      if (!has(offset)) out.push_back(offset);
+    }
+    return out;
+  }
+};
+
+// One access aimed at a cycle of the next commit-line event, after a program
+// whose GO is ready well before that event; returns the offset reached
+int access_at_event(Bench& bench, EventClock& clock, int target, uint32_t addr, uint32_t data, const char* what,
+                    uint32_t* committed_color) {
+  clock.next();
+  uint32_t color = MDP_COLOR(bench.rng.range(0, 1023), bench.rng.range(0, 1023), 512);
+  bench.write(MDP_OUT_BG_COLOR(0), color);
+  bench.go(MDP_GO_OUT(0));
+  bench.flush();
+  uint64_t ready = bench.model().verdict_ready_cycle();
+  uint64_t expected = clock.last + clock.period;
+  if (ready + 64 > expected) log().error("%s: GO ready at cycle %" PRIu64 ", too close to the event", what, ready);
+  uint64_t completed = 0;
+  ApbOp op;
+  op.write = true;
+  op.addr = addr;
+  op.data = data;
+  op.guarded = false;
+  op.not_before = uint64_t(int64_t(expected) + target - 1);
+  op.done = [&completed](const ApbOp&, const ApbResult& result) { completed = result.cycle; };
+  bench.push(op);
+  uint64_t event = clock.next();
+  bench.flush();
+  int offset = int(int64_t(completed) - int64_t(event));
+  bool committed = bench.placed_event(0).committed;
+  log().info("%s completed at cycle %" PRIu64 ", commit-line event at cycle %" PRIu64 " (frame start %" PRIu64
+             "), offset %+d, GO %s at the event",
+             what, completed, event, bench.placed_event(0).frame_start, offset,
+             committed ? "committed" : "not committed");
+  // A GO ready at the event commits there unless a write before it restarted the checker
+  if (committed != (offset >= 0))
+    log().error("%s at offset %+d: the harness %s the GO at the event", what, offset,
+                committed ? "committed" : "did not commit");
+  if (committed_color) *committed_color = color;
+  bench.run_frames(0, 2);
+  return offset;
+}
+
+// Step an access one cycle at a time across the event, from -10 to +10,
+// and again for every offset in -8 to +8 not reached
+template <typename Step>
+void step_across(Offsets& offsets, Step step) {
+  for (int target = -10; target <= 10; ++target) offsets.seen.push_back(step(target));
+  for (int round = 0; round < 3; ++round) {
+    for (int target : offsets.missing(-8, 8)) offsets.seen.push_back(step(target));
+  }
+  std::vector<int> missing = offsets.missing(-8, 8);
+  for (int offset : missing) log().error("no access landed at offset %+d from the commit-line event", offset);
+  if (offsets.has(0)) log().info("an access landed in the cycle of the commit-line event");
 }
 
 }  // namespace
 
-// GO written in the cycles around the commit line's commit point never takes
-// effect there: the write restarts the checker, so it commits one frame later
+// GO written in every cycle from ten before to ten after the commit-line
+// event, while an earlier GO is ready. A GO before the event restarts the
+// checker, so nothing commits there. A GO in the event's cycle is not part of
+// the commit, which takes place and leaves the new GO pending, as does a GO
+// after it. Every frame is checked against the model.
 TOP_TEST(corner_go_commit_line) {
   Bench bench(args.options());
   OutputSetup out0, out1;
@@ -54,26 +138,26 @@ TOP_TEST(corner_go_commit_line) {
   basic_scene(bench, out0, out1, g0, g1);
   bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1));
   bench.run_frames(0, 1);
+  EventClock clock(bench);
+  clock.start();
+  log().info("commit-line events of output 0 every %" PRIu64 " cycles", clock.period);
 
-  for (int offset = -12; offset <= 12; offset += 3) {
-    bench.write(MDP_OUT_BG_COLOR(0), MDP_COLOR(bench.rng.range(0, 1023), bench.rng.range(0, 1023), 512));
-    bench.write(MDP_LAYER_WIN_POS(0), MDP_PAIR(bench.rng.range(0, 64), bench.rng.range(0, 2)));
-    bench.flush();
-    int64_t point = next_commit_point(bench, 0, 800);
-    log().info("GO at %+d cycles from the predicted commit point %" PRId64, offset, point);
-    bench.write_at(MDP_GO, MDP_GO_OUT(0), uint64_t(point + offset - 1), false);
-    bench.flush();
-    bench.run_cycles(200);
+  Offsets offsets;
+  step_across(offsets, [&](int target) {
+    int offset = access_at_event(bench, clock, target, MDP_GO, MDP_GO_OUT(0), "GO", nullptr);
+    bench.wait_go_done(0);
     bench.read(MDP_GO);
-    bench.run_frames(0, 2);
-  }
+    return offset;
+  });
+  bench.run_frames(0, 2);
   bench.check_status();
   return bench.finish(args.name);
 }
 
-// A shadow write in the cycles around the commit point while GO is pending:
-// either the commit takes the old value and the write stays in the shadow,
-// or the write delays the commit to the next commit line
+// A shadow write in every cycle from ten before to ten after the commit-line
+// event while GO is ready. Before the event the write restarts the checker
+// and commits with the program at the next event. In the event's cycle and
+// after it the commit takes the old value and the write stays in the shadow.
 TOP_TEST(corner_write_commit_line) {
   Bench bench(args.options());
   OutputSetup out0, out1;
@@ -81,31 +165,23 @@ TOP_TEST(corner_write_commit_line) {
   basic_scene(bench, out0, out1, g0, g1);
   bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1));
   bench.run_frames(0, 1);
+  EventClock clock(bench);
+  clock.start();
 
-  for (int offset = int(args.get("first", -8)); offset <= int(args.get("last", 6)); offset += int(args.get("step", 2))) {
-    bench.write(MDP_OUT_BG_COLOR(0), MDP_COLOR(bench.rng.range(0, 1023), 100, 200));
-    bench.go(MDP_GO_OUT(0));
-    bench.flush();
-    bench.wait_go_done(0);
-    bench.write(MDP_OUT_BG_COLOR(0), MDP_COLOR(bench.rng.range(0, 1023), 300, 400));
-    bench.flush();
-    int64_t point = next_commit_point(bench, 0, 1500);
-    bench.go(MDP_GO_OUT(0));
+  Offsets offsets;
+  step_across(offsets, [&](int target) {
     uint32_t color = MDP_COLOR(bench.rng.range(0, 1023), 700, 800);
-    log().info("shadow write at %+d cycles from the predicted commit point %" PRId64, offset, point);
-    bench.write_racing_commit(0, MDP_OUT_BG_COLOR(0), color, uint64_t(point + offset - 1));
-    bench.flush();
-    bench.run_frames(0, 2);
-    bench.read(MDP_GO);
-    bench.read(MDP_OUT_BG_COLOR(0));
-    if (bench.alternatives() == 1) log().info("offset %+d: %s", offset, bench.alternative_label().c_str());
-    if (bench.alternatives() > 1) {
-      bench.go(MDP_GO_OUT(0));
-      bench.wait_go_done(0);
-      bench.run_frames(0, 2);
-    }
-    if (bench.alternatives() > 1) log().error("results did not tell the two orders apart");
-  }
+    uint32_t committed = 0;
+    int offset = access_at_event(bench, clock, target, MDP_OUT_BG_COLOR(0), color, "shadow write", &committed);
+    uint32_t shadow = bench.read(MDP_OUT_BG_COLOR(0));
+    if (shadow != color) log().error("BG_COLOR0 shadow reads 0x%08x after the write of 0x%08x", shadow, color);
+    bench.wait_go_done(0);
+    // Commit what stayed in the shadow before the next step
+    bench.go(MDP_GO_OUT(0));
+    bench.wait_go_done(0);
+    bench.run_frames(0, 1);
+    return offset;
+  });
   bench.check_status();
   return bench.finish(args.name);
 }
