@@ -850,7 +850,8 @@ void Bench::place_start(int port, uint64_t time_ps) {
     place_event(port, lo, hi, -1);
   }
   const PlacedEvent& placed = placed_[port];
-  committed_at_event_[port] = placed.valid && placed.start && placed.committed;
+  bool restarted = placed.valid && placed.start && placed.restarted;
+  committed_at_event_[port] = placed.valid && placed.start && placed.committed && !restarted;
   if (placed.valid && placed.start && placed.exact) {
     start.event_cycle = placed.event;
     log().info("port %d: first commit-line event at cycle %" PRIu64 " by its frame start", port, placed.event);
@@ -904,7 +905,7 @@ void Bench::place_start(int port, uint64_t time_ps) {
 
   // The frame counter now surely counts this start
   bool lost = core_reset_active_ || event_cycle < core_release_cycle_ + kResetAck;
-  if (lost) return;
+  if (lost || restarted) return;
   for (auto& event : frame_events_[port]) {
     if (event.cycle == start.armed_cycle && !event.certain) {
       event.cycle = event_cycle;
@@ -1880,6 +1881,25 @@ void Bench::place_event(int port, uint64_t lo, uint64_t hi, int64_t start_at) {
   log().info("output %d: commit-line event at cycle %" PRIu64 "%s, frame start at cycle %" PRId64 "%s", port,
              placed.event, placed.exact ? "" : strf(" (fits %" PRIu64 " to %" PRIu64 ")", placed.lo, placed.hi).c_str(),
              start_at, placed.committed ? ", GO committed" : "");
+  if (wait.start && placed.committed && start_at >= 0 && start_[port].armed) {
+    // The first frame starts from this commit's banks, before its reads come
+    uint64_t serial = start_[port].serial;
+    for (int layer = 0; layer < 4; ++layer) {
+      for (FetchSeq* seq : {&current_[layer], &pending_[layer]}) {
+        if (seq->valid && seq->owner == port && seq->serial == serial) seq->excused = true;
+      }
+    }
+    auto& expects = expects_[port];
+    for (auto it = expects.begin(); it != expects.end(); ++it) {
+      if ((*it)->serial == serial) {
+        expects.erase(it);
+        break;
+      }
+    }
+    frame_start(port, 0, uint64_t(start_at), 0);
+    start_[port].serial = frame_serial_[port];
+    placed_[port].restarted = true;
+  }
   if (!wait.start) {
     committed_at_event_[port] = placed.committed;
     uint64_t start_cycle = start_at >= 0 ? uint64_t(start_at) : cycle_;

@@ -284,6 +284,7 @@ class Bench : public SinkListener {
     uint64_t frame_start = 0;
     bool committed = false;  // the GO pending there committed
     bool start = false;      // first event of a starting port
+    bool restarted = false;  // its frame was started again from the commit
   };
   const PlacedEvent& placed_event(int port) const { return placed_[port]; }
   uint64_t commits_raised(int owner) const { return commits_raised_[size_t(owner)]; }

@@ -185,6 +185,7 @@ TOP_TEST(start_go_window) {
       write_at_cycle(bench, MDP_GO, MDP_GO_OUT(0), first + 2, &go_done);
     }
     ++step;
+    bench.run_until([&] { return bench.port_starting(0); }, 400000, "the enabling commit of output 0");
     bench.run_until([&] { return !bench.port_starting(0); }, 400000, "the start of port 0");
     bench.flush();
     const Bench::PlacedEvent& placed = bench.placed_event(0);
