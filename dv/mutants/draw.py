@@ -288,6 +288,8 @@ def main():
     parser.add_argument("test", help="test of dv/tests.txt that must kill the mutants")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--refill", choices=("control", "data"),
+                        help="draw one more line of this kind for a unit whose row left the table")
     args = parser.parse_args()
 
     shares = read_shares()
@@ -296,7 +298,7 @@ def main():
     if args.test not in read_tests():
         sys.exit(f"draw: {args.test} is not in dv/tests.txt")
     rows = read_table()
-    if not args.list and any(unit_of(row["file"], shares) == args.unit for row in rows):
+    if not args.list and not args.refill and any(unit_of(row["file"], shares) == args.unit for row in rows):
         sys.exit(f"draw: {args.unit} already has rows in mutants.tsv, it is drawn only once")
 
     pattern, total, control = shares[args.unit]
@@ -321,6 +323,16 @@ def main():
         return 0
 
     wanted = {"control": control, "data": total - control}
+
+    # Refill a row that left the table, from lines that no row names yet
+    if args.refill:
+        have = sum(1 for row in rows if unit_of(row["file"], shares) == args.unit and row["kind"] == args.refill)
+        if have >= wanted[args.refill]:
+            sys.exit(f"draw: {args.unit} already has its {wanted[args.refill]} {args.refill} rows")
+        taken = {f"{row['file']}:{row['line']}" for row in rows}
+        for kind in candidates:
+            candidates[kind] = {key: value for key, value in candidates[kind].items() if key not in taken}
+        wanted = {kind: (1 if kind == args.refill else 0) for kind in wanted}
     for kind, count in wanted.items():
         if len(candidates[kind]) < count:
             sys.exit(f"draw: {args.unit} has {len(candidates[kind])} {kind} lines, {count} needed")
