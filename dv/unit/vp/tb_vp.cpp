@@ -232,7 +232,8 @@ struct Hyp {
   void advance(uint64_t t) {
     if (running) {
       if (pos.h + 1 >= cfg.pairs_per_line()) {
-        if (pend) {
+        // A running port loads settings only at the end of its commit line
+        if (pend && frame_line() == cfg.commit_line) {
           cfg = pend_cfg;
           pend = false;
           pos.h = 0;
