@@ -929,7 +929,7 @@ void Bench::port_reset_frames(int port) {
   // covered by the reset rules either, so it is taken as uncertain too
   bool copying = cycle_ < copy_end_[size_t(port)];
   for (auto& event : frame_events_[port]) {
-    bool waiting = copying && event.cycle + kTableCopyCycles >= copy_end_[size_t(port)];
+    bool waiting = copying && event.cycle <= copy_end_[size_t(port)];
     if (!event.certain || (event.cycle + window < cycle_ && !waiting)) continue;
     event.certain = false;
     earliest = std::min(earliest, event.cycle);
