@@ -109,7 +109,7 @@ cores, CI should take about 75 to 80 minutes on two cores, against about an hour
 | Synthesis of the whole design mapped for area, slow corner, before placement (RTL before the reset bridge and write-back response fixes) | 2,336,955 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
-| Mutants (30 of 30 drawn) | 27 killed, 3 proved equivalent, none waived | `make mutants` |
+| Mutants (30 rows: 29 of the first draw and one drawn again for a row whose line left the design) | 26 killed, 3 proved equivalent, 1 waived (m31, which changes a register that feeds only a simulation assertion) | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
 | RTL coverage over the whole suite, with 10 exclusions of 140 points (target 90% of lines and of branches) | 99.9% of lines (3,621 of 3,623), 99.6% of branches (1,139 of 1,144), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME, 8 cores of a shared machine | 364 passed, 0 failed, 1 known failure; 25.6 minutes of wall time and 159 minutes of CPU, so about 80 minutes on 2 cores | `bash .ci/run` |
@@ -142,20 +142,18 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 
 | Item | Reason |
 |---|---|
-| Scaler, first output row (`scale_full_rate`, known failure) | The first output row now overlaps its newest input row. It still cannot start before the input beat that holds its first pair's newest tap, and the testbench's bound allows three input rows plus 32 cycles for that beat and the filter pipeline, which takes 3 cycles after the start pulse and 18 after the beat. Frames whose first row needs input row 4 or later, or whose first output column lies far into its newest input row (phases past the source), therefore run over it, some with any design: a 189x7 to 400x1 frame with its newest tap on row 6 needs at least 6 x 24 + 200 = 344 cycles against a bound of 304. In seed 3 a 114x5 to 400x1 frame takes 280 cycles against 277, of which 4 x 15 + 200 = 260 are input row 4 and the output. Derived phases never place the newest tap of a progressive frame's first row past row 3. |
 | Lead of a commit line | The first frame after a commit is free of underflow only when the lead from the commit line covers the table copies, the memory latency and the first line's source rows (the interface specification, section Frame start). The checker does not test it. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
-| Timing exceptions | The holding registers sent with `mdp_pulse_sync` pulses in `mdp_vp` (`cfg_hold_r`, `evt_hold_r`, `uf_hold_r`) and `mdp_mon` (`hold_r`) are excepted in the constraints outside the crossing wrappers. |
-| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
 | CI time | CI runs every test on coverage builds. Its time on 2 cores, about 80 minutes, is estimated from the processor time of a run on 8 cores and was not measured on 2 cores. Each of the two mutants of the top level rebuilds the top-level testbench (about 10 minutes each). |
-| Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. |
+| Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
 | Formal proofs | `mdp_fetch` and `mdp_pbuf` as a whole are not proved, only the ring and the staging queue. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. |
-| Starvation counts | They depend on memory timing, so only `top_starve` checks them, within ranges. `LOW` is read from the active bank in every cycle, so a commit that changes it takes effect mid-frame. |
-| Use case 2 over the whole design | The 200 error seeds run write-back with write errors, read errors on its source and its own rejected programs, but capture a blender only when its output's commit line lies below the active area, scale blender captures down only, and plan read errors on one layer of a captured frame at a time. Each domain's reset runs alone in mid-traffic with both video layers scaling, write-back writing and both monitors checking (`top_reset_core_full`, `top_reset_port0_full`, `top_reset_port1_full` and four variants), on progressive outputs only, and resets are not mixed into the error seeds. A port is reset while its own blender is captured only before the blender can have composed the whole frame. |
+| Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. The memory testbench checks the monitor's flag in every cycle against the prefill rule, and `memory_starve_low_commit` shows that a commit changing `LOW` takes effect at the next frame start. |
+| Use case 2 over the whole design | Domain resets run in one error seed in ten (each domain once, inside read bursts, W bursts, table copies and captures) and in the full-traffic tests on progressive and interlaced outputs, including late resets of a port whose own blender is captured. Blenders are captured only when their output's commit line lies below `VACT`: with the commit line at `VACT`, a write-back GO that waits for a capture ending just before the next frame start cannot be placed by the harness. Overflow is accepted only for scaled-up blender captures. Planned read errors on both layers of a captured frame did not fire in seeds 201 to 250 (random ones hit two layers of 69 captures). The harness accepts either outcome in two places the specification leaves open: a frame start still waiting for its table copies when its port is reset, and `WB_ERROR` for an error response that arrives after a capture was cut. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
-| Top-level harness | A GO whose verdict turns ready while its port starts (between the settings and the first commit line), or while the table copies of its owner's last commit may still run, is reported as an unpredictable outcome, because the specification does not say when the core sees the port running or when a copy ends. Tests keep GO out of those windows. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. Each top-level probe of `make probes` builds its own top-level testbench (6 to 13 minutes on two cores), so these probes run outside CI, and only the unit-level probe runs in `make test`. |
+| Top-level harness | The harness places a commit-line event in the core exactly only when a test enables the frame interrupt alone; otherwise it places it within the crossing latency and reports a GO whose outcome would differ inside that range. No directed test has a commit line that comes while the previous commit's copies still run, and the port-reset window is stepped ten cycles at a time. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. Each top-level probe of `make probes` builds its own top-level testbench (6 to 13 minutes on two cores), so these probes run outside CI, and only the unit-level probe runs in `make test`. |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from random initial state, so the testbenches turn assertions on after the first reset. |
 | Reference model | A frame is reported as using an unwritten table entry when any CLUT index of a layer's source rectangle, or any scaler phase of its window, was never written, even where a key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format code is given no plane, so it passes rules 6 and 7 as well as the plane rules. |
