@@ -20,7 +20,7 @@ JOBS ?=
 TESTS ?=
 RUNNER_ARGS := $(if $(JOBS),-j $(JOBS)) $(TESTS)
 
-.PHONY: all lint elab formal harness test ci coverage model mutants probes synth pnr clean
+.PHONY: all lint elab formal harness test ci coverage model mutants probes synth pnr gls clean
 
 all: ci
 
@@ -103,10 +103,13 @@ TOP ?= mdp_top
 synth:
 	@syn/synth.sh $(TOP)
 
-# Layout is planned unit by unit and has no target yet
+# Layout of one unit on ASAP7, outside CI
 pnr:
-	@echo "pnr: layout is not set up, see the implementation guide, section Layout"
-	@exit 1
+	@syn/pnr.sh $(TOP)
+
+# Unit tests on the synthesized netlist (mdp_vp), outside CI
+gls:
+	@dv/gls/run.sh $(if $(filter command line,$(origin TOP)),$(TOP),mdp_vp)
 
 clean:
 	rm -rf build/lint build/elab build/unit build/logs build/mutants build/formal build/coverage build/coverage_report

@@ -45,3 +45,10 @@ export PLACE_DENSITY    ?= 0.55
 
 # Speed mapping by default, ABC_AREA=1 for a quicker area mapping
 export ABC_AREA ?= 0
+
+# Layout of one unit
+# A unit may set its own die size, utilization or macro placement here, each
+# with its reason. Parameters pick the variant that mdp_top instances.
+ifeq ($(MDP_TOP),mdp_layer)
+  export VERILOG_TOP_PARAMS = LAYER_INDEX 0 IS_VIDEO 0
+endif

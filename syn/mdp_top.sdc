@@ -74,10 +74,26 @@ foreach pin [concat [all_inputs] [all_outputs]] {
   }
 }
 mdp_split $core_side inputs outputs
-set_input_delay -max [expr {$io_share * $core_period}] -clock core_clk $inputs
-set_input_delay -min $io_min -clock core_clk $inputs
-set_output_delay -max [expr {$io_share * $core_period}] -clock core_clk $outputs
-set_output_delay -min $io_min -clock core_clk $outputs
+
+# Refer the core-side port delays of a unit layout to its own clock tree
+# The delays are otherwise relative to the clock edge at the port, as if the
+# registers outside the unit had no clock tree. Once the unit has its own tree,
+# every input then misses hold by the whole insertion delay (about 200 ps at
+# BC), although at the top both registers hang on the same balanced core
+# clock tree. A layout run sets MDP_LAYOUT, and the delays are then taken from
+# the clock at one of the unit's own core registers. Port-side pins are chip
+# pins and keep the port reference.
+set core_reference {}
+if {[info exists ::env(MDP_LAYOUT)] && $::env(MDP_LAYOUT)} {
+  set core_registers [all_registers -clock [get_clocks core_clk] -clock_pins]
+  if {[llength $core_registers] > 0} {
+    set core_reference [list -reference_pin [lindex $core_registers 0]]
+  }
+}
+set_input_delay -max [expr {$io_share * $core_period}] -clock core_clk {*}$core_reference $inputs
+set_input_delay -min $io_min -clock core_clk {*}$core_reference $inputs
+set_output_delay -max [expr {$io_share * $core_period}] -clock core_clk {*}$core_reference $outputs
+set_output_delay -min $io_min -clock core_clk {*}$core_reference $outputs
 
 set data_inputs [concat [all_inputs -no_clocks]]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

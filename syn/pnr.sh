@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Layout of one unit on ASAP7
+set -euo pipefail
+
+# The body is one function, so that bash has read all of it before a long
+# run starts and an edit of this file cannot change a run in progress.
+main() {
+  tool=pnr
+  top=${1:?usage: pnr.sh <module>}
+  default_cores=3
+  source "$(dirname "$0")/flow_setup.sh"
+
+  build=$root/build/pnr/$top
+  flow_setup
+
+  # Time the reset inputs, which the repair step buffers, and refer the port
+  # delays to the unit's own clock tree
+  export MDP_TIME_RESETS=1
+  export MDP_LAYOUT=1
+
+  # Start from a clean build
+  echo "pnr: $top in build/pnr/$top, one log per step"
+  (cd "$build" && "${flow[@]}" clean_all >/dev/null 2>&1) || true
+  rm -f "$build"/*.time "$build/run.rpt"
+  total=$(date +%s)
+  for step in synth floorplan place cts route finish; do
+    start=$(date +%s)
+    echo "pnr: $step"
+    if ! flow_run "$step" "$step"; then
+      grep -E -i '(^|[^_])error' "$build/$step.log" | head -20 || true
+      echo "pnr: $step failed, see build/pnr/$top/$step.log"
+      exit 1
+    fi
+    seconds=$(($(date +%s) - start))
+    echo "pnr: $step took $seconds s, peak memory $(flow_peak "$step")"
+    echo "step $step $seconds $(awk -F': ' '/Maximum resident/ {print $2}' "$build/$step.time")" \
+      >>"$build/run.rpt"
+  done
+  echo "pnr: layout took $(($(date +%s) - total)) s"
+
+  # Time the routed design at both corners
+  echo "pnr: timing at WC and BC"
+  if ! (cd "$build" && "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_timing.tcl" \
+        RUN_LOG_NAME_STEM=pnr_timing >"$build/timing.log" 2>&1) ||
+    grep -q -E '^(Error|\[ERROR)' "$build/timing.log" || ! grep -q '^pnr_timing: done' "$build/timing.log"; then
+    tail -20 "$build/timing.log"
+    echo "pnr: timing failed, see build/pnr/$top/timing.log"
+    exit 1
+  fi
+
+  # Summarize
+  python3 "$root/syn/pnr_report.py" "$build"
+}
+
+main "$@"
+exit
