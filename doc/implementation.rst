@@ -316,18 +316,119 @@ mapped only 16 of about 490 modules in 50 minutes and was stopped. ``ABC_AREA=1 
 gives 398,315 cells and 32 macros with a worst slack of 753 ps, and ``mdp_scale_horiz`` alone 153,775
 cells and 8 macros with 821 ps.
 
+Gate-level simulation
+=====================
+
+The synthesized netlist of ``mdp_vp`` runs the unit tests of the video port, which shows that the synthesis
+front end keeps the behaviour of the RTL, including the crossings between the core and port clocks. You
+run it from the repository root::
+
+   make gls                    # mdp_vp, the only unit with a gate-level testbench
+
+``dv/gls/run.sh`` synthesizes ``mdp_vp`` with ``syn/synth.sh`` when a source is newer than the netlist
+(``build/synth/mdp_vp``), so that the target needs no earlier step. It then takes two steps:
+
+#. The Verilator testbench of ``dv/unit/vp`` is built around the netlist, the unmodified ASAP7 RVT cell
+   models of the platform (``verilog/stdcell``, whose UDP flops Verilator 5.052 handles) and the
+   behavioural macro models of ``syn/macro_models.py``. Every ``vp_`` test of ``dv/tests.txt`` then runs
+   on it, two at a time, each logged in ``build/gls/mdp_vp/<test>.log``.
+#. Icarus runs ``dv/gls/tb_vp_reset.sv`` on the same netlist and cell models, in which every flop starts
+   unknown. Both resets are held for 40 port cycles with every input known, and after their release every
+   control output (``o_ready``, the events, ``o_port_running``, ``o_underflow_valid``, the sync pins,
+   ``o_de``, ``o_field``, ``o_frame_pulse``, ``o_active`` and ``o_port_cfg.enable``) must be known in each
+   of 200 core cycles. The data outputs are checked once at the end and reported, but do not fail the
+   run. The check first makes sure that the outputs start unknown, so that it can fail at all.
+
+On the current ``mdp_vp`` the speed-mapped netlist has 33,815 cells, and its 6,501 flops are all
+``DFFHQx4_ASAP7_75t_R``. The Verilator build takes about 15 minutes on a loaded machine, and a test takes
+5 to 20 minutes instead of seconds. In the run recorded here, every test that had finished passed on the
+netlist (the first ten of the list, ``vp_prog_basic_1`` to ``vp_underflow_fast_port``), with no failure.
+The rest were still running. The reset check passed. The control outputs start unknown and are all known
+in every cycle after reset, and so are the data outputs at the end of the check. When both resets are left
+inactive instead, the same check reports every control output as unknown.
+
 Layout
 ======
 
-No layout has been run. At about 2.3 million cells the whole design is far past what the flow can place and
-route on this platform in a working session (about 30,000 cells route in an hour, and 60,000 cells take
-18 GB). Layout will therefore be run unit by unit, with each unit's hierarchy as kept by synthesis, from the
-same ``syn/config.mk`` and ``syn/mdp_top.sdc``. The largest units are split further along the sub-units in
-the results (for example ``mdp_blend_source``, ``mdp_blend_stage``, ``mdp_regs_bank`` and
-``mdp_regs_check``), so that no run exceeds about 40,000 cells. A layout run sets ``MDP_TIME_RESETS=1``,
-which times the reset inputs once the repair step has buffered them::
+The whole design, at about 2.3 million cells, is far past what the flow can place and route on this
+platform in a working session (about 30,000 cells route in an hour, and 60,000 cells take 18 GB). Layout is
+therefore run unit by unit, from the same ``syn/config.mk`` and ``syn/mdp_top.sdc`` as synthesis, and the
+whole design stays at synthesis and slow-corner timing. You lay out one unit from the repository root::
 
-   MDP_ROOT=$PWD MDP_TOP=mdp_blend_stage MDP_FILES="<the files of rtl/mdp_top.f>" MDP_TIME_RESETS=1 \
-     make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=build/pnr/mdp_blend_stage route
+   make pnr TOP=mdp_layer
 
-``make pnr`` only reports that layout is not set up and fails.
+``syn/pnr.sh`` runs the stock flow of OpenROAD-flow-scripts in ``build/pnr/<top>`` through synthesis with
+the speed mapping, floorplan, placement, clock tree, routing and finish, on three cores (``NUM_CORES``
+overrides this). Each step is logged in ``<step>.log`` with its run time and peak memory in
+``<step>.time``. The run stops with an error at the first failed step, and ``syn/pnr.sh`` shares its set-up
+with ``syn/synth.sh`` through ``syn/flow_setup.sh``. A unit may set only its die size, utilization or macro
+placement, each in its own block at the end of ``syn/config.mk`` with its reason. Parameters in that block
+select the variant that ``mdp_top`` instances (``mdp_layer`` is built as graphics layer G0).
+
+Two settings of the constraint file apply only to layout, and ``syn/pnr.sh`` sets both:
+
+* ``MDP_TIME_RESETS=1`` times the reset inputs, which the repair steps buffer.
+* ``MDP_LAYOUT=1`` refers the delays of the core-side ports to the clock pin of one of the unit's own core
+  registers. Relative to the clock edge at the port, the registers outside the unit would have no clock
+  tree, and every input would miss hold by the full insertion delay (about 200 ps at BC), although at the
+  top both ends hang on the same core clock tree. The port-side pins of ``mdp_vp`` are chip pins and keep
+  the port reference.
+
+Setup is checked at the slow corner (WC) and hold at the fast corner (BC), with the flow's repair steps
+working on both. After the finish step, ``syn/pnr_timing.tcl`` reads the final database and its extracted
+parasitics and writes ``pnr_timing.rpt``: cells and macros, core and cell area, the worst slack, the total
+negative slack and the failing endpoints of each clock for setup at WC and hold at BC, and the slew,
+capacitance and fanout violations. ``syn/pnr_report.py`` then prints, per unit, these figures with the
+remaining detailed-route DRC violations of the flow's metrics and the run time. It stops with an error
+when a report or a section of one is missing or a line cannot be read. You can run it on its own::
+
+   python3 syn/pnr_report.py                      # every unit in build/pnr
+   python3 syn/pnr_report.py build/pnr/mdp_layer
+
+Results
+-------
+
+Only ``mdp_layer`` (graphics layer G0) has been laid out so far, with ``make pnr TOP=mdp_layer``, on a
+machine shared with other work, so run times are long. Its first run failed in the clock-tree step: the
+hold repair met 2,638 input paths that missed hold by up to 293 ps against the bare port edge, and
+stopped at its buffer limit after 4,824 buffers. With the core-side port delays referred to the unit's own
+tree (``MDP_LAYOUT``), the second run repaired hold with 33 buffers. The table gives the flow's own
+figures after global routing, taken from its metrics (``logs/asap7/mdp_layer/base/5_1_grt.json``), which
+give the worst slack over both corners. Detailed routing of this run had not finished when these figures
+were recorded, so the per-clock figures at WC and BC, the DRC count and the final run time are still to be
+read with ``python3 syn/pnr_report.py build/pnr/mdp_layer``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``mdp_layer`` after global routing
+   * - Instances (cells and tap cells)
+     - 24,149
+   * - Macros
+     - 2 (``fakeram7_256x32``)
+   * - Core area
+     - 9,739 um\ :sup:`2`
+   * - Utilization (cells and macros)
+     - 41.1 %
+   * - Worst setup slack, ``core_clk``
+     - +147 ps (no failing endpoint)
+   * - Worst hold slack, ``core_clk``
+     - +1.7 ps (no failing endpoint)
+   * - Slew, capacitance and fanout violations
+     - 0, 0, 0
+   * - Hold buffers inserted
+     - 33 at the clock-tree step, none after global routing
+   * - Run time and peak memory
+     - synthesis 2.6 min, floorplan 2.8 min, placement 19 min, clock tree 4.4 min, peak 0.7 GB
+
+The synthesis of this run gives 24,087 cells with the speed mapping (22,370 in the area-mapped synthesis
+of the whole design).
+
+These units were not laid out for lack of time, with their cell counts from the synthesis of the whole
+design: ``mdp_pbuf`` (40,249 cells, 12 macros), ``mdp_fetch`` (46,369), ``mdp_blend_stage`` (not yet
+counted on its own, inside ``mdp_blend`` of 127,409 cells) and ``mdp_vp`` (35,481 cells, 4 macros). The
+other units are past what the flow handles in one run and must first be split into sub-units:
+``mdp_regs`` (93,050 cells), the video layers (about 548,000 cells each), ``mdp_blend`` (127,409),
+``mdp_post`` (62,123) and ``mdp_wb`` (552,404). ``mdp_mon`` (5,094) and ``mdp_mon_starve`` (767) are small
+enough but were not run.
