@@ -405,6 +405,8 @@ read with ``python3 syn/pnr_report.py build/pnr/mdp_layer``.
      - ``mdp_layer`` after global routing
    * - Instances (cells and tap cells)
      - 24,149
+   * - Cells without tap cells, after the clock tree
+     - 22,952
    * - Macros
      - 2 (``fakeram7_256x32``)
    * - Core area

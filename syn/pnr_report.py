@@ -99,7 +99,7 @@ def read_drc(build):
 
 
 def figure(value):
-    return "-" if value is None else f"{value:.0f}"
+    return "-" if value is None else f"{value:.1f}"
 
 
 def report(build):

@@ -77,10 +77,11 @@ foreach {corner delay check} {WC max setup BC min hold} {
 }
 
 # Design rule violations over both corners
+# The violator report comes first, since it sets up the limit checks that the
+# counts read.
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $::env(MDP_BUILD)/pnr_drv.rpt
 puts $out "drv max_slew [sta::max_slew_violation_count]"
 puts $out "drv max_capacitance [sta::max_capacitance_violation_count]"
 puts $out "drv max_fanout [sta::max_fanout_violation_count]"
 close $out
-report_check_types -max_slew -max_capacitance -max_fanout -violators \
-  > $::env(MDP_BUILD)/pnr_drv.rpt
 puts "pnr_timing: done"
