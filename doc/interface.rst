@@ -214,9 +214,11 @@ keeps its timing running and drives the underflow color on every active pixel. I
 transfer while its synchronized copy of the core reset, or the acknowledgement described above, is
 active. After the reset it still runs on its kept settings until software commits a new program for
 that output. Because the active bank is disabled, that commit takes place as soon as its verdict is ready
-(see Commit point). A port that still runs on its kept settings holds the new ones until the end of its
-next commit line and loads them there (see Loading new settings), so its timing never changes within a
-frame, and the first frame start of the new program follows that commit line's event.
+(see Commit point), and a port that still runs loads its settings at the end of the line in which they
+arrive (see Loading new settings). Its timing can therefore jump within a frame, which shows the underflow
+color. To keep the timing continuous, write that GO at a ``FRAMEk`` interrupt: the commit then comes
+``CHECK_LATENCY`` core cycles later, and on a line long enough to hold those cycles and the transfer the
+settings arrive within the commit line.
 
 Port reset
 ----------
@@ -687,8 +689,7 @@ part. The cases in which a port starts or stops work out as follows.
        frame later (see Loading new settings).
    * - Core reset
      - Every active bank becomes disabled, so the first commit of each output takes place as soon as its
-       verdict is ready, also when the port still runs on its kept settings. Such a port loads the new
-       settings at the end of its next commit line, and the first frame start follows that line's event.
+       verdict is ready, also when the port still runs on its kept settings.
    * - Write-back
      - Commits in the cycle its verdict turns ready, or in the first cycle after that in which write-back
        has finished or abandoned its running frame.
@@ -913,11 +914,10 @@ A commit of output k sends the committed port settings (timing, polarities, ``UN
 monitor settings) to port k. The port loads them at the end of the commit line, and the next line is
 frame line ``COMMIT_LINE`` + 1 of the new settings. Therefore the frame that the commit starts uses the
 new settings on the port too. The transfer takes fewer than 16 port clocks plus 16 core clocks, which
-the minimum ``HTOTAL`` covers. A running port loads settings only at the end of its commit line. If
-settings reach a running port after the end of its commit line, which happens only after a core reset, the
-port keeps them until the end of its next commit line and loads them there, with the same rule. An idle
-port loads settings as soon as they arrive (see Port reset). Settings that arrive before earlier ones
-have been loaded replace them.
+the minimum ``HTOTAL`` covers. If settings reach a running port later than the end of the commit line,
+the port loads them at the end of the line in which they arrive, with the same rule. That happens after a
+reset, and for a commit made within a disabling commit line (see Commit point). Settings that arrive
+before earlier ones have been loaded replace them.
 
 A commit-line or field-1 event reaches the core within 16 port clocks plus 16 core clocks. After a port
 reset, the resent settings arrive within 48 port clocks plus 48 core clocks of the end of the reset. An

@@ -197,12 +197,10 @@ module mdp_vp_timing
     end
   end
 
-  // Load at once when idle, else at the end of the commit line
-  // A running port can get settings outside its commit line only after a core
-  // reset, and it waits for that line so that its frame is never cut short.
+  // Load at once when idle, else at the end of the line
   assign line_end  = h_r >= ht2m1_r;
   assign field_end = v_r >= (field_r ? vt1m1_r : vt0m1_r);
-  assign load      = cfg_ready && (!running_r || (line_end && field_r == c_field_r && v_r == c_line_r));
+  assign load      = cfg_ready && (!running_r || line_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -232,8 +232,7 @@ struct Hyp {
   void advance(uint64_t t) {
     if (running) {
       if (pos.h + 1 >= cfg.pairs_per_line()) {
-        // A running port loads settings only at the end of its commit line
-        if (pend && frame_line() == cfg.commit_line) {
+        if (pend) {
           cfg = pend_cfg;
           pend = false;
           pos.h = 0;
