@@ -3,9 +3,15 @@
 module mdp_fetch_ret
   import mdp_pkg::*;
 #(
-    localparam int unsigned PLANE_W = $clog2(NUM_PLANES),
-    localparam int unsigned LAYER_W = $clog2(NUM_LAYERS),
-    localparam int unsigned READS_W = $clog2(AXI_MAX_READS + 1)
+    // Reduced by the proofs only
+    parameter  int unsigned MAX_READS   = AXI_MAX_READS,
+    // Bursts of an ID that has returned nothing for this long are lost. The
+    // time is well above the longest legal wait (a 4 us stall, 1.5 us of
+    // latency and 128 bursts queued ahead at the bandwidth cap).
+    parameter  int unsigned LOST_CYCLES = 8192,
+    localparam int unsigned PLANE_W     = $clog2(NUM_PLANES),
+    localparam int unsigned LAYER_W     = $clog2(NUM_LAYERS),
+    localparam int unsigned READS_W     = $clog2(MAX_READS + 1)
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -41,13 +47,16 @@ module mdp_fetch_ret
 );
 
   localparam int unsigned RECORD_W = 3;
-  localparam int unsigned LEVEL_W = $clog2(AXI_MAX_READS + 1);
-  localparam logic [READS_W-1:0] READS_MAX = READS_W'(AXI_MAX_READS);
-
-  // Bursts of an ID that has returned nothing for this long are lost. The
-  // time is well above the longest legal wait (a 4 us stall, 1.5 us of
-  // latency and 128 bursts queued ahead at the bandwidth cap).
-  localparam int unsigned LOST_CYCLES = 8192;
+  localparam logic [NUM_PLANES-1:0][LAYER_W-1:0] PLANE_LAYER = {
+    LAYER_W'(LAYER_V1),
+    LAYER_W'(LAYER_V1),
+    LAYER_W'(LAYER_V0),
+    LAYER_W'(LAYER_V0),
+    LAYER_W'(LAYER_G1),
+    LAYER_W'(LAYER_G0)
+  };
+  localparam int unsigned LEVEL_W = $clog2(MAX_READS + 1);
+  localparam logic [READS_W-1:0] READS_MAX = READS_W'(MAX_READS);
   localparam int unsigned QUIET_W = $clog2(LOST_CYCLES);
   localparam logic [QUIET_W-1:0] QUIET_MAX = QUIET_W'(LOST_CYCLES - 1);
 
@@ -126,7 +135,7 @@ module mdp_fetch_ret
 
     mdp_fifo #(
         .WIDTH(RECORD_W),
-        .DEPTH(AXI_MAX_READS)
+        .DEPTH(MAX_READS)
     ) u_records (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n && !lost[l]),
@@ -300,6 +309,34 @@ module mdp_fetch_ret
   for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_check
     stale_within_records :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r[l] <= rec_level[l]);
+
+    // An error on any beat of a current burst, the last one included, hits
+    // the layer of its ID, and a hit or error event needs a beat of that ID
+    error_hits_layer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        beat_of[l] && has_record && resp_error && !stale && !hit_r[l] |=> o_layer_hit[l]);
+
+    hit_only_own_layer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(beat_of[l] || lost[l]) |=> !o_layer_hit[l] && !o_bus_error[l]);
   end
+
+  // Reads in flight are the records of every layer, never above the limit
+  always_comb begin
+    logic [READS_W+1:0] records;
+    records = '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      records = records + (READS_W + 2)'(rec_level[l]);
+    end
+    reads_are_records :
+    assert (!i_rst_n || (records == (READS_W + 2)'(reads_r) && reads_r <= READS_MAX));
+  end
+
+  // A beat is written only for a plane of its ID's layer, with its data
+  beat_credited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_beat |=> o_beat_valid && 32'(o_beat_plane) < NUM_PLANES &&
+      PLANE_LAYER[o_beat_plane] == $past(rq_layer) && o_beat_data == $past(rq_data_r) &&
+      !$past(resp_error));
 
 endmodule
