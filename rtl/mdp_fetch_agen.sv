@@ -253,4 +253,38 @@ module mdp_fetch_agen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> (burst_beats != 3'd0) && ({1'b0, cur_r[1:0]} + burst_beats <= 3'd4));
 
+`ifndef SYNTHESIS
+  // Surface window of the plane: the crop's rows from its first, up to the
+  // needed bytes of the last one rounded up to a beat
+  logic [63:0] window_first_row;
+  logic [63:0] window_last_row;
+  logic [63:0] window_end;
+  logic [63:0] window_bytes;
+  logic [AXI_ADDR_W-1:0] window_start;
+  logic [AXI_ADDR_W-1:0] burst_offset;
+
+  always_comb begin
+    if (CHROMA) begin
+      window_first_row = 64'(crop_y_r) >> 1;
+      window_last_row  = (64'(crop_y_r) + 64'(crop_h_r) - 1) >> 1;
+    end else begin
+      window_first_row = 64'(crop_y_r);
+      window_last_row  = 64'(crop_y_r) + (64'(crop_h_r) << field_fetch_r) - 1;
+    end
+    if (by_sample_r) begin
+      window_end = (((64'(crop_x_r) + 64'(crop_w_r) - 1) >> 1) + 1) * 64'(unit_bytes_r);
+    end else begin
+      window_end = (64'(crop_x_r) + 64'(crop_w_r)) * 64'(unit_bytes_r);
+    end
+    window_bytes = (window_last_row - window_first_row) * 64'(pitch_r) +
+        ((window_end + 64'(AXI_BEAT_BYTES - 1)) & ~64'(AXI_BEAT_BYTES - 1));
+    window_start = {base_beat_r, BEAT_SHIFT'(0)} + AXI_ADDR_W'(window_first_row * 64'(pitch_r));
+    burst_offset = {cur_r, BEAT_SHIFT'(0)} - window_start;
+  end
+
+  burst_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> 64'(burst_offset) + (64'(burst_beats) << BEAT_SHIFT) <= window_bytes);
+`endif
+
 endmodule

@@ -1354,6 +1354,23 @@ int main(int argc, char** argv) {
       tb.apply_cfg();
       run_frames(2, 200000);
     }
+  } else if (test == "cex_far_rows") {
+    // Rows whose offset from the base passes 128 MB, on a wide pitch
+    for (int round = 0; round < 20 * scale && error_count == 0; round++) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        LayerCfg c = random_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 96, true);
+        int rows = 4096 + rng.range(0, 64);
+        c.crop_y += rows;
+        c.src_y += rows;
+        c.pitch[0] = 32768u - 32u * uint32_t(rng.range(0, 1));
+        c.pitch[1] = c.pitch[0];
+        c.base[0] = 0x10000000u * uint32_t(l + 1) + 32u * uint32_t(rng.range(0, 64));
+        c.base[1] = c.base[0] + 0x8800000u;
+        tb.write_cfg(l, c);
+      }
+      tb.apply_cfg();
+      run_frames(2, 200000);
+    }
   } else if (test == "cex_stray_ahead_of_burst") {
     // A stray beat without RLAST reaches an ID whose burst is outstanding
     tb.prm.latency_min = 40;
