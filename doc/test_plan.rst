@@ -406,6 +406,41 @@ way, so that induction can relate them to its reference.
      - full
      - 41 s
      - proved
+   * - ``fetch_agen``, tasks ``luma`` and ``chroma``
+     - ``mdp_fetch_agen``, CHROMA 0 and 1, pitch below 1 KB and crops within 16 surface rows
+     - a frame walks only after a start of a visible, walked and used plane; its rows in order and,
+       in each row, the beats that hold the row's needed bytes; every burst inside the plane's surface
+       window and inside one 128-byte block
+     - smtbmc bitwuzla, k-induction of 3 steps
+     - full
+     - 113 s (``luma``), 116 s (``chroma``)
+     - proved
+   * - ``fetch_agen``, task ``arith``
+     - the facts of the pitch product that the tasks above give the solver, on free values
+     - a product of a row count and the pitch sums, steps and grows with the rows, and the
+       generator's row offset equals the product while it stays below 2^27
+     - smtbmc bitwuzla
+     - full
+     - 73 s
+     - proved
+   * - ``fetch_agen``, task ``luma_wide``
+     - ``mdp_fetch_agen``, CHROMA 0, full widths
+     - as ``luma``
+     - smtbmc bitwuzla, k-induction of 10 steps
+     - counterexample at step 7
+     - 24 s
+     - fails (see below)
+   * - ``fetch_ret``, tasks ``legal_slave`` and ``any_slave``
+     - ``mdp_fetch_ret``, MAX_READS 2, LOST_CYCLES 8
+     - never more than MAX_READS bursts in flight, counted at the unit and, with a legal slave, at
+       the AXI interface; every written beat is a good beat of the current epoch, for the plane of
+       its ID's oldest burst, with its data, last flag and burst size, and every such beat of a layer
+       that is not hit is written; an error on any beat of a current burst, the last one included,
+       hits its layer, and a hit or error event lands only on the layer of the beat's ID
+     - abc pdr
+     - full
+     - 41 s (``legal_slave``), 10 s (``any_slave``)
+     - proved
    * - ``wb_axi``, task ``legal_slave``
      - ``mdp_wb_axi``
      - ``AWVALID``, ``WVALID`` and ``BREADY`` low in reset; at most 64 writes from the AW handshake to the
@@ -433,8 +468,10 @@ pushes only into room and never into a plane flushed in the same cycle. The writ
 a word is held until it is taken and, in ``legal_slave``, that the slave responds only to writes past
 their AW handshake.
 
-Every task is proved. The run times above are the wall times of one ``make formal`` run on two cores of
-a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks
+Every task is proved except ``fetch_agen:luma_wide``, which fails on the RTL (see below). The run times
+of the other proofs are the wall times of one ``make formal`` run on two cores of a loaded machine, with
+the tasks of a proof run together, and that set took 4 minutes. The fetch proofs were timed one task at
+a time, three at once, on the same loaded machine. The tasks
 ``reset_sync:hold_shared``, ``afifo:any_reset``, ``pulse_sync:any_reset`` and ``wb_axi:stray_response``
 first failed on the RTL. Resets of one domain a few cycles apart could hold one side of the reset bridge
 again after it was released while the other side ran on, which let an async FIFO read a discarded word
@@ -442,9 +479,37 @@ and a pulse crossing lose a pulse, and write-back counted a B response that came
 Both were fixed in the RTL (see the design guide, section Crossings), and the ``lib_afifo_double_*`` and
 ``lib_pulse_double_*`` tests repeat the double reset in simulation.
 
-``mdp_fetch`` and ``mdp_pbuf`` as a whole are not proved: the 4 KB and surface window rules, the
-128-read limit and one ID per layer are checked by their simulation assertions and the memory unit tests
-only. ``WLAST`` is passed through from the write FIFO, so it is checked by the simulation assertion of
+The address generator proof assumes only what the checker guarantees of a visible layer's used plane:
+a defined format of the plane's layer, no ``FIELD_FETCH`` with a two-plane format or with scaling, a crop
+of at least one pixel, at most 3840 pixels wide and ending by 65535, base and pitch multiples of 32, the
+crop's bytes within the pitch, and a source rectangle inside the crop as the interface specification,
+section Derived values, gives it (with ``FIELD_FETCH``, ``src_y`` is ``CROP_Y`` plus an even number of
+rows and the field's rows end within the crop). The surface window and the needed bytes of each row are
+computed in the harness from the interface specification, sections Byte ranges of a row and Fetch. The
+size is reduced by bounding the pitch and the surface rows of the crop, and the 32-bit base stays free.
+Induction reads the generator's latched settings, setup pipeline and walk registers, which the proof
+script ties to harness inputs. Because the solver cannot follow products of the pitch through
+induction, the walk tasks are given four facts of the product at the terms where they are needed, and
+the task ``arith`` proves those facts for every value within the bounds.
+
+The read return proof assumes that the fetch issues only below the read limit, for a layer that is
+neither hit, draining nor starting, with one to four beats, and a chroma plane only on a video layer,
+and that every layer with bursts outstanding returns a beat before its quiet time runs out, so no burst
+is forgotten. In ``legal_slave`` the slave also returns beats only for IDs with a burst open at the AXI
+interface. Forgetting quiet bursts is therefore not proved. Data are checked on one free bit, since the
+unit never looks at the data.
+
+The task ``fetch_agen:luma_wide`` fails on the RTL. The generator forms the row offset of a frame's
+first row as ``(row_first_r * pitch_r) >> 5`` in a 27-bit context, so the product is cut to 27 bits
+before the shift. A first row at 2^27 bytes or more past the base (for example row 14769 of a
+52032-byte pitch, 0x2DCDC740 bytes) is fetched from an address a multiple of 2^27 bytes too low
+(here 0x28000000), outside the surface window. The memory
+test ``memory_cex_far_rows`` shows the same fault in simulation, where the assertion
+``burst_in_window`` of ``mdp_fetch_agen`` fires. The reduced tasks keep the product below 2^27 and do
+not see it.
+
+``mdp_pbuf`` as a whole is not proved: every beat landing once in its own layer's ring is checked by the
+ring and staging queue proofs, its simulation assertions and the memory unit tests only. ``WLAST`` is passed through from the write FIFO, so it is checked by the simulation assertion of
 ``mdp_wb_axi`` and not by the proof.
 
 Coverage

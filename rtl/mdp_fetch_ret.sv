@@ -336,7 +336,12 @@ module mdp_fetch_ret
   beat_credited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_beat |=> o_beat_valid && 32'(o_beat_plane) < NUM_PLANES &&
-      PLANE_LAYER[o_beat_plane] == $past(rq_layer) && o_beat_data == $past(rq_data_r) &&
-      !$past(resp_error));
+      PLANE_LAYER[o_beat_plane] == $past(
+      rq_layer
+  ) && o_beat_data == $past(
+      rq_data_r
+  ) && !$past(
+      resp_error
+  ));
 
 endmodule
