@@ -370,4 +370,34 @@ module mdp_pbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_valid |-> 32'(stage_count) < STAGE_DEPTH || stage_take);
 
+`ifndef SYNTHESIS
+  // Keep each plane's ring as loaded, in words
+  localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;
+
+  logic [NUM_PLANES-1:0][31:0] ring_first_r;
+  logic [NUM_PLANES-1:0][31:0] ring_end_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (load[p]) begin
+        ring_first_r[p] <= 32'(i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].base) * SEG_WORDS;
+        ring_end_r[p] <= (32'(i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].base) +
+                          32'(i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].size)) * SEG_WORDS;
+      end
+    end
+  end
+
+  // Every beat written lands inside its own plane's ring
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_ring_check
+    logic [31:0] word;
+
+    assign word = 32'({cmd_row_r[c], 1'(c)});
+
+    write_in_own_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_live[c] |-> word >= ring_first_r[cmd_wplane_r[c]] &&
+        word < ring_end_r[cmd_wplane_r[c]]);
+  end
+`endif
+
 endmodule
