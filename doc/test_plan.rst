@@ -508,8 +508,10 @@ test ``memory_cex_far_rows`` shows the same fault in simulation, where the asser
 ``burst_in_window`` of ``mdp_fetch_agen`` fires. The reduced tasks keep the product below 2^27 and do
 not see it.
 
-``mdp_pbuf`` as a whole is not proved: every beat landing once in its own layer's ring is checked by the
-ring and staging queue proofs, its simulation assertions and the memory unit tests only. ``WLAST`` is passed through from the write FIFO, so it is checked by the simulation assertion of
+``mdp_pbuf`` as a whole is not proved. That every returned beat lands once in its own layer's ring
+rests on the ring and staging queue proofs, the assertion ``write_in_own_ring`` of ``mdp_pbuf`` and the
+memory unit tests, and the composition of the rings, the staging queue and the RAM slots is checked in
+simulation only. ``WLAST`` is passed through from the write FIFO, so it is checked by the simulation assertion of
 ``mdp_wb_axi`` and not by the proof.
 
 Coverage
