@@ -413,22 +413,22 @@ way, so that induction can relate them to its reference.
        window and inside one 128-byte block
      - smtbmc bitwuzla, k-induction of 3 steps
      - full
-     - 113 s (``luma``), 116 s (``chroma``)
+     - 84 s (``luma``), 86 s (``chroma``)
      - proved
-   * - ``fetch_agen``, task ``arith``
+   * - ``fetch_agen_facts``, task ``arith``
      - the facts of the pitch product that the tasks above give the solver, on free values
      - a product of a row count and the pitch sums, steps and grows with the rows, and the
        generator's row offset equals the product while it stays below 2^27
      - smtbmc bitwuzla
      - full
-     - 73 s
+     - 63 s
      - proved
-   * - ``fetch_agen``, task ``luma_wide``
+   * - ``fetch_agen_facts``, task ``wide``
      - ``mdp_fetch_agen``, CHROMA 0, full widths
      - as ``luma``
      - smtbmc bitwuzla, k-induction of 10 steps
      - counterexample at step 7
-     - 24 s
+     - 17 s
      - fails (see below)
    * - ``fetch_ret``, tasks ``legal_slave`` and ``any_slave``
      - ``mdp_fetch_ret``, MAX_READS 2, LOST_CYCLES 8
@@ -439,7 +439,7 @@ way, so that induction can relate them to its reference.
        hits its layer, and a hit or error event lands only on the layer of the beat's ID
      - abc pdr
      - full
-     - 41 s (``legal_slave``), 10 s (``any_slave``)
+     - 78 s (``legal_slave``), 24 s (``any_slave``)
      - proved
    * - ``wb_axi``, task ``legal_slave``
      - ``mdp_wb_axi``
@@ -468,10 +468,11 @@ pushes only into room and never into a plane flushed in the same cycle. The writ
 a word is held until it is taken and, in ``legal_slave``, that the slave responds only to writes past
 their AW handshake.
 
-Every task is proved except ``fetch_agen:luma_wide``, which fails on the RTL (see below). The run times
+Every task is proved except ``fetch_agen_facts:wide``, which fails on the RTL (see below). The run times
 of the other proofs are the wall times of one ``make formal`` run on two cores of a loaded machine, with
-the tasks of a proof run together, and that set took 4 minutes. The fetch proofs were timed one task at
-a time, three at once, on the same loaded machine. The tasks
+the tasks of a proof run together, and that set took 4 minutes. The fetch proofs were timed with one
+``make formal PROOF=name`` run each, two of them at once, on the same loaded machine: 171 s for
+``fetch_agen``, 81 s for ``fetch_agen_facts`` and 103 s for ``fetch_ret``. The tasks
 ``reset_sync:hold_shared``, ``afifo:any_reset``, ``pulse_sync:any_reset`` and ``wb_axi:stray_response``
 first failed on the RTL. Resets of one domain a few cycles apart could hold one side of the reset bridge
 again after it was released while the other side ran on, which let an async FIFO read a discarded word
@@ -490,7 +491,9 @@ size is reduced by bounding the pitch and the surface rows of the crop, and the 
 Induction reads the generator's latched settings, setup pipeline and walk registers, which the proof
 script ties to harness inputs. Because the solver cannot follow products of the pitch through
 induction, the walk tasks are given four facts of the product at the terms where they are needed, and
-the task ``arith`` proves those facts for every value within the bounds.
+the task ``arith`` of ``fetch_agen_facts``, which reads the same harness, proves those facts for every
+value within the bounds. The tasks are split over two proofs so that each proof runs within the time
+limit of ``make formal``.
 
 The read return proof assumes that the fetch issues only below the read limit, for a layer that is
 neither hit, draining nor starting, with one to four beats, and a chroma plane only on a video layer,
@@ -499,7 +502,7 @@ is forgotten. In ``legal_slave`` the slave also returns beats only for IDs with 
 interface. Forgetting quiet bursts is therefore not proved. Data are checked on one free bit, since the
 unit never looks at the data.
 
-The task ``fetch_agen:luma_wide`` fails on the RTL. The generator forms the row offset of a frame's
+The task ``fetch_agen_facts:wide`` fails on the RTL. The generator forms the row offset of a frame's
 first row as ``(row_first_r * pitch_r) >> 5`` in a 27-bit context, so the product is cut to 27 bits
 before the shift. A first row at 2^27 bytes or more past the base (for example row 14769 of a
 52032-byte pitch, 0x2DCDC740 bytes) is fetched from an address a multiple of 2^27 bytes too low

@@ -3,15 +3,10 @@
 [tasks]
 luma
 chroma
-arith
-luma_wide
 
 [options]
 mode prove
-luma: depth 3
-chroma: depth 3
-arith: depth 1
-luma_wide: depth 10
+depth 3
 
 [engines]
 smtbmc bitwuzla
@@ -21,57 +16,50 @@ luma: read_slang --ignore-assertions mdp_pkg.sv mdp_fetch_agen.sv --top mdp_fetc
 luma: read_slang mdp_pkg.sv formal_fetch_agen.sv --top formal_fetch_agen -G CHROMA=0 -G PITCH_LIMIT=1024 -G ROW_LIMIT=16 -G LEMMAS=1
 chroma: read_slang --ignore-assertions mdp_pkg.sv mdp_fetch_agen.sv --top mdp_fetch_agen -G CHROMA=1
 chroma: read_slang mdp_pkg.sv formal_fetch_agen.sv --top formal_fetch_agen -G CHROMA=1 -G PITCH_LIMIT=1024 -G ROW_LIMIT=16 -G LEMMAS=1
-arith: read_slang --ignore-assertions mdp_pkg.sv mdp_fetch_agen.sv --top mdp_fetch_agen -G CHROMA=0
-arith: read_slang mdp_pkg.sv formal_fetch_agen.sv --top formal_fetch_agen -G CHROMA=0 -G PITCH_LIMIT=1024 -G ROW_LIMIT=16 -G ARITH=1
-luma_wide: read_slang --ignore-assertions mdp_pkg.sv mdp_fetch_agen.sv --top mdp_fetch_agen -G CHROMA=0
-luma_wide: read_slang mdp_pkg.sv formal_fetch_agen.sv --top formal_fetch_agen -G CHROMA=0
 prep -flatten -top formal_fetch_agen
 # Case tables become ROMs, whose contents induction would leave free
 memory_map -rom-only
 # Tie the state inputs to the generator's registers. Rows of the crop are
 # not latched for a luma plane, nor the parity for a chroma plane, so those
 # are tied to the reference's own copies.
-~arith: delete -port w:i_state_*
-~arith: connect -set i_state_step u_agen.step_r
-~arith: connect -set i_state_next_row u_agen.next_row_r
-~arith: connect -set i_state_row_left u_agen.row_left_r
-~arith: connect -set i_state_rows_left u_agen.rows_left_r
-~arith: connect -set i_state_row_beats u_agen.row_beats_r
-~arith: connect -set i_state_x_end u_agen.x_end_r
-~arith: connect -set i_state_x_last u_agen.x_last_r
-~arith: connect -set i_state_crop_x_last u_agen.crop_x_last_r
+delete -port w:i_state_*
+connect -set i_state_step u_agen.step_r
+connect -set i_state_next_row u_agen.next_row_r
+connect -set i_state_row_left u_agen.row_left_r
+connect -set i_state_rows_left u_agen.rows_left_r
+connect -set i_state_row_beats u_agen.row_beats_r
+connect -set i_state_x_end u_agen.x_end_r
+connect -set i_state_x_last u_agen.x_last_r
+connect -set i_state_crop_x_last u_agen.crop_x_last_r
 chroma: connect -set i_state_y_end u_agen.y_end_r
 chroma: connect -set i_state_crop_y_last u_agen.crop_y_last_r
 chroma: connect -set i_state_row_last u_agen.row_last_r
-~arith: connect -set i_state_unit_first u_agen.unit_first_r
-~arith: connect -set i_state_unit_last u_agen.unit_last_r
-~arith: connect -set i_state_row_first u_agen.row_first_r
-~arith: connect -set i_state_byte_first u_agen.byte_first_r
-~arith: connect -set i_state_byte_last u_agen.byte_last_r
-~arith: connect -set i_state_rows u_agen.rows_r
-~arith: connect -set i_state_first_beat u_agen.first_beat_r
-~arith: connect -set i_state_row_offset u_agen.row_offset_r
-~arith: connect -set i_state_step_beats u_agen.step_beats_r
-~arith: connect -set i_state_row_beat u_agen.row_beat_r
-~arith: connect -set i_state_src_x u_agen.src_x_r
-~arith: connect -set i_state_src_y u_agen.src_y_r
-~arith: connect -set i_state_src_w u_agen.src_w_r
-~arith: connect -set i_state_src_h u_agen.src_h_r
-~arith: connect -set i_state_crop_x u_agen.crop_x_r
+connect -set i_state_unit_first u_agen.unit_first_r
+connect -set i_state_unit_last u_agen.unit_last_r
+connect -set i_state_row_first u_agen.row_first_r
+connect -set i_state_byte_first u_agen.byte_first_r
+connect -set i_state_byte_last u_agen.byte_last_r
+connect -set i_state_rows u_agen.rows_r
+connect -set i_state_first_beat u_agen.first_beat_r
+connect -set i_state_row_offset u_agen.row_offset_r
+connect -set i_state_step_beats u_agen.step_beats_r
+connect -set i_state_row_beat u_agen.row_beat_r
+connect -set i_state_src_x u_agen.src_x_r
+connect -set i_state_src_y u_agen.src_y_r
+connect -set i_state_src_w u_agen.src_w_r
+connect -set i_state_src_h u_agen.src_h_r
+connect -set i_state_crop_x u_agen.crop_x_r
 luma: connect -set i_state_crop_y crop_y_r
-luma_wide: connect -set i_state_crop_y crop_y_r
 chroma: connect -set i_state_crop_y u_agen.crop_y_r
-~arith: connect -set i_state_crop_w u_agen.crop_w_r
+connect -set i_state_crop_w u_agen.crop_w_r
 luma: connect -set i_state_crop_h crop_h_r
-luma_wide: connect -set i_state_crop_h crop_h_r
 chroma: connect -set i_state_crop_h u_agen.crop_h_r
-~arith: connect -set i_state_base_beat u_agen.base_beat_r
-~arith: connect -set i_state_pitch u_agen.pitch_r
-~arith: connect -set i_state_unit_bytes u_agen.unit_bytes_r
-~arith: connect -set i_state_by_sample u_agen.by_sample_r
-~arith: connect -set i_state_field_fetch u_agen.field_fetch_r
+connect -set i_state_base_beat u_agen.base_beat_r
+connect -set i_state_pitch u_agen.pitch_r
+connect -set i_state_unit_bytes u_agen.unit_bytes_r
+connect -set i_state_by_sample u_agen.by_sample_r
+connect -set i_state_field_fetch u_agen.field_fetch_r
 luma: connect -set i_state_parity u_agen.parity_r
-luma_wide: connect -set i_state_parity u_agen.parity_r
 chroma: connect -set i_state_parity parity_r
 
 [files]
