@@ -740,12 +740,12 @@ void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& 
     } else if (at_event && sink[owner]->running()) {
       if (placing_exact_ && sink[owner]->frame_line() != sink[owner]->cfg().commit_line)
         log().error("output %d: new port settings committed at an event placed after its commit line ended", owner);
-      sink[owner]->load_at_line_end(cfg);
+      sink[owner]->load_at_commit_line_end(cfg);
     } else if (!sink[owner]->running() && cfg.enable) {
       arm_start(owner, cfg, kSettingsPortClocks, kSettingsCoreClocks);
     } else if (sink[owner]->running()) {
-      // A port still running on its kept settings takes them at the end of the line
-      sink[owner]->load_at_line_end(cfg);
+      // A port still running on its kept settings takes them at its next commit line
+      sink[owner]->load_at_commit_line_end(cfg);
     }
   }
 
@@ -859,7 +859,7 @@ void Bench::place_start(int port, uint64_t time_ps) {
   }
   if (start_load_pending_[port]) {
     start_load_pending_[port] = false;
-    sink[port]->load_at_line_end(start_load_[port]);
+    sink[port]->load_at_commit_line_end(start_load_[port]);
   }
   bool go_pending = false;
   for (auto& alt : alts_) go_pending |= alt.model.go_pending(port);
