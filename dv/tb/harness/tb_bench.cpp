@@ -585,7 +585,7 @@ int64_t Bench::predicted_commit_cycle(int port) const {
 // port starts or is held in reset
 bool Bench::commits_at_events(int owner) const {
   if (owner >= kPorts) return false;
-  return alts_.front().model.active_output(owner).port.enable;
+  return port_running_[owner] || start_[owner].armed || alts_.front().model.active_output(owner).port.enable;
 }
 
 // Commits
@@ -740,12 +740,11 @@ void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& 
     } else if (at_event && sink[owner]->running()) {
       if (placing_exact_ && sink[owner]->frame_line() != sink[owner]->cfg().commit_line)
         log().error("output %d: new port settings committed at an event placed after its commit line ended", owner);
-      sink[owner]->load_at_commit_line_end(cfg);
+      sink[owner]->load_at_line_end(cfg);
     } else if (!sink[owner]->running() && cfg.enable) {
       arm_start(owner, cfg, kSettingsPortClocks, kSettingsCoreClocks);
     } else if (sink[owner]->running()) {
-      // A port still running on its kept settings takes them at its next commit line
-      sink[owner]->load_at_commit_line_end(cfg);
+      log().error("output %d committed outside its commit line while its port runs", owner);
     }
   }
 
@@ -859,7 +858,7 @@ void Bench::place_start(int port, uint64_t time_ps) {
   }
   if (start_load_pending_[port]) {
     start_load_pending_[port] = false;
-    sink[port]->load_at_commit_line_end(start_load_[port]);
+    sink[port]->load_at_line_end(start_load_[port]);
   }
   bool go_pending = false;
   for (auto& alt : alts_) go_pending |= alt.model.go_pending(port);

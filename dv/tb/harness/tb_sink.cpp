@@ -49,7 +49,7 @@ void FrameSink::expect_start(const mdp::PortCfg& cfg) {
   zero_run_ = 0;
 }
 
-void FrameSink::load_at_commit_line_end(const mdp::PortCfg& cfg) {
+void FrameSink::load_at_line_end(const mdp::PortCfg& cfg) {
   if (!running()) {
     log().error("port %d: settings load requested while the port is idle", port_);
     return;
@@ -117,8 +117,8 @@ void FrameSink::advance(uint64_t /*time_ps*/) {
   if (++pair_ < timing_->pairs_per_line()) return;
   pair_ = 0;
 
-  // Pending settings take over at the end of the commit line
-  if (load_pending_ && frame_line() == cfg_.commit_line) {
+  // Settings committed at this line take over at its end
+  if (load_pending_) {
     load_pending_ = false;
     capturing_ = false;
     if (load_optional_) {
@@ -258,7 +258,7 @@ int64_t FrameSink::pairs_to_commit_event() const {
   int64_t lines = timing_->frame_lines();
   int64_t line = frame_line();
   int64_t commit = cfg_.commit_line;
-  if (load_pending_ && line == commit && pair_ > 0) {
+  if (load_pending_) {
     if (!load_cfg_.enable) return -1;
     mdp::PortTiming next(load_cfg_);
     int64_t rest = pairs - pair_;

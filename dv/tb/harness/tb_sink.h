@@ -40,7 +40,7 @@ class FrameSink {
   // Stop expecting a start
   void cancel_start() { start_armed_ = false; }
   // Settings committed at the current commit line, loaded at its end
-  void load_at_commit_line_end(const mdp::PortCfg& cfg);
+  void load_at_line_end(const mdp::PortCfg& cfg);
   // A pending load may not happen: both timings are followed until one fails
   void make_load_optional() { load_optional_ = load_pending_; }
 

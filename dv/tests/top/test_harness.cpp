@@ -18,7 +18,7 @@ struct Recorder : SinkListener {
   void sink_event(int, bool commit_line, int parity, uint64_t) override {
     events.push_back({commit_line, parity});
     if (commit_line && load_next) {
-      sink->load_at_commit_line_end(next);
+      sink->load_at_line_end(next);
       load_next = false;
     }
   }
