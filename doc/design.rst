@@ -114,9 +114,11 @@ Pulses and banks
 ================
 
 ``mdp_regs_commit`` takes an output's commit point from the ``ENABLE`` of its active bank
-(``i_out_enable``): the commit-line event while it is set, every cycle while it is clear. The port's
-running level (``o_port_running`` of ``mdp_vp``) reaches the core through a synchronizer, so it only
-feeds ``COMMIT_STATUS`` and the port writer and never decides a commit.
+(``i_out_enable``) and the port's running level (``i_port_running``): the commit-line event while either
+is set, every cycle while both are clear. The running level (``o_port_running`` of ``mdp_vp``) reaches
+the core through a synchronizer, so it decides a commit only while the active bank is disabled, after a
+core reset and after a disabling commit, where waiting for the port's own commit line keeps its frame
+whole.
 
 ``mdp_regs`` updates an active bank in the cycle after its commit. ``o_port_cfg_send`` and the
 ``o_layer_start`` pulses of layers that a commit released, moved or re-ringed come in that same cycle.

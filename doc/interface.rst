@@ -213,12 +213,8 @@ same reset. Each port keeps its own copy of its timing settings, which a core re
 keeps its timing running and drives the underflow color on every active pixel. It ignores any settings
 transfer while its synchronized copy of the core reset, or the acknowledgement described above, is
 active. After the reset it still runs on its kept settings until software commits a new program for
-that output. Because the active bank is disabled, that commit takes place as soon as its verdict is ready
-(see Commit point), and a port that still runs loads its settings at the end of the line in which they
-arrive (see Loading new settings). Its timing can therefore jump within a frame, which shows the underflow
-color. To keep the timing continuous, write that GO at a ``FRAMEk`` interrupt: the commit then comes
-``CHECK_LATENCY`` core cycles later, and on a line long enough to hold those cycles and the transfer the
-settings arrive within the commit line.
+that output. While the port runs, that commit takes place at its kept commit line (see Commit point),
+so the port's timing never changes within a frame.
 
 Port reset
 ----------
@@ -292,7 +288,8 @@ Global registers
      - status
      - 0
      - [2:0] verdict ready per owner, [6:4] last verdict good per owner, [10:8] table copy running per
-       owner, [13:12] port running (outputs 0 and 1, as the core sees it, not used by the commit), [14]
+       owner, [13:12] port running (outputs 0 and 1, as the core sees it, used by the commit point while the
+       active ``ENABLE`` is 0), [14]
        write-back busy.
    * - 0x010, 0x014, 0x018
      - ``REJECT_CAUSE0``, ``1``, ``WB``
@@ -651,10 +648,10 @@ verdict is good when every rule below holds for owner k's set.
 Commit point
 ------------
 
-The commit point of output k depends only on its active ``ENABLE``. While it is 1, the commit point is
-the output's commit-line event as it reaches the core (see Events sent to the core), and no other cycle.
-While it is 0, every cycle is a commit point. Every cycle is also a commit point of write-back, once
-write-back has finished or abandoned its running frame. At a commit point of owner k with GO pending:
+The commit point of output k is its commit-line event as it reaches the core (see Events sent to the
+core), and no other cycle, while its active ``ENABLE`` is 1 or its port is running. Otherwise every cycle
+is a commit point. Every cycle is also a commit point of write-back, once write-back has finished or
+abandoned its running frame. At a commit point of owner k with GO pending:
 
 - if the verdict is ready and good, the banks are copied in that cycle, GO clears, the owner's table
   copies start, and ``COMMIT`` is raised when they have ended (see Table copies);
@@ -662,9 +659,14 @@ write-back has finished or abandoned its running frame. At a commit point of own
   updated and ``REJECT`` is raised;
 - if the verdict is not ready, nothing happens, and GO stays pending for the next commit point.
 
-The active ``ENABLE`` changes only at a commit of the output and at a core reset, so you can tell from
-your own writes and the commits you have seen which rule applies in every cycle. The port's state plays no
-part. The cases in which a port starts or stops work out as follows.
+While the active ``ENABLE`` is 1, the port's state plays no part, so a port start or a port reset never
+moves the commit point. The active ``ENABLE`` changes only at a commit of the output and at a core reset,
+so you can tell from your own writes and the commits you have seen when this holds. The port's running
+level matters only while the active ``ENABLE`` is 0, that is after a core reset while the port still runs
+on its kept settings, and after a disabling commit until the port has become idle. The core sees a change
+of the level within 16 port clocks plus 16 core clocks (``COMMIT_STATUS`` [13:12]), and a GO whose verdict
+turns ready within that span of a change may meet either kind of commit point. The cases in which a port
+starts or stops work out as follows.
 
 .. list-table::
    :header-rows: 1
@@ -682,14 +684,14 @@ part. The cases in which a port starts or stops work out as follows.
        lasts. After the reset the core resends the active settings, the port starts at its commit line,
        and a GO whose verdict is ready by then commits at that first event. A core reset clears GO.
    * - Disabling commit (active ``ENABLE`` 1, shadow 0)
-     - Takes place at a commit-line event. From the next cycle every cycle is a commit point, so a later
-       GO commits as soon as its verdict is ready. If the settings of that later commit arrive before the
-       port has reached the end of the disabling commit line, they replace the disabled settings, the port
-       never becomes idle and loads them at the end of that line, and its next commit-line event comes a
-       frame later (see Loading new settings).
+     - Takes place at a commit-line event, and the port becomes idle at the end of that line. From the
+       cycle in which the core sees the port idle, every cycle is a commit point, so a later GO commits as
+       soon as its verdict is ready and the core has seen the port idle.
    * - Core reset
-     - Every active bank becomes disabled, so the first commit of each output takes place as soon as its
-       verdict is ready, also when the port still runs on its kept settings.
+     - Every active bank becomes disabled and GO clears. A port that still runs on its kept settings
+       keeps the commit point at its commit-line events, so the first commit of its output comes at the
+       kept commit line and the port loads the new settings at the end of that line. The output of an
+       idle port commits as soon as its verdict is ready.
    * - Write-back
      - Commits in the cycle its verdict turns ready, or in the first cycle after that in which write-back
        has finished or abandoned its running frame.
@@ -915,9 +917,9 @@ monitor settings) to port k. The port loads them at the end of the commit line, 
 frame line ``COMMIT_LINE`` + 1 of the new settings. Therefore the frame that the commit starts uses the
 new settings on the port too. The transfer takes fewer than 16 port clocks plus 16 core clocks, which
 the minimum ``HTOTAL`` covers. If settings reach a running port later than the end of the commit line,
-the port loads them at the end of the line in which they arrive, with the same rule. That happens after a
-reset, and for a commit made within a disabling commit line (see Commit point). Settings that arrive
-before earlier ones have been loaded replace them.
+the port loads them at the end of the line in which they arrive, with the same rule. That can happen only
+when a commit meets the change of the port's running level as the core sees it (see Commit point).
+Settings that arrive before earlier ones have been loaded replace them.
 
 A commit-line or field-1 event reaches the core within 16 port clocks plus 16 core clocks. After a port
 reset, the resent settings arrive within 48 port clocks plus 48 core clocks of the end of the reset. An

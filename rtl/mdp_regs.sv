@@ -263,6 +263,7 @@ module mdp_regs
       .i_commit_evt   (i_commit_evt),
       .i_field_evt    (i_field_evt),
       .i_out_enable   (out_enable),
+      .i_port_running (i_port_running),
       .i_wb_busy      (i_wb_busy),
       .i_layer_shadow (layer_shadow),
       .i_layer_active (o_layer_cfg),

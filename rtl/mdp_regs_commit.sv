@@ -15,6 +15,7 @@ module mdp_regs_commit
     input  logic       [NUM_OUTPUTS-1:0]                 i_commit_evt,
     input  logic       [NUM_OUTPUTS-1:0]                 i_field_evt,
     input  logic       [NUM_OUTPUTS-1:0]                 i_out_enable,
+    input  logic       [NUM_OUTPUTS-1:0]                 i_port_running,
     input  logic                                         i_wb_busy,
     input  layer_cfg_t [ NUM_LAYERS-1:0]                 i_layer_shadow,
     input  layer_cfg_t [ NUM_LAYERS-1:0]                 i_layer_active,
@@ -80,11 +81,12 @@ module mdp_regs_commit
 
   // Find the commit points
   // An enabled output waits for its commit-line event even while its port
-  // starts or is held in reset, so the point never depends on when the port's
-  // running level crosses into the core.
+  // starts or is held in reset, so its point never depends on when the port's
+  // running level crosses into the core. A disabled output whose port still
+  // runs on kept settings also waits, so that the port's frame is never cut.
   always_comb begin
     for (int k = 0; k < NUM_OUTPUTS; k++) begin
-      point[k] = go_r[k] && (!i_out_enable[k] || i_commit_evt[k]);
+      point[k] = go_r[k] && (!(i_out_enable[k] || i_port_running[k]) || i_commit_evt[k]);
     end
     point[OWNER_WB_INDEX] = go_r[OWNER_WB_INDEX] && !i_wb_busy;
     o_commit = point & {NUM_OWNERS{i_ready}} & i_good;
@@ -238,7 +240,7 @@ module mdp_regs_commit
   commit_at_point :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_commit | o_reject) == (go_r & {NUM_OWNERS{i_ready}} &
-      {!i_wb_busy, i_commit_evt | ~i_out_enable}));
+      {!i_wb_busy, i_commit_evt | ~(i_out_enable | i_port_running)}));
 
   commit_enabled_at_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -246,7 +248,7 @@ module mdp_regs_commit
 
   commit_disabled_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (go_r[NUM_OUTPUTS-1:0] & ~i_out_enable & {NUM_OUTPUTS{i_ready}} &
+      (go_r[NUM_OUTPUTS-1:0] & ~i_out_enable & ~i_port_running & {NUM_OUTPUTS{i_ready}} &
        ~(o_commit[NUM_OUTPUTS-1:0] | o_reject[NUM_OUTPUTS-1:0])) == '0);
 
   commit_copies_only_stale :

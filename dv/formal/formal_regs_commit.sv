@@ -25,6 +25,7 @@ module formal_regs_commit
     input logic      [ NUM_OWNERS-1:0][NUM_LAYERS-1:0] i_layers,
     input logic      [NUM_OUTPUTS-1:0]                 i_commit_evt,
     input logic      [NUM_OUTPUTS-1:0]                 i_field_evt,
+    input logic      [NUM_OUTPUTS-1:0]                 i_port_running,
     input logic                                        i_wb_busy,
     input logic                                        i_wb_start,
     input logic      [ NUM_TABLES-1:0]                 i_table_write,
@@ -44,6 +45,7 @@ module formal_regs_commit
 
   // Commit engine
   logic       [ NUM_OWNERS-1:0]       commit;
+  logic       [NUM_OUTPUTS-1:0]       out_enable;
   logic       [ NUM_OWNERS-1:0]       reject;
   logic       [ NUM_OWNERS-1:0]       go;
   logic       [ NUM_TABLES-1:0]       copy_start;
@@ -109,6 +111,7 @@ module formal_regs_commit
       .i_commit_evt   (i_commit_evt),
       .i_field_evt    (i_field_evt),
       .i_out_enable   (out_enable),
+      .i_port_running (i_port_running),
       .i_wb_busy      (i_wb_busy),
       .i_layer_shadow (layer_shadow),
       .i_layer_active (layer_active),
@@ -192,7 +195,7 @@ module formal_regs_commit
   always_comb begin
     for (int k = 0; k < NUM_OUTPUTS; k++) begin
       out_enable[k] = out_active[k].port.enable;
-      point[k] = i_commit_evt[k] || !out_enable[k];
+      point[k] = i_commit_evt[k] || !(out_enable[k] || i_port_running[k]);
     end
     point[OWNER_WB_INDEX] = !i_wb_busy;
   end

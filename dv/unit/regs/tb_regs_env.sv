@@ -469,10 +469,12 @@ package tb_regs_env_pkg;
       int ready;
       pending = go_m;
 
-      // Enabled outputs commit at a commit-line event in the cycle the verdict turns ready
+      // Enabled outputs, and outputs whose port runs, commit at a commit-line
+      // event in the cycle the verdict turns ready
       ready   = int'(verdict_ready_cycle());
       events  = '0;
-      for (int k = 0; k < 2; k++) events[k] = go_m[k] && owners[k] && act.out_r[k][0][0];
+      for (int k = 0; k < 2; k++)
+        events[k] = go_m[k] && owners[k] && (act.out_r[k][0][0] || vif.port_running[k]);
       if (events != '0) begin
         to_cycle(ready);
         vif.commit_evt = events;
