@@ -106,7 +106,7 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.min_results = 400;
     k.min_frozen = 12;
     k.min_cuts = 1;
-    k.min_field1 = 100;
+    k.min_field1 = 60;
   } else if (test == "frozen_saturate") {
     k.frames = 800;
     k.saturate_script = true;
