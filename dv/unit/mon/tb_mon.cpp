@@ -41,6 +41,7 @@ struct Knobs {
   double p_outside_only = 0.0;
   double p_underflow = 0.1;
   double p_late_load = 0.0;
+  double p_late_last = 0.0;
   double p_tight = 0.0;
   bool saturate_script = false;
   bool mode_switch = false;
@@ -59,37 +60,38 @@ struct Knobs {
 
 bool make_knobs(const std::string& test, Knobs& k) {
   if (test == "crc_progressive") {
-    k.frames = 400;
+    k.frames = 1600;
     k.p_commit = 0.6;
     k.p_new_timing = 0.5;
     k.p_wide = 0.02;
-    k.min_results = 250;
-    k.min_mismatch = 20;
-    k.min_empty = 5;
+    k.min_results = 750;
+    k.min_mismatch = 60;
+    k.min_empty = 15;
   } else if (test == "crc_interlaced") {
-    k.frames = 500;
+    k.frames = 2000;
     k.p_interlaced = 1.0;
     k.p_commit = 0.6;
     k.p_new_timing = 0.5;
     k.p_wide = 0.02;
-    k.min_results = 300;
-    k.min_field1 = 150;
-    k.min_mismatch = 20;
-    k.min_empty = 5;
+    k.min_results = 900;
+    k.min_field1 = 450;
+    k.min_mismatch = 60;
+    k.min_empty = 15;
   } else if (test == "check") {
-    k.frames = 400;
+    k.frames = 1600;
     k.p_interlaced = 0.3;
     k.p_commit = 0.8;
     k.p_crc_off = 0.05;
     k.p_check = 0.85;
     k.p_expect_right = 0.6;
     k.p_static = 0.5;
-    k.p_late_load = 0.01;
-    k.p_tight = 0.3;
-    k.min_results = 300;
-    k.min_mismatch = 60;
+    k.p_late_load = 0.005;
+    k.p_late_last = 0.15;
+    k.p_tight = 0.5;
+    k.min_results = 900;
+    k.min_mismatch = 180;
   } else if (test == "frozen") {
-    k.frames = 600;
+    k.frames = 2400;
     k.p_interlaced = 0.5;
     k.mode_switch = true;
     k.p_commit = 0.15;
@@ -100,13 +102,14 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.freeze_max = 5;
     k.p_static = 0.93;
     k.p_outside_only = 0.3;
-    k.p_late_load = 0.004;
+    k.p_late_load = 0.01;
+    k.p_late_last = 0.08;
     k.p_tight = 0.3;
     k.p_idle = 0.03;
-    k.min_results = 400;
-    k.min_frozen = 12;
-    k.min_cuts = 1;
-    k.min_field1 = 60;
+    k.min_results = 1200;
+    k.min_frozen = 36;
+    k.min_cuts = 3;
+    k.min_field1 = 180;
   } else if (test == "frozen_saturate") {
     k.frames = 800;
     k.saturate_script = true;
@@ -117,7 +120,7 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.min_frozen = 4;
     k.min_saturated = 150;
   } else if (test == "regions") {
-    k.frames = 500;
+    k.frames = 2000;
     k.p_interlaced = 0.3;
     k.p_commit = 0.9;
     k.p_new_timing = 0.6;
@@ -130,11 +133,11 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.p_outside_only = 0.8;
     k.vact_max = 6;
     k.region_modes = 7;
-    k.min_results = 400;
-    k.min_frozen = 10;
-    k.min_empty = 20;
+    k.min_results = 1200;
+    k.min_frozen = 30;
+    k.min_empty = 60;
   } else if (test == "reset_port") {
-    k.frames = 500;
+    k.frames = 2000;
     k.p_interlaced = 0.4;
     k.p_commit = 0.2;
     k.p_crc_off = 0.05;
@@ -142,12 +145,12 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.freeze_max = 3;
     k.p_static = 0.85;
     k.p_port_reset = 0.07;
-    k.min_results = 300;
-    k.min_frozen = 10;
-    k.min_port_resets = 25;
-    k.min_lost = 1;
+    k.min_results = 900;
+    k.min_frozen = 30;
+    k.min_port_resets = 75;
+    k.min_lost = 3;
   } else if (test == "reset_core") {
-    k.frames = 500;
+    k.frames = 2000;
     k.p_interlaced = 0.4;
     k.p_commit = 0.2;
     k.p_crc_off = 0.05;
@@ -156,12 +159,12 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.p_static = 0.85;
     k.p_core_reset = 0.04;
     k.p_core_reset_at_result = 0.06;
-    k.min_results = 350;
-    k.min_frozen = 10;
-    k.min_core_resets = 20;
-    k.min_lost = 5;
+    k.min_results = 1050;
+    k.min_frozen = 30;
+    k.min_core_resets = 60;
+    k.min_lost = 15;
   } else if (test == "mix") {
-    k.frames = 500;
+    k.frames = 2000;
     k.p_interlaced = 0.4;
     k.mode_switch = true;
     k.p_commit = 0.4;
@@ -170,15 +173,17 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.freeze_max = 4;
     k.p_static = 0.7;
     k.p_outside_only = 0.2;
-    k.p_late_load = 0.002;
+    k.p_late_load = 0.005;
+    k.p_late_last = 0.03;
+    k.p_tight = 0.2;
     k.p_idle = 0.02;
     k.p_port_reset = 0.02;
     k.p_core_reset = 0.02;
     k.p_core_reset_at_result = 0.02;
-    k.min_results = 300;
-    k.min_frozen = 5;
-    k.min_port_resets = 3;
-    k.min_core_resets = 5;
+    k.min_results = 900;
+    k.min_frozen = 15;
+    k.min_port_resets = 9;
+    k.min_core_resets = 15;
   } else {
     return false;
   }
@@ -650,12 +655,21 @@ void Bench::port_line_end() {
     return;
   }
   bool last_active_line = port_.v + 1 == port_.cfg.vact;
-  double p_late = last_active_line ? 0.5 * port_.cfg.vtotal0 * k_.p_late_load : 0.5 * k_.p_late_load;
+  double p_late = last_active_line ? k_.p_late_last : k_.p_late_load;
   if (!commit_line && !stopping_ && load_allowed() && chance(p_late)) {
     // Settings that arrive late load at the end of any line, after a frame's
     // last active pair or cutting the frame
     bool switch_ok = k_.mode_switch && port_.v + 1 < port_.cfg.vact;
+    Settings frame = port_.cfg;
     committed_ = new_settings(committed_, switch_ok);
+    if (last_active_line) {
+      // Turn the check's outcome around for settings read after the last pair
+      uint32_t crc = predict(crc_, content_[frame.interlaced ? port_.field : 0], frame);
+      committed_.check_en = chance(0.7) ? true : !frame.check_en;
+      committed_.expect = frame.expect == crc ? ~crc : crc;
+      committed_.freeze_frames = (chance(0.5) ? frame.freeze_frames + 1 : frame.freeze_frames ^ 1) & 0xFF;
+      committed_.freeze_en = chance(0.7) ? true : !frame.freeze_en;
+    }
     if (chance(0.2)) {
       committed_.enable = false;
       idle_left_ = rand_int(1, 2000);
