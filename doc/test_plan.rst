@@ -320,6 +320,89 @@ one-cycle core reset to a port clock 18 times slower, ``top_reset_core_commit`` 
 new port settings are on their way, ``top_mon_reset_*`` follow the monitor's results and freeze runs
 across each reset, and ``top_wb_reset`` resets the core inside a W burst.
 
+Monitor unit tests
+==================
+
+The monitor has a testbench of its own in ``dv/unit/mon``, which runs ``mdp_mon`` without the port and
+the register file. A small timing generator takes the place of ``mdp_vp``. It drives the settings in
+force, the frame pulse, the active flag, the line, the pair, the field and the pixel data as the port's
+output stage does, with progressive and interlaced timing (field totals that are odd and may differ by
+one line), and it loads new settings at the end of the commit line. Settings that arrive late load at the
+end of any line and move the port to line ``COMMIT_LINE`` + 1, which cuts a frame when the line is
+active. Settings with ``ENABLE`` 0 make the port idle, in blanking or in mid-frame, and enabled settings
+start an idle port at its commit line. Pixel data come from a seeded hash of the position. A test can
+keep a field's data inside the region and change it outside, or end a line with the underflow color.
+
+The reference model (``dv/unit/mon/mon_model.h``) is written from the Monitor section of the interface
+specification. It takes each pair as the monitor samples it and computes the CRC byte by byte over the
+region of the frame's own settings. It gives a result at the frame's last active pair, and none for a
+frame whose ``CRC_EN`` is 0 or that a frame pulse, an idle port or a port reset cuts. It keeps the last
+result of each parity, the run count (saturating at 255) and whether ``FROZEN`` was raised in the run.
+
+Every result on the core side must match the model's next result in value, mismatch flag and frozen
+flag. ``CRC_RESULTk`` is taken as written one core clock after ``o_crc_valid``, and that must fall within
+16 port clocks plus 8 core clocks of the last pair. A result may be lost, or come up to 64 port clocks
+plus 64 core clocks late, only when a reset of either side overlaps the time from its last pair to its
+deadline, widened by that margin for the crossing's recovery. ``o_crc_valid`` must stay low during a core
+reset. Each test also sets a minimum count of results, frozen and mismatching results, cut frames, resets
+and lost results, and fails when the run falls short.
+
+You run one test with ``dv/unit/mon/run.sh TEST SEED``, adding ``+core_ps=`` and ``+port_ps=`` for
+other clock periods and ``+verbose`` to print every setting, result and delivery. Unless a test says
+otherwise, the core clock period is 2,222 ps and the port clock period is 3,367 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``mon_crc_progressive``, ``mon_crc_interlaced``
+     - 1,600 progressive frames or 2,000 interlaced fields with new timing, region and monitor settings
+       at most commit lines, lines of 2 to 160 pixels and now and then 3,840
+   * - ``mon_check``
+     - ``CRC_EXPECT`` set to the predicted CRC of the frame that the commit starts, sometimes with one
+       wrong bit, and late settings at the end of a frame's last active line with one or two blanking
+       pairs after the active pairs, whose check and freeze settings give the opposite outcome
+   * - ``mon_frozen``
+     - Long runs of repeated frames and fields in both modes, ``FREEZE_FRAMES`` from 0 to 5 with
+       ``FREEZE_EN`` switched, data changed only outside the region, frames without ``CRC_EN``, cut
+       frames and idle periods
+   * - ``mon_frozen_saturate``
+     - A scripted sequence: a run past 255 enabled with ``FREEZE_FRAMES`` 255 (raised at once), then 10
+       in the same run (not raised again), a new run raised at its tenth repeat, a frame without
+       ``CRC_EN``, a run enabled with 200 once saturated, and ``FREEZE_FRAMES`` 0
+   * - ``mon_regions``
+     - The whole range, exactly the active area, one off each edge, odd bounds, empty regions (reversed,
+       equal, below or right of the active area) and any 16-bit bounds, mostly with data repeated inside
+       the region and changed outside it
+   * - ``mon_reset_port``
+     - Port resets of 1 to 600 cycles at random pairs and within three pairs of the last active pair
+   * - ``mon_reset_core``
+     - Core resets of 1 to 700 cycles at random times and up to 24 core clocks after a last pair
+   * - ``mon_ratio_equal``, ``mon_ratio_slow_port``, ``mon_ratio_slow_port_18``,
+       ``mon_ratio_fast_port``, ``mon_ratio_slow_core``
+     - All of the above mixed, at core and port periods of 3,367 and 3,367 ps, 2,222 and 13,468 ps,
+       2,222 and 40,000 ps, 8,888 and 2,222 ps, and 16,000 and 3,367 ps
+
+These mutants of the mutant table are assigned to the monitor's unit tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Change
+     - Test
+     - How the test fails
+   * - m21
+     - A frame's parity is ``INTERLACED`` or field instead of both
+     - ``mon_frozen``
+     - Every field is compared with the field before it, so a field 1 result equal to field 0's raises
+       ``FROZEN`` where the model starts a new run
+   * - m22
+     - ``skip`` is the frame pulse or no ``CRC_EN`` instead of both
+     - ``mon_frozen``
+     - Every frame start clears the run, so a repeated result misses the ``FROZEN`` that the model raises
+
 Formal proofs
 =============
 

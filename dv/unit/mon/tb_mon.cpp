@@ -855,6 +855,7 @@ void Bench::core_edge() {
   Vtb_mon_top* t = top_.get();
   core_edges_in_reset_ = t->i_rst_n ? 0 : core_edges_in_reset_ + 1;
   if (core_edges_in_reset_ > 0 && t->o_crc_valid) fail("result valid during a core reset");
+  if (!t->o_crc_valid && (t->o_crc_mismatch || t->o_frozen)) fail("mismatch or frozen flag without a result");
   if (t->i_rst_n && t->o_crc_valid) deliver(t->o_crc_result, t->o_crc_mismatch, t->o_frozen);
   check_deadlines();
 
