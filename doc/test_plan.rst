@@ -345,7 +345,7 @@ flag. ``CRC_RESULTk`` is taken as written one core clock after ``o_crc_valid``, 
 plus 64 core clocks late, only when a reset of either side overlaps the time from its last pair to its
 deadline, widened by that margin for the crossing's recovery. ``o_crc_valid`` must stay low during a core
 reset. Each test also sets a minimum count of results, frozen and mismatching results, cut frames, resets
-and lost results, and fails when the run falls short.
+and results that a reset may lose, and fails when the run falls short.
 
 You run one test with ``dv/unit/mon/run.sh TEST SEED``, adding ``+core_ps=`` and ``+port_ps=`` for
 other clock periods and ``+verbose`` to print every setting, result and delivery. Unless a test says
@@ -383,6 +383,15 @@ otherwise, the core clock period is 2,222 ps and the port clock period is 3,367 
        ``mon_ratio_fast_port``, ``mon_ratio_slow_core``
      - All of the above mixed, at core and port periods of 3,367 and 3,367 ps, 2,222 and 13,468 ps,
        2,222 and 40,000 ps, 8,888 and 2,222 ps, and 16,000 and 3,367 ps
+
+``dv/unit/mon/faults.py`` shows that the tests catch real monitor faults. It applies each of 16
+deliberate faults to its own copy of the RTL under ``build/mon_faults`` and runs every monitor unit test
+on it, and it fails when a fault passes them all. The faults cover the region bounds, the last pair, the
+pixel order within a pair, the CRC start, the freeze count and its saturation, the raised flag, the
+clearing of the run by a cut frame, a frame without ``CRC_EN`` and a port reset, the parity of the stored
+result, the check against settings read after the frame, a frozen flag dropped from a mismatching result
+and a crossing that drops every other result.
+It is not part of the test list, because it builds the testbench once per fault.
 
 These mutants of the mutant table are assigned to the monitor's unit tests:
 

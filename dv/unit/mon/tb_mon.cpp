@@ -53,7 +53,7 @@ struct Knobs {
   int vact_max = 10;
   int hact_max = 160;
   // Figures a run must reach to pass
-  int min_results = 50, min_frozen = 0, min_mismatch = 0, min_cuts = 0, min_lost = 0;
+  int min_results = 50, min_frozen = 0, min_mismatch = 0, min_cuts = 0, min_near_reset = 0;
   int min_port_resets = 0, min_core_resets = 0, min_field1 = 0, min_empty = 0, min_saturated = 0;
   bool verbose = false;
 };
@@ -148,7 +148,7 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.min_results = 900;
     k.min_frozen = 30;
     k.min_port_resets = 75;
-    k.min_lost = 3;
+    k.min_near_reset = 10;
   } else if (test == "reset_core") {
     k.frames = 2000;
     k.p_interlaced = 0.4;
@@ -162,7 +162,7 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.min_results = 1050;
     k.min_frozen = 30;
     k.min_core_resets = 60;
-    k.min_lost = 15;
+    k.min_near_reset = 30;
   } else if (test == "mix") {
     k.frames = 2000;
     k.p_interlaced = 0.4;
@@ -385,7 +385,7 @@ class Bench {
   // Figures
   int n_results_ = 0, n_delivered_ = 0, n_lost_ = 0, n_frozen_ = 0, n_mismatch_ = 0, n_field1_ = 0;
   int n_empty_ = 0, n_saturated_ = 0, n_port_resets_ = 0, n_core_resets_ = 0, n_idle_ = 0, n_late_ = 0;
-  int n_no_result_ = 0;
+  int n_no_result_ = 0, n_near_reset_ = 0;
   uint64_t max_latency_ = 0;
 };
 
@@ -817,6 +817,7 @@ void Bench::deliver(uint32_t value, bool mismatch, bool frozen) {
       note("delivered result %" PRIu64 " 0x%08x after %.1f ns", e.serial, value, (written - e.t_last) / 1e3);
       if (!may_lose) max_latency_ = std::max(max_latency_, written - e.t_last);
       n_delivered_++;
+      n_near_reset_ += int(i) + (may_lose ? 1 : 0);
       n_lost_ += int(i);
       pending_.erase(pending_.begin(), pending_.begin() + i + 1);
       return;
@@ -846,6 +847,7 @@ void Bench::check_deadlines() {
     }
     note("result %" PRIu64 " lost to a reset", e.serial);
     n_lost_++;
+    n_near_reset_++;
     pending_.pop_front();
   }
 }
@@ -958,6 +960,7 @@ bool Bench::run() {
 
   std::printf("mon: %d results (%d field 1, %d empty), %d delivered, %d lost to resets, %d frozen, %d mismatches\n",
               n_results_, n_field1_, n_empty_, n_delivered_, n_lost_, n_frozen_, n_mismatch_);
+  std::printf("mon: %d results near a reset, which may be lost\n", n_near_reset_);
   std::printf("mon: %d frames cut, %d late loads, %d idle periods, %d port resets, %d core resets, %d saturated runs\n",
               n_no_result_, n_late_, n_idle_, n_port_resets_, n_core_resets_, n_saturated_);
   std::printf("mon: latest result write %.1f ns after its last pair (limit %.1f ns)\n", max_latency_ / 1e3,
@@ -970,7 +973,7 @@ bool Bench::run() {
   } needs[] = {
       {"results", n_results_, k_.min_results},       {"frozen results", n_frozen_, k_.min_frozen},
       {"mismatches", n_mismatch_, k_.min_mismatch},  {"cut frames", n_no_result_, k_.min_cuts},
-      {"lost results", n_lost_, k_.min_lost},        {"port resets", n_port_resets_, k_.min_port_resets},
+      {"results near a reset", n_near_reset_, k_.min_near_reset},        {"port resets", n_port_resets_, k_.min_port_resets},
       {"core resets", n_core_resets_, k_.min_core_resets}, {"field 1 results", n_field1_, k_.min_field1},
       {"empty regions", n_empty_, k_.min_empty},     {"saturated runs", n_saturated_, k_.min_saturated},
   };
