@@ -653,7 +653,7 @@ way, so that induction can relate them to its reference.
    * - ``fetch_agen_facts``, task ``arith``
      - the facts of the pitch product that the tasks above give the solver, on free values
      - a product of a row count and the pitch sums, steps and grows with the rows, and the
-       generator's row offset equals the product while it stays below 2^27
+       generator's row offset in beats equals the byte product's beats within the address space
      - smtbmc bitwuzla
      - full
      - 63 s
@@ -662,9 +662,9 @@ way, so that induction can relate them to its reference.
      - ``mdp_fetch_agen``, CHROMA 0, full widths
      - as ``luma``
      - smtbmc bitwuzla, k-induction of 10 steps
-     - counterexample at step 7
-     - 17 s
-     - fails (see below)
+     - full
+     - see the run times below
+     - proved after the fix below
    * - ``fetch_ret``, tasks ``legal_slave`` and ``any_slave``
      - ``mdp_fetch_ret``, MAX_READS 2, LOST_CYCLES 8
      - never more than MAX_READS bursts in flight, counted at the unit and, with a legal slave, at
@@ -815,14 +815,14 @@ is forgotten. In ``legal_slave`` the slave also returns beats only for IDs with 
 interface. Forgetting quiet bursts is therefore not proved. Data are checked on one free bit, since the
 unit never looks at the data.
 
-The task ``fetch_agen_facts:wide`` fails on the RTL. The generator forms the row offset of a frame's
-first row as ``(row_first_r * pitch_r) >> 5`` in a 27-bit context, so the product is cut to 27 bits
-before the shift. A first row at 2^27 bytes or more past the base (for example row 14769 of a
-52032-byte pitch, 0x2DCDC740 bytes) is fetched from an address a multiple of 2^27 bytes too low
-(here 0x28000000), outside the surface window. The memory
-test ``memory_cex_far_rows`` shows the same fault in simulation, where the assertion
-``burst_in_window`` of ``mdp_fetch_agen`` fires. The reduced tasks keep the product below 2^27 and do
-not see it.
+The task ``fetch_agen_facts:wide`` first failed on the RTL. The generator formed the row offset of a
+frame's first row as ``(row_first_r * pitch_r) >> 5`` in a 27-bit context, so the product was cut to 27
+bits before the shift, and a first row at 2^27 bytes or more past the base (for example row 14769 of a
+52032-byte pitch, 0x2DCDC740 bytes) was fetched from an address a multiple of 2^27 bytes too low (here
+0x28000000), outside the surface window. The generator now multiplies the row by the pitch in beats,
+which is exact within the address space because the pitch is whole beats (rule 5). The memory test
+``memory_cex_far_rows`` repeats the case in simulation, where the assertion ``burst_in_window`` of
+``mdp_fetch_agen`` checks every burst.
 
 ``mdp_pbuf`` as a whole is not proved. That every returned beat lands once in its own layer's ring
 rests on the ring and staging queue proofs, the assertion ``write_in_own_ring`` of ``mdp_pbuf`` and the

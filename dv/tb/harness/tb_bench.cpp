@@ -581,11 +581,12 @@ int64_t Bench::predicted_commit_cycle(int port) const {
          int64_t(kCommitLatency);
 }
 
-// An enabled output commits only at its commit-line events, also while its
-// port starts or is held in reset
+// An output commits only at its commit-line events while its active bank is
+// enabled, also while its port starts or is held in reset, and while its port
+// runs, as after a core reset
 bool Bench::commits_at_events(int owner) const {
   if (owner >= kPorts) return false;
-  return port_running_[owner] || start_[owner].armed || alts_.front().model.active_output(owner).port.enable;
+  return sink[owner]->running() || start_[owner].armed || alts_.front().model.active_output(owner).port.enable;
 }
 
 // Commits
