@@ -342,9 +342,12 @@ run it from the repository root::
 
 On the current ``mdp_vp`` the speed-mapped netlist has 33,815 cells, and its 6,501 flops are all
 ``DFFHQx4_ASAP7_75t_R``. The Verilator build takes about 15 minutes on a loaded machine, and a test takes
-5 to 20 minutes instead of seconds. In the run recorded here, every test that had finished passed on the
-netlist (the first ten of the list, ``vp_prog_basic_1`` to ``vp_underflow_fast_port``), with no failure.
-The rest were still running. The reset check passed. The control outputs start unknown and are all known
+5 to 20 minutes instead of seconds. In the run recorded here, 12 of the 29 tests finished before the run
+was stopped (``vp_prog_basic_1`` to ``vp_underflow_fast_port``, ``vp_late_start`` and
+``vp_drop_frames_1``), and every one of them passed on the netlist. The other 17 were not run to the end.
+That netlist was synthesized before the held-word crossing replaced the port's holding registers, so the
+run does not cover the present ``mdp_vp``. The reset check, run by hand with the script's commands on the
+same netlist, passed. The control outputs start unknown and are all known
 in every cycle after reset, and so are the data outputs at the end of the check. When both resets are left
 inactive instead, the same check reports every control output as unknown.
 

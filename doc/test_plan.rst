@@ -610,7 +610,7 @@ way, so that induction can relate them to its reference.
    * - ``fetch_agen_facts``, task ``arith``
      - the facts of the pitch product that the tasks above give the solver, on free values
      - a product of a row count and the pitch sums, steps and grows with the rows, and the
-       generator's row offset in beats equals the byte product's beats within the address space
+       generator's row offset equals the byte product's beats within the address space
      - smtbmc bitwuzla
      - full
      - 63 s
@@ -776,8 +776,8 @@ The task ``fetch_agen_facts:wide`` first failed on the RTL. The generator formed
 frame's first row as ``(row_first_r * pitch_r) >> 5`` in a 27-bit context, so the product was cut to 27
 bits before the shift, and a first row at 2^27 bytes or more past the base (for example row 14769 of a
 52032-byte pitch, 0x2DCDC740 bytes) was fetched from an address a multiple of 2^27 bytes too low (here
-0x28000000), outside the surface window. The generator now multiplies the row by the pitch in beats,
-which is exact within the address space because the pitch is whole beats (rule 5). The memory test
+0x28000000), outside the surface window. The generator now forms the product at the full address width
+before the shift, which is exact within the address space. The memory test
 ``memory_cex_far_rows`` repeats the case in simulation, where the assertion ``burst_in_window`` of
 ``mdp_fetch_agen`` checks every burst.
 

@@ -179,9 +179,9 @@ module mdp_fetch_agen
     first_beat_r <= ROW_BEATS_W'(byte_first_r >> BEAT_SHIFT);
     row_beats_r <= ROW_BEATS_W'(byte_last_r >> BEAT_SHIFT) -
         ROW_BEATS_W'(byte_first_r >> BEAT_SHIFT) + 1'b1;
-    // Multiply in beats, since the pitch is whole beats and a byte product
-    // would need more bits than the address
-    row_offset_r <= BEAT_ADDR_W'(row_first_r) * BEAT_ADDR_W'(pitch_r >> BEAT_SHIFT);
+    // Form the byte product at the full address width before the shift, so
+    // a row far past the base keeps its upper bits
+    row_offset_r <= BEAT_ADDR_W'((AXI_ADDR_W'(row_first_r) * AXI_ADDR_W'(pitch_r)) >> BEAT_SHIFT);
     step_beats_r <= field_fetch_r ? STEP_W_BEATS'(pitch_r >> (BEAT_SHIFT - 1)) :
         STEP_W_BEATS'(pitch_r >> BEAT_SHIFT);
 

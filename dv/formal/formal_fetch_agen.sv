@@ -427,12 +427,12 @@ module formal_fetch_agen
     return !in_rows(high) || low > high || times_pitch(low, pitch) <= times_pitch(high, pitch);
   endfunction
 
-  // The generator forms its row offset as a product in beats, which must
-  // equal the byte product's beats within the address space
+  // The generator forms its row offset from a byte product at the address
+  // width, which must equal the product's beats within the address space
   function automatic logic offset_exact(input logic [POS_W-1:0] rows,
                                         input logic [PITCH_W-1:0] pitch);
     return !in_rows(WIDE_W'(rows)) || !in_pitch(pitch) ||
-        BEAT_ADDR_W'(rows) * BEAT_ADDR_W'(pitch >> BEAT_SHIFT)
+        BEAT_ADDR_W'((AXI_ADDR_W'(rows) * AXI_ADDR_W'(pitch)) >> BEAT_SHIFT)
         == BEAT_ADDR_W'(AXI_ADDR_W'(times_pitch(WIDE_W'(rows), pitch)) >> BEAT_SHIFT);
   endfunction
 

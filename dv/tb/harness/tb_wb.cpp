@@ -397,7 +397,9 @@ void Bench::wb_on_b(const WriteBurst& burst, uint64_t cycle) {
   if (burst.bresp != 0 || burst.early_b) {
     log().info("write-back frame %" PRIu64 ": bus error on the burst at 0x%08x (%s), the frame is abandoned",
                frame->serial, burst.addr, burst.early_b ? "early B" : "BRESP");
-    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, true);
+    // A source frame start may already have cut the frame, and a frame ends
+    // with one outcome only, so the error then need not be raised
+    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, !frame->may_cut);
     frame->error = true;
     frame->error_cycle = cycle;
   }

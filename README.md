@@ -38,12 +38,12 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Blenders: z-order, keys, global, per-pixel and combined alpha, straight and premultiplied | built, unit and top-level tests |
 | Post: matrix, gamma, dither to 6, 8 or 10 bits | built, unit and top-level tests |
 | Video ports: progressive and interlaced timing, underflow fill and per-line recovery, settings handshake, resets of each domain | built, unit and top-level tests |
-| Monitor: CRC-32 over a region per frame or field, expected-value check, frozen-frame detection | built, top-level tests |
+| Monitor: CRC-32 over a region per frame or field, expected-value check, frozen-frame detection | built, unit and top-level tests |
 | Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping) and on `mdp_scale` alone |
-| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings, the buffer's ring and staging queue and the write-back AXI master, each also as simulation assertions | set up, 13 tasks, all proved |
+| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 24 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr` | not set up |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; only `mdp_layer` has been taken through routing (see Known issues) |
 
 ## Layout
 
@@ -68,6 +68,8 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make probes` | every deliberate test bug of the probe table against its test, which must fail with the message of the check the probe was written for (outside CI, see Known issues) |
 | `make harness` | builds the top-level testbench on every core (`make test` does this first) |
 | `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
+| `make pnr TOP=mdp_layer` | placement, clock tree, routing and finish of one unit from the same configuration and constraints, then setup at WC and hold at BC per clock (outside CI, see the implementation guide, section Layout) |
+| `make gls` | the synthesized netlist of `mdp_vp` on its unit tests with the ASAP7 cell models, and a reset check from unknown state in Icarus (outside CI) |
 | `make test TESTS=vp_` | only the tests whose name contains `vp_` |
 | `make coverage` | line, branch and cover-point figures of the RTL from the last run on coverage builds (`MDP_COVERAGE=1 make test`), failing below 90% of lines or branches or when a cover point of the test plan was never hit; `HOLES=1` lists the points not reached |
 | `make ci` | `make test` on coverage builds, then `make coverage` |
@@ -84,8 +86,7 @@ separate coverage run would need a second build of the top-level testbench and m
 error seeds again to hit the same cover points, which costs more than the slowdown. The mutants run on
 plain builds of mutated copies and write no coverage. On two jobs of the shared machine, every test but
 the mutants took 56 minutes on coverage builds, including the 11-minute build of the top-level
-testbench. With the mutants, which coverage does not change and which take an estimated 20 minutes on two
-cores, CI should take about 75 to 80 minutes on two cores, against about an hour without coverage.
+testbench. A whole `bash .ci/run` held to two processors (see Measured results) took 69 minutes.
 
 ## Measured results
 
@@ -112,7 +113,7 @@ cores, CI should take about 75 to 80 minutes on two cores, against about an hour
 | Mutants (30 rows: 29 of the first draw and one drawn again for a row whose line left the design) | 26 killed, 3 proved equivalent, 1 waived (m31, which changes a register that feeds only a simulation assertion) | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
 | RTL coverage over the whole suite, with 10 exclusions of 140 points (target 90% of lines and of branches) | 99.9% of lines (3,621 of 3,623), 99.6% of branches (1,139 of 1,144), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
-| CI on coverage builds, in a clean clone with an empty HOME, 8 cores of a shared machine | 364 passed, 0 failed, 1 known failure; 25.6 minutes of wall time and 159 minutes of CPU, so about 80 minutes on 2 cores | `bash .ci/run` |
+| CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried other builds, on the suite of 365 entries before the additions listed in the known issues row CI time | 364 passed, 0 failed, 1 known failure; 68.8 minutes (4,128 s) of wall time | `bash .ci/run` |
 | Test suite | 365 entries, 1 listed as a known failure | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
@@ -144,13 +145,13 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 |---|---|
 | Lead of a commit line | The first frame after a commit is free of underflow only when the lead from the commit line covers the table copies, the memory latency and the first line's source rows (the interface specification, section Frame start). The checker does not test it. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
-| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `make pnr` is not set up. |
+| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Layout has been run on `mdp_layer` only (see the implementation guide, section Layout); `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells), `mdp_blend_stage` and `mdp_vp` (35,481 cells, 4 macros) have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the gate-level run of `mdp_vp`, on a netlist from before the held-word crossing, finished 12 of its 29 unit tests, all passing, before it was stopped. |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
-| CI time | CI runs every test on coverage builds. Its time on 2 cores, about 80 minutes, is estimated from the processor time of a run on 8 cores and was not measured on 2 cores. Each of the two mutants of the top level rebuilds the top-level testbench (about 10 minutes each). |
+| CI time | The figure of 68.8 minutes on two processors was measured on the suite before the monitor unit tests, the new proofs (about 9 minutes of proof time on one processor in all), the scaler, write-back and GO-window tests and the held-word crossing tests were added. The two mutants of the monitor now run on the monitor's unit testbench (about 35 s each instead of about 10 minutes), which saves more than the new entries cost on one processor, but the suite as it stands has not been timed on two processors. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
-| Formal proofs | `mdp_fetch` and `mdp_pbuf` as a whole are not proved, only the ring and the staging queue. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. |
+| Formal proofs | `mdp_pbuf` as a whole is not proved, only its ring and staging queue, and its write side rests on those proofs, the assertion `write_in_own_ring` and simulation. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. The memory testbench checks the monitor's flag in every cycle against the prefill rule, and `memory_starve_low_commit` shows that a commit changing `LOW` takes effect at the next frame start. |
-| Use case 2 over the whole design | Domain resets run in one error seed in ten (each domain once, inside read bursts, W bursts, table copies and captures) and in the full-traffic tests on progressive and interlaced outputs, including late resets of a port whose own blender is captured. Blenders are captured only when their output's commit line lies below `VACT`: with the commit line at `VACT`, a write-back GO that waits for a capture ending just before the next frame start cannot be placed by the harness. Overflow is accepted only for scaled-up blender captures. Planned read errors on both layers of a captured frame did not fire in seeds 201 to 250 (random ones hit two layers of 69 captures). The harness accepts either outcome in two places the specification leaves open: a frame start still waiting for its table copies when its port is reset, and `WB_ERROR` for an error response that arrives after a capture was cut. |
+| Use case 2 over the whole design | The 200 error seeds run write-back with write errors, read errors on its source and its own rejected programs, but capture a blender only when its output's commit line lies below the active area, scale blender captures down only, and plan read errors on one layer of a captured frame at a time. Each domain's reset runs alone in mid-traffic with both video layers scaling, write-back writing and both monitors checking (`top_reset_core_full`, `top_reset_port0_full`, `top_reset_port1_full` and four variants), on progressive outputs only, and resets are not mixed into the error seeds. A port is reset while its own blender is captured only before the blender can have composed the whole frame. A version of the error seeds with domain resets in one seed in ten, commit lines at `VACT` and scaled-up blender captures failed 13 of the 200 seeds against the present write-back and commit rules (write-back status and reject timing, a first frame after a commit line on `VACT`, frame starts around a port restart), so it is not in the suite. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
