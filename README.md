@@ -107,6 +107,15 @@ testbench. A whole `bash .ci/run` held to two processors (see Measured results) 
 | Pixel buffer staging queue with beats arriving every cycle in the worst column order | never more than 7 of 8 beats staged, `RREADY` dropped 22,841 times, no beat lost | `make test TESTS=memory_staging_margin` |
 | Configuration checker verdict latency | ready 256 cycles after the last write | `make test TESTS=top_regs_check_latency` |
 | Read ownership models | 122,441 and 1,439,850 states, no violation | `make model` |
+| Scaler against its throughput promise (the interface specification, section Scaler throughput), 300 random, 10 full-width and 44 edge frames | first output beat at most 18 cycles after its starting beat (promise 24), later rows at most 7 cycles over the larger of their input and output beats (promise 8), no row over | `make test TESTS=scale_full_rate` (also `scale_wide_rate`, `scale_edges_rate`) |
+| GO and shadow writes stepped one cycle at a time across the commit-line event | offsets -10 to +10 reached, offset 0 confirmed from the frame interrupt, every frame composed from one committed set | `make test TESTS=top_corner_` |
+| GO across a port start, a port reset and the end of table copies | every outcome predicted exactly by the model from the specification | `make test TESTS=top_start_`, `make test TESTS=regs_go_windows` |
+| Monitor unit tests against the testbench's own model | 13 tests pass; 16 of 16 deliberate faults on copies caught | `make test TESTS=mon_` (with the top-level monitor tests), `python3 dv/unit/mon/faults.py` |
+| Proofs of the commit of the shadow banks and of the port timing against memory (two copies, different FIFO contents) | proved by induction, 13 to 30 s per task | `make formal PROOF=regs_commit`, `make formal PROOF=vp_timing` |
+| Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes | proved by induction, 84 to 86 s per generator task, 103 s for the tracker; the full-width task does not finish (known issue) | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret` |
+| Proofs of the held-word crossing and the port writer | proved, 16 to 18 s per task, 2 s | `make formal PROOF=word_sync`, `make formal PROOF=vp_writer` |
+| Write-back AXI master proofs with early B responses | both tasks proved, 96 s and 181 s | `make formal PROOF=wb_axi` |
+| Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Synthesis of the whole design mapped for area, slow corner, before placement (RTL before the reset bridge and write-back response fixes) | 2,336,955 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
