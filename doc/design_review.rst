@@ -197,9 +197,10 @@ entry of the project's test list.
        of its last commit, whose end was only bounded, raises ``COMMIT`` and starts its frame in a cycle
        that no testbench can predict.
      - Serious
-     - The commit point of an output depends only on its active ``ENABLE``: its commit-line event while
-       enabled, every cycle while disabled, so a GO pending during a port start or reset commits at the
-       first commit line. The copies of a commit run side by side for exactly 256 (CLUT), 641 (scaler) or
+     - The commit point of an output is its commit-line event while its active ``ENABLE`` is set, so a GO
+       pending during a port start or reset commits at the first commit line, whatever the port's state.
+       The port's running level counts only while the bank is disabled (after a core reset and after a
+       disabling commit), so that a port still running on kept settings is never cut within a frame. The copies of a commit run side by side for exactly 256 (CLUT), 641 (scaler) or
        1,024 (gamma) cycles, a commit restarts a running copy, and ``COMMIT`` and the frame start come in
        the cycle after the first cycle in which no copy of the owner runs.
      - ``regs_go_windows``, ``regs_tables``, ``regs_latency``, ``regs_commit_race``

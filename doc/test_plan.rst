@@ -72,7 +72,8 @@ The port's 10-bit values are rounded to 8 bits.
 Port starts and table contents
 ==============================
 
-The specification fixes the commit point of an output by its active ``ENABLE`` alone and gives the exact
+The specification fixes the commit point of an enabled output by its active ``ENABLE`` alone, counts the
+port's running level only while the bank is disabled, and gives the exact
 cycles of the table copies, ``COMMIT`` and the frame start (the interface specification, sections Commit
 point and Table copies). ``regs_go_windows`` checks these rules cycle by cycle at the register file. Its
 reference gives every commit point from the active ``ENABLE`` and the events that the testbench pulses,
@@ -90,8 +91,9 @@ across these windows:
 The top-level harness follows the same rules. The model keeps the table copies of every commit (written
 state, restarts and owner), so the harness knows the cycle in which an owner's copies end and no longer
 defers a commit point for them. A disabled output and write-back commit in the cycle their verdict turns
-ready, also while their copies run, and an enabled output commits only at its commit-line events, also
-while its port starts or is held in reset.
+ready, also while their copies run, unless the port of the disabled output still runs, as after a core
+reset, and an enabled output commits only at its commit-line events, also while its port starts or is
+held in reset.
 
 The harness places a commit-line event exactly when the test watches the output's frame interrupt
 (``FRAMEk`` alone enabled). The frame start follows the event by two cycles, or in the cycle after the
