@@ -121,9 +121,10 @@ testbench. A whole `bash .ci/run` held to two processors (see Measured results) 
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (30 rows: 29 of the first draw and one drawn again for a row whose line left the design) | 26 killed, 3 proved equivalent, 1 waived (m31, which changes a register that feeds only a simulation assertion) | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
-| RTL coverage over the whole suite, with 10 exclusions of 140 points (target 90% of lines and of branches) | 99.9% of lines (3,621 of 3,623), 99.6% of branches (1,139 of 1,144), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
+| RTL coverage over the whole suite, with 10 exclusions of 151 points (target 90% of lines and of branches) | 100.0% of lines (3,653 of 3,654), 99.7% of branches (1,145 of 1,148), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried other builds, on the suite of 365 entries before the additions listed in the known issues row CI time | 364 passed, 0 failed, 1 known failure; 68.8 minutes (4,128 s) of wall time | `bash .ci/run` |
-| Test suite | 365 entries, 1 listed as a known failure | `make test` |
+| CI on coverage builds, in a clean clone with an empty HOME, held to 6 processors of the same machine (`taskset -c 0-5`), on the suite of 407 entries | 406 passed, 0 failed, 1 known failure, 33.4 minutes (2,003 s) of wall time; the coverage check of that run failed on an exclusion whose lines had moved, and passed on the same data once the exclusion followed them | `bash .ci/run` |
+| Test suite | 407 entries, 1 listed as a known failure | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
 implementation guide has every instance):
