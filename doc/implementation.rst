@@ -392,44 +392,45 @@ when a report or a section of one is missing or a line cannot be read. You can r
 Results
 -------
 
-Only ``mdp_layer`` (graphics layer G0) has been laid out so far, with ``make pnr TOP=mdp_layer``, on a
-machine shared with other work, so run times are long. Its first run failed in the clock-tree step: the
-hold repair met 2,638 input paths that missed hold by up to 293 ps against the bare port edge, and
-stopped at its buffer limit after 4,824 buffers. With the core-side port delays referred to the unit's own
-tree (``MDP_LAYOUT``), the second run repaired hold with 33 buffers. The table gives the flow's own
-figures after global routing, taken from its metrics (``logs/asap7/mdp_layer/base/5_1_grt.json``), which
-give the worst slack over both corners. Detailed routing of this run had not finished when these figures
-were recorded, so the per-clock figures at WC and BC, the DRC count and the final run time are still to be
-read with ``python3 syn/pnr_report.py build/pnr/mdp_layer``.
+Only ``mdp_layer`` (graphics layer G0) has been laid out, with ``make pnr TOP=mdp_layer``, on a machine
+shared with other work, so run times are long. Its first run failed in the clock-tree step: the hold
+repair met 2,638 input paths that missed hold by up to 293 ps against the bare port edge, and stopped at
+its buffer limit after 4,824 buffers. With the core-side port delays referred to the unit's own tree
+(``MDP_LAYOUT``), the clock-tree step repaired hold with 33 buffers, and the run below went through
+routing and finish. The figures are those of ``syn/pnr_report.py`` on the finished layout, with the
+parasitics extracted from it.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``mdp_layer`` after global routing
-   * - Instances (cells and tap cells)
-     - 24,149
-   * - Cells without tap cells, after the clock tree
-     - 22,952
+     - ``mdp_layer``
+   * - Cells without tap cells
+     - 22,953
    * - Macros
-     - 2 (``fakeram7_256x32``)
-   * - Core area
-     - 9,739 um\ :sup:`2`
-   * - Utilization (cells and macros)
-     - 41.1 %
-   * - Worst setup slack, ``core_clk``
-     - +147 ps (no failing endpoint)
-   * - Worst hold slack, ``core_clk``
-     - +1.7 ps (no failing endpoint)
+     - 2 (``fakeram7_256x32``, the CLUT)
+   * - Core area and utilization
+     - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 40.7 %
+   * - Setup at WC, ``core_clk``
+     - WNS +239.1 ps, TNS 0, no failing endpoint
+   * - Hold at BC, ``core_clk``
+     - WNS -15.3 ps, TNS -441.6 ps, 48 failing endpoints
+   * - Detailed-route DRC violations
+     - 0
    * - Slew, capacitance and fanout violations
      - 0, 0, 0
-   * - Hold buffers inserted
-     - 33 at the clock-tree step, none after global routing
    * - Run time and peak memory
-     - synthesis 2.6 min, floorplan 2.8 min, placement 19 min, clock tree 4.4 min, peak 0.7 GB
+     - synthesis 1.6 min, floorplan 2.6 min, placement 8.7 min, clock tree 2.3 min, routing 81 min, finish
+       2.0 min, 99 minutes in all, peak 8.2 GB (routing)
 
-The synthesis of this run gives 24,087 cells with the speed mapping (22,370 in the area-mapped synthesis
-of the whole design).
+The worst of the 48 hold failures at BC runs from a CLUT write register in the unpacker into a data pin of
+the CLUT macro, whose hold time is 50 ps. In the earlier run of the same unit, hold was met after global
+routing (+1.7 ps), so the failures come from the wires of detailed routing, after which the flow repairs no
+hold. This is listed as a miss with its best figure, after the two runs above. A fix would repair hold
+after detailed routing or place a register stage next to the macro's data pins.
+
+The speed-mapped synthesis of the unit gives 24,087 cells (22,370 in the area-mapped synthesis of the
+whole design).
 
 These units were not laid out for lack of time, with their cell counts from the synthesis of the whole
 design: ``mdp_pbuf`` (40,249 cells, 12 macros), ``mdp_fetch`` (46,369), ``mdp_blend_stage`` (not yet
