@@ -355,7 +355,7 @@ Layout
 ======
 
 The whole design, at about 2.3 million cells, is far past what the flow can place and route on this
-platform in a working session (about 30,000 cells route in an hour, and 60,000 cells take 18 GB). Layout is
+platform within a few hours (about 30,000 cells route in an hour, and 60,000 cells take 18 GB). Layout is
 therefore run unit by unit, from the same ``syn/config.mk`` and ``syn/mdp_top.sdc`` as synthesis, and the
 whole design stays at synthesis and slow-corner timing. You lay out one unit from the repository root::
 

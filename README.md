@@ -156,7 +156,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 |---|---|
 | Lead of a commit line | The first frame after a commit is free of underflow only when the lead from the commit line covers the table copies, the memory latency and the first line's source rows (the interface specification, section Frame start). The checker does not test it. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
-| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish in a working session. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Layout has been run on `mdp_layer` only (see the implementation guide, section Layout): setup at WC is met (+239.1 ps) with no DRC, slew, capacitance or fanout violation, but hold at BC misses by 15.3 ps on 48 endpoints (TNS -441.6 ps) after detailed routing, on paths into the CLUT macro's data pins; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells), `mdp_blend_stage` and `mdp_vp` (35,481 cells, 4 macros) have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the gate-level run of `mdp_vp`, on a netlist from before the held-word crossing, finished 12 of its 29 unit tests, all passing, before it was stopped. |
+| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Layout has been run on `mdp_layer` only (see the implementation guide, section Layout): setup at WC is met (+239.1 ps) with no DRC, slew, capacitance or fanout violation, but hold at BC misses by 15.3 ps on 48 endpoints (TNS -441.6 ps) after detailed routing, on paths into the CLUT macro's data pins; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells), `mdp_blend_stage` and `mdp_vp` (35,481 cells, 4 macros) have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the gate-level run of `mdp_vp`, on a netlist from before the held-word crossing, finished 12 of its 29 unit tests, all passing, before it was stopped. |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
 | CI time | The figure of 68.8 minutes on two processors was measured on the suite before the monitor unit tests, the new proofs (about 9 minutes of proof time on one processor in all), the scaler, write-back and GO-window tests and the held-word crossing tests were added. The two mutants of the monitor now run on the monitor's unit testbench (about 35 s each instead of about 10 minutes), which saves more than the new entries cost on one processor, but the suite as it stands has not been timed on two processors. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
