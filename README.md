@@ -160,7 +160,8 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
 | CI time | The figure of 68.8 minutes on two processors was measured on the suite before the monitor unit tests, the new proofs (about 9 minutes of proof time on one processor in all), the scaler, write-back and GO-window tests and the held-word crossing tests were added. The two mutants of the monitor now run on the monitor's unit testbench (about 35 s each instead of about 10 minutes), which saves more than the new entries cost on one processor, but the suite as it stands has not been timed on two processors. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
-| Formal proofs | `mdp_pbuf` as a whole is not proved, only its ring and staging queue, and its write side rests on those proofs, the assertion `write_in_own_ring` and simulation. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. |
+| Formal proofs | `mdp_pbuf` as a whole is not proved, only its ring and staging queue, and its write side rests on those proofs, the assertion `write_in_own_ring` and simulation. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. The full-width task `fetch_agen_facts:wide` does not finish within the 400 s limit since the row offset fix (`formal_fetch_agen_facts_wide`, listed known failure). |
+| Commit point of a disabled output | While an output's active bank is disabled, its commit point follows the port's running level as the core sees it through a synchronizer (after a core reset and after a disabling commit), so a GO whose verdict turns ready within the crossing span of a change of that level may meet either kind of commit point, as the interface specification, section Commit point, allows. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. The memory testbench checks the monitor's flag in every cycle against the prefill rule, and `memory_starve_low_commit` shows that a commit changing `LOW` takes effect at the next frame start. |
 | Use case 2 over the whole design | The 200 error seeds run write-back with write errors, read errors on its source and its own rejected programs, but capture a blender only when its output's commit line lies below the active area, scale blender captures down only, and plan read errors on one layer of a captured frame at a time. Each domain's reset runs alone in mid-traffic with both video layers scaling, write-back writing and both monitors checking (`top_reset_core_full`, `top_reset_port0_full`, `top_reset_port1_full` and four variants), on progressive outputs only, and resets are not mixed into the error seeds. A port is reset while its own blender is captured only before the blender can have composed the whole frame. A version of the error seeds with domain resets in one seed in ten, commit lines at `VACT` and scaled-up blender captures failed 13 of the 200 seeds against the present write-back and commit rules (write-back status and reject timing, a first frame after a commit line on `VACT`, frame starts around a port restart), so it is not in the suite. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
