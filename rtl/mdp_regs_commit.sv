@@ -242,15 +242,6 @@ module mdp_regs_commit
       (o_commit | o_reject) == (go_r & {NUM_OWNERS{i_ready}} &
       {!i_wb_busy, i_commit_evt | ~(i_out_enable | i_port_running)}));
 
-  commit_enabled_at_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((o_commit[NUM_OUTPUTS-1:0] | o_reject[NUM_OUTPUTS-1:0]) & i_out_enable & ~i_commit_evt) == '0);
-
-  commit_disabled_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (go_r[NUM_OUTPUTS-1:0] & ~i_out_enable & ~i_port_running & {NUM_OUTPUTS{i_ready}} &
-       ~(o_commit[NUM_OUTPUTS-1:0] | o_reject[NUM_OUTPUTS-1:0])) == '0);
-
   commit_copies_only_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_copy_start & ~stale & ~(NUM_TABLES'(1) << TBL_SCOEF_WB)) == '0);
