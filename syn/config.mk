@@ -43,6 +43,15 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 
+# Hold repair margin of the layout steps, in ps
+# The clock-tree and global-route steps repair hold against estimated wires,
+# and the wires of detailed routing then take part of that margin (a
+# graphics layer met hold after global routing at +1.7 ps and missed it by
+# 15.3 ps after detailed routing, into the CLUT macro's data pins). Repair
+# therefore aims at 40 ps of hold slack at BC. This asks the repair steps for
+# more slack; it eases no constraint.
+export HOLD_SLACK_MARGIN ?= 40
+
 # Speed mapping by default, ABC_AREA=1 for a quicker area mapping
 export ABC_AREA ?= 0
 
