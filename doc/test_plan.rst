@@ -208,6 +208,22 @@ does one of these:
 - a beat with a random stray ``RID``;
 - nothing more.
 
+One seed in ten (seeds ending in 5) replaces the actions of rounds 1, 4 and 6 with a reset of each domain in
+turn: the core, port 0 and port 1, in an order that changes from seed to seed. The reset lasts one to 600
+cycles (one to 400 for the core) and comes at a random point of one of these kinds:
+
+- while a read burst has returned some of its beats and not all;
+- while a W burst has transferred some of its beats and not all;
+- 1 to 700 cycles after an output commits a changed table (a layer's scaler table or CLUT, or a gamma
+  entry), so that the reset meets the table copy;
+- while a capture has written some of its bursts.
+
+After a core reset the test checks that nothing is requested and that the ports keep their timing in the
+underflow color, and then writes the tables, both output programs and ``QOS`` again and commits them, with
+write-back off. After a port reset it checks that the port drives 0 on every output while it is held, and
+when write-back captures that port's blender it reads ``WB_STATUS`` until the capture has ended. Every
+other check below applies to the frames and captures that the reset does not touch.
+
 The broken programs cover every checker rule: timing, commit line, format, scale ratio and window size,
 pitch, alignment, fetch budget, line work, window, ownership, rings and thresholds.
 
@@ -222,7 +238,8 @@ Before each round's action it takes one of these steps:
    * - New capture
      - Captures are stopped, then a blender of either output or a single layer is captured in a random
        format (ARGB8888, RGB565, UYVY, YUY2, NV12, NV21 or P010), unscaled or scaled, with or without the
-       matrix, at random ``IDLE_CYCLES``. A layer is first released by its output and committed to
+       matrix, at random ``IDLE_CYCLES``. A blender is scaled down, or in half of its scaled captures up
+       to twice its size in each direction. A layer is first released by its output and committed to
        write-back. The first scaled capture writes a coefficient table.
    * - Rejected program
      - A write-back program that breaks rule 0 (source), 2 (format), 3 (step or size), 4 (pitch), 5
@@ -232,7 +249,8 @@ Before each round's action it takes one of these steps:
    * - ``START``
      - One frame of the lent layer, and sometimes a second ``START`` while it runs, which cuts or skips
    * - None
-     - Captures of a blender go on at every frame start
+     - Captures of a blender go on at every frame start, and in half of these steps read errors are
+       planned on two layers of the captured blender in the next frame
 
 About a third of the new captures and ``START`` steps also answer a random write burst of a coming capture
 with SLVERR or DECERR. After each step the test reads and clears ``WB_STATUS`` and the write-back bits of
@@ -253,7 +271,8 @@ with SLVERR or DECERR. After each step the test reads and clears ``WB_STATUS`` a
      - every frame of both ports
    * - Every AR and AW inside its surface window and no burst across a 4 KB boundary
      - every burst
-   * - Outcome of the capture (done, bus error or cut), ``WB_STATUS``, ``IRQ_STATUS``, ``REJECT_CAUSEWB``
+   * - Outcome of the capture (done, bus error, overflow or cut), ``WB_STATUS``, ``IRQ_STATUS``,
+       ``REJECT_CAUSEWB``
      - every capture and every read
    * - Every byte of a capture that is done, and every byte of the bursts written by an abandoned one
      - every capture
@@ -265,19 +284,33 @@ first pixel whose data was lost. Every other byte of the capture is then checked
 ``top_wb_harness_selftest`` shows that this search refuses a changed byte, a fill that starts after its
 bound, and own pixels after the fill.
 
+A capture that has received its whole source may end just before the next frame start of its blender.
+If the harness cannot tell whether write-back was idle by then, it accepts both outcomes: the frame start
+is taken, or it is skipped with ``WB_SKIP``. The first AW of either frame, a read of ``WB_STATUS`` that the
+harness makes in the background, or the end of the source's next active area without a burst of the new
+frame settles which. In 30% of the outputs the commit line is ``VACT``, the earliest that the checker
+allows.
+
+A scaled-up capture of a blender may overflow, because the specification allows overflow wherever the
+scaler cannot take the source as fast as the blender delivers it and does not give the scaler's rate. Each
+such frame is therefore either done and bit-exact, or ends in overflow with a prefix of its bursts
+written, which background reads of ``WB_STATUS`` settle. Scaled-down captures are still required not to
+overflow. The seed's summary line counts the captures that overflowed.
+
 The seeds keep these limits, so that every frame stays predictable:
 
-- A blender is captured only when its output's commit line lies below the active area, so that a
-  capture's end and the next frame start never fall in the same cycles.
+- A blender is captured only when its output's commit line lies below ``VACT``. At a commit line of
+  ``VACT`` a capture that keeps up ends just before the next frame start, and a write-back GO waiting for
+  that end commits at a point the harness cannot place against the frame start.
 - Write-back's GO is written where its commit point cannot meet a frame start of a captured blender,
-  and a commit that turns captures on ends its table copy before the next frame start.
+  and a commit that turns captures on ends its table copy before the next frame start. While a capture
+  may overflow, GO also waits until reads of ``WB_STATUS`` show write-back idle.
 - A second ``START`` comes at least 200 cycles after the first, once the first frame's fetch has begun.
-- Blender captures are scaled down only, since a scaler that writes more pixels than the blender
-  delivers may overflow, as the specification allows.
-- While a blender frame is captured, read errors are planned on one of its layers only. A stray beat or an
-  error near a frame start can still hit a second layer.
+- A port reset keeps clear of the first 40 pairs of the port's commit line, where the commit-line event
+  may still be crossing to the core.
 
-Run one seed with ``dv/tests/top/run.sh errors +seed=N``, and add ``+wb=0`` to run it without write-back.
+Run one seed with ``dv/tests/top/run.sh errors +seed=N``, and add ``+wb=0`` to run it without write-back or
+``+reset_every=1`` to give it the resets. Every failing seed of a range is listed at its end.
 
 Starvation settings and early write responses
 =============================================
@@ -315,9 +348,9 @@ program, and detect frozen frames with ``FREEZE_FRAMES`` 2. Write-back captures 
 frame at half size in NV12 through its scaler and matrix. Reads take 150 to 700 ns and writes 250 to
 1,200 ns, and the memory drops ``ARREADY``, ``AWREADY`` and ``WREADY`` at random.
 
-Each of the eight rounds of a test runs to a random line and pair of the port under test, waits until
-reads and writes are in flight and a capture is being written (in some rounds until a W burst is half
-transferred), and asserts the reset. The first round resets for a single cycle, and the later ones draw
+Each of the eight rounds of a test runs to a random line and pair of the port under test (in either field
+of an interlaced port), waits until reads and writes are in flight and a capture is being written (in some
+rounds until a W burst is half transferred), and asserts the reset. The first round resets for a single cycle, and the later ones draw
 their lengths from 2 to 16, 17 to 400 and 1 to 3 cycles in turn (17 to 600 port cycles for a port).
 
 Every fourth round instead resets the core 1 to 700 cycles after output 0 commits its program again, so
@@ -329,7 +362,12 @@ then miss the event, and the layers may or may not fetch the frame it would have
 
 The variants ``top_reset_core_full_slow_ports`` (port clocks of 13,468 and 6,734 ps, four rounds) and
 ``top_reset_port1_full_slow_port`` (port 1 at 13,468 ps, port 0 at 6,734 ps) repeat the tests with port
-clocks two and four times slower than the target. Throughout every test, the harness checks that
+clocks two and four times slower than the target. The interlaced variants run the same scenes with
+interlaced timing: both ports in ``top_reset_core_full_interlaced`` and ``top_reset_port0_full_interlaced``,
+port 1 only in ``top_reset_port1_full_interlaced``, four rounds each. Field 0 has an odd line total and
+field 1 one line more, the commit line lies in field 1's blanking, and write-back captures an interlaced
+blender as two fields. Because field 1 starts the scaled video layers half a step lower, the CRC region of
+an interlaced port leaves the video layer out, so that both fields give the expected CRC. Throughout every test, the harness checks that
 ``PREADY``, ``RREADY``, ``BREADY``, ``ARVALID``, ``AWVALID`` and ``WVALID`` are low while the core is in
 reset and that ``BREADY`` is high outside it.
 
@@ -364,6 +402,11 @@ reset and that ``BREADY`` is high outside it.
        by the restart's first frame start with ``WB_SKIP``, or done), which ``WB_STATUS`` is read to
        settle. A capture that receives its last pixel while the port is held ends done, and write-back
        may then capture the restart's first frame. Every later capture is bit-exact.
+   * - ``top_reset_port0_full_own_capture_late``, ``top_reset_port1_full_own_capture_late``
+     - As above, with every second round reset between two lines before the end of the active area and
+       the commit line, so that the blender may have composed the whole captured frame (port 1 interlaced)
+     - As above. A capture that has received every pixel ends done and bit-exact, and the restart's first
+       frame start is taken if write-back is idle by then and skipped otherwise.
 
 The shorter tests cover one aspect each: ``top_reset_core``, ``top_reset_port0`` and
 ``top_reset_port1`` reset one domain under two graphics layers, ``top_reset_core_short`` gives a

@@ -403,6 +403,8 @@ void AxiMemory::hold_idle(CoreIn& in) {
 }
 
 void AxiMemory::reset(CoreIn& in) {
+  // Forget the levels sampled before the reset, so that a stray beat may be offered at once
+  sampled_ = CoreOut();
   for (auto& queue : queues_) queue.clear();
   in_flight_ = 0;
   current_id_ = -1;

@@ -147,6 +147,15 @@ class AxiMemory {
   int max_writes_outstanding() const { return max_writes_; }
   bool writes_quiet() const { return aw_queue_.empty() && b_queue_.empty(); }
   bool mid_write_burst() const { return !aw_queue_.empty() && aw_queue_.front().received > 0; }
+  // A read burst of more than one beat has returned some of its beats, not all
+  bool mid_read_burst() const {
+    for (const auto& queue : queues_) {
+      for (const auto& burst : queue) {
+        if (burst.sent > 0 && burst.sent < burst.beats_to_send()) return true;
+      }
+    }
+    return false;
+  }
   // A B response with no write outstanding, as soon as the channel is free
   void request_stray_b() { stray_b_ = true; }
   // An OKAY B response for the oldest write past its AW but not its last W

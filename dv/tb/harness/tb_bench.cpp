@@ -926,8 +926,12 @@ void Bench::place_start(int port, uint64_t time_ps) {
 void Bench::port_reset_frames(int port) {
   uint64_t window = port_to_core(port, kEventPortClocks + kStartMarginPort) + kEventCoreClocks + kStartMarginCore;
   uint64_t earliest = UINT64_MAX;
+  // A frame start still waiting for the table copies of its commit is not
+  // covered by the reset rules either, so it is taken as uncertain too
+  bool copying = cycle_ < copy_end_[size_t(port)];
   for (auto& event : frame_events_[port]) {
-    if (!event.certain || event.cycle + window < cycle_) continue;
+    bool waiting = copying && event.cycle <= copy_end_[size_t(port)];
+    if (!event.certain || (event.cycle + window < cycle_ && !waiting)) continue;
     event.certain = false;
     earliest = std::min(earliest, event.cycle);
   }
@@ -1401,7 +1405,7 @@ uint64_t Bench::on_ar(const ReadBurst& burst) {
 
   if (released_[layer] && cycle_ > released_cycle_[layer] + kStopSlack)
     log().error("AR 0x%08x of layer %d after a commit released the layer", burst.addr, layer);
-  if (seq->hit && cycle_ > seq->hit_cycle + kStopSlack)
+  if (seq->hit && !seq->hit_unsure && cycle_ > seq->hit_cycle + kStopSlack)
     log().error("AR 0x%08x of layer %d %" PRIu64 " cycles after a bus error hit it", burst.addr, layer,
                 cycle_ - seq->hit_cycle);
   const auto& window = seq->plan.plane[plane];
@@ -1523,6 +1527,7 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
       hit.certain = true;
       hit.limit = first_missing_pixel(*seq);
       seq->hit = true;
+      seq->hit_unsure = false;
       seq->hit_cycle = cycle;
       record_hit(port, seq->serial, hit);
       log().info("%s hits layer %d in frame %" PRIu64 " of port %d, fill from pixel %" PRId64 " at the latest",
@@ -1533,8 +1538,9 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
       count_certain = false;
       record_hit(port, seq->serial, hit);
       record_hit(port, newest, hit);
-      if (pending_[layer].valid) {
+      if (pending_[layer].valid && !pending_[layer].hit) {
         pending_[layer].hit = true;
+        pending_[layer].hit_unsure = true;
         pending_[layer].hit_cycle = cycle;
       }
       log().info("%s on layer %d near the start of frame %" PRIu64 " of port %d: the hit may fall in either frame",

@@ -72,6 +72,7 @@ struct FetchSeq {
   std::array<size_t, 2> issued{{0, 0}};
   std::array<size_t, 2> done{{0, 0}};
   bool hit = false;
+  bool hit_unsure = false;  // the hit may have fallen in the frame before
   uint64_t hit_cycle = 0;
   bool excused = false;  // may end in part, its output was reset
   bool read_any = false;
@@ -231,6 +232,8 @@ class Bench : public SinkListener {
     // Also on the layers owned by write-back, and at most one hit layer in a
     // captured frame, so that the capture can be matched
     bool wb_layers = false;
+    // Any number of hit layers in a captured frame, matched together
+    bool wb_any_layers = false;
   } faults;
   // A fault on the next burst of a layer accepted after a cycle, of one
   // plane or of either
@@ -302,6 +305,11 @@ class Bench : public SinkListener {
   // Memory may fall behind for longer than the write FIFO covers: the running
   // frame may end in overflow, which a read of WB_STATUS settles
   void wb_expect_overflow();
+  // Every blender frame taken from now on may end in overflow, as a scaled
+  // capture may; reads of WB_STATUS in the background settle each one
+  bool wb_overflow_allowed = false;
+  // Frames that ended in overflow
+  uint64_t wb_overflows() const { return wb_overflow_count_; }
   // Answer a burst of the next frames (plane, index in the plane) with bresp
   void wb_inject_bresp(int plane, size_t index, uint32_t bresp = 2);
   // Called when a write-back frame has ended
@@ -391,6 +399,8 @@ class Bench : public SinkListener {
   void wb_port_reset(int port);
   bool wb_prepare(int source, uint64_t cycle, uint64_t slack, const mdp::Model& model, WbFrame* frame);
   void wb_settle_candidate(bool taken, uint64_t cycle);
+  bool wb_offer_candidate(int source, uint64_t cycle, uint64_t slack, const char* why);
+  void wb_background_read(uint64_t not_before);
   void wb_pre_edge();
   void wb_status_event(int bit, uint64_t cycle, uint64_t latency, bool certain);
   void wb_check_read(uint32_t addr, const ApbResult& result);
@@ -523,6 +533,10 @@ class Bench : public SinkListener {
   // A frame start that met a held frame written in full, taken or not
   bool wb_candidate_valid_ = false;
   WbFrame wb_candidate_;
+  // A start that met the end of the running frame: not taken, it was skipped
+  bool wb_candidate_skip_ = false;
+  bool wb_read_queued_ = false;
+  uint64_t wb_overflow_count_ = 0;
   uint64_t wb_layer_serial_ = 0;
   bool wb_ever_enabled_ = false;
   std::array<IrqBit, 5> wb_status_;

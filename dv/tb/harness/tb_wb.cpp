@@ -67,6 +67,7 @@ WbFrame* Bench::wb_find(uint64_t serial) {
 }
 
 bool Bench::wb_busy() const {
+  if (wb_candidate_valid_) return true;
   if (wb_frames_.empty()) return false;
   const WbFrame& frame = wb_frames_.back();
   return !frame.ended || cycle_ <= frame.end_hi;
@@ -107,6 +108,15 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
   if (!wb_frames_.empty()) {
     WbFrame& run = wb_frames_.back();
     bool busy = !run.ended || cycle <= run.end_hi;
+    // A start within the span in which the frame ends, or one that meets a
+    // frame that may have ended in overflow after its source was done, is
+    // taken if write-back is idle by then and skipped otherwise
+    if (!layer_start && busy && run.ended && cycle >= run.end_lo &&
+        wb_offer_candidate(source, cycle, slack, "within the end of the running frame"))
+      return;
+    if (!layer_start && busy && !run.ended && run.may_overflow && !run.may_cut && run.source_done &&
+        !run.writes_done && wb_offer_candidate(source, cycle, slack, "after a frame that may have overflowed"))
+      return;
     if (busy && run.ended && cycle >= run.end_lo) {
       log().error("write-back frame start at cycle %" PRIu64 " within the end of frame %" PRIu64
                   " (cycles %" PRIu64 " to %" PRIu64 "): acceptance unpredictable",
@@ -162,6 +172,7 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
   WbFrame frame;
   if (!wb_prepare(source, cycle, slack, model(), &frame)) return;
   wb_frames_.push_back(std::move(frame));
+  if (wb_frames_.back().may_overflow) wb_expect_overflow();
   wb_settle_candidate(true, cycle);
 }
 
@@ -181,7 +192,42 @@ bool Bench::wb_prepare(int source, uint64_t cycle, uint64_t slack, const mdp::Mo
   frame->source_serial = layer_start ? pending_[size_t(cfg.source - 2)].serial : frame_serial_[size_t(source)];
   frame->model = std::make_shared<const mdp::Model>(start_model);
   frame->interlaced = interlaced;
+  frame->may_overflow = wb_overflow_allowed && !layer_start;
   return true;
+}
+
+// A start whose acceptance only write-back's idle time decides: it is taken
+// if the running frame has ended by then and skipped otherwise. The first AW
+// of either frame or a read of WB_STATUS settles it.
+bool Bench::wb_offer_candidate(int source, uint64_t cycle, uint64_t slack, const char* why) {
+  if (wb_candidate_valid_ || cycle < copy_end_[mdp::kOwnerWb]) return false;
+  mdp::Model next = model();
+  next.wb_frame_start();
+  WbFrame candidate;
+  if (!wb_prepare(source, cycle, slack, next, &candidate)) return false;
+  wb_candidate_ = std::move(candidate);
+  wb_candidate_valid_ = true;
+  wb_candidate_skip_ = true;
+  wb_status_event(4, cycle, slack + kWbIrqLatency, false);
+  log().info("write-back: source frame start at cycle %" PRIu64 " %s (frame %" PRIu64
+             "): taken if write-back is idle by then, else skipped",
+             cycle, why, wb_frames_.back().serial);
+  wb_background_read(wb_candidate_.start_cycle + kWbEndMargin + 1);
+  return true;
+}
+
+// Read WB_STATUS once the queue allows, unless the test keeps the bus to itself
+void Bench::wb_background_read(uint64_t not_before) {
+  if (!opt.mon_reads || wb_read_queued_) return;
+  wb_read_queued_ = true;
+  ApbOp op;
+  op.addr = MDP_WB_STATUS;
+  op.not_before = not_before;
+  op.done = [this](const ApbOp& done, const ApbResult& result) {
+    wb_read_queued_ = false;
+    apb_done(done, result);
+  };
+  apb.push(op);
 }
 
 // Number and log the newest frame, or settle a start that met a held frame:
@@ -204,6 +250,35 @@ void Bench::wb_settle_candidate(bool taken, uint64_t cycle) {
   wb_candidate_valid_ = false;
   WbFrame& held = wb_frames_.back();
   uint64_t start = wb_candidate_.start_cycle;
+  if (wb_candidate_skip_) {
+    wb_candidate_skip_ = false;
+    if (!taken) {
+      log().info("write-back: the frame start at cycle %" PRIu64 " met frame %" PRIu64 " busy and was skipped", start,
+                 held.serial);
+      ++wb_skip_count_;
+      wb_status_event(4, start, kWbIrqLatency, true);
+      return;
+    }
+    log().info("write-back: frame %" PRIu64 " had ended, and the frame start at cycle %" PRIu64 " was taken",
+               held.serial, start);
+    if (!held.ended) {
+      // Idle before the start with bursts unwritten: the frame overflowed
+      if (held.responses != held.issued_all())
+        log().error("write-back took a frame start at cycle %" PRIu64 " with %zu of %zu bursts of frame %" PRIu64
+                    " answered",
+                    start, held.responses, held.issued_all(), held.serial);
+      held.overflowed = true;
+      wb_status_event(2, held.start_cycle, start - held.start_cycle + kWbIrqLatency, false);
+      wb_end(held, held.start_cycle, start, false);
+    } else {
+      held.end_hi = std::min(held.end_hi, start);
+    }
+    for (auto& alt : alts_) alt.model.wb_frame_start();
+    wb_frames_.push_back(std::move(wb_candidate_));
+    if (wb_frames_.back().may_overflow) wb_expect_overflow();
+    wb_settle_candidate(true, cycle);
+    return;
+  }
   if (taken) {
     log().info("write-back: frame %" PRIu64 " received its last pixel while its port was held, and the frame start "
                "at cycle %" PRIu64 " was taken",
@@ -213,6 +288,7 @@ void Bench::wb_settle_candidate(bool taken, uint64_t cycle) {
     wb_end(held, held.writes_done_cycle, start, true);
     for (auto& alt : alts_) alt.model.wb_frame_start();
     wb_frames_.push_back(std::move(wb_candidate_));
+    if (wb_frames_.back().may_overflow) wb_expect_overflow();
     wb_settle_candidate(true, cycle);
   } else {
     log().info("write-back: the frame start at cycle %" PRIu64 " was not taken, so it cut frame %" PRIu64, start,
@@ -256,6 +332,18 @@ void Bench::wb_start_layers(uint64_t cycle) {
 // The source output passes the end of the active area of the frame's last field
 void Bench::wb_source_line(int port, int frame_line) {
   if (wb_frames_.empty()) return;
+  // A start taken by an idle write-back has its first burst written by the
+  // end of the source's active area, so a start still unsettled there was skipped
+  if (wb_candidate_valid_ && wb_candidate_skip_ && wb_candidate_.cfg.source == port) {
+    const mdp::PortCfg& source = sink[port]->cfg();
+    if (frame_line == (source.interlaced ? source.vtotal0 + source.vact : source.vact) &&
+        cycle_ > wb_candidate_.start_cycle) {
+      log().info("write-back: no burst of the frame that the start at cycle %" PRIu64 " would capture by the end of "
+                 "the active area",
+                 wb_candidate_.start_cycle);
+      wb_settle_candidate(false, cycle_);
+    }
+  }
   WbFrame& frame = wb_frames_.back();
   if (frame.source_done || frame.source_held || frame.cfg.source != port) return;
   const mdp::PortCfg& cfg = sink[port]->cfg();
@@ -265,6 +353,7 @@ void Bench::wb_source_line(int port, int frame_line) {
   frame.source_done = true;
   frame.source_done_cycle = cycle_;
   if (frame.writes_done && !frame.ended) wb_end(frame, frame.writes_done_cycle, cycle_ + kWbEndMargin, true);
+  if (!frame.ended && frame.may_overflow && !frame.writes_done) wb_background_read(cycle_ + kWbEndMargin);
 }
 
 // A port reset hides the end of its blender's frame, which the blender may
@@ -283,13 +372,14 @@ void Bench::wb_port_reset(int port) {
 void Bench::wb_on_aw(WriteBurst& burst) {
   // The first burst of the frame a held frame's successor would capture
   if (wb_candidate_valid_) {
+    bool first = false;
     for (int p = 0; p < 2; ++p) {
       const auto& list = wb_candidate_.want.plane[size_t(p)].bursts;
-      if (!list.empty() && list[0].addr == burst.addr && list[0].beats == burst.beats) {
-        wb_settle_candidate(true, burst.valid_cycle);
-        break;
-      }
+      if (!list.empty() && list[0].addr == burst.addr && list[0].beats == burst.beats) first = true;
     }
+    // Another burst comes from the running frame, which was still busy
+    if (first) wb_settle_candidate(true, burst.valid_cycle);
+    else if (wb_candidate_skip_ && !wb_frames_.back().ended) wb_settle_candidate(false, burst.valid_cycle);
   }
 
   uint32_t qos = (model().apb_read(MDP_QOS).data >> 8) & 0xF;
@@ -397,9 +487,9 @@ void Bench::wb_on_b(const WriteBurst& burst, uint64_t cycle) {
   if (burst.bresp != 0 || burst.early_b) {
     log().info("write-back frame %" PRIu64 ": bus error on the burst at 0x%08x (%s), the frame is abandoned",
                frame->serial, burst.addr, burst.early_b ? "early B" : "BRESP");
-    // A source frame start may already have cut the frame, and a frame ends
-    // with one outcome only, so the error then need not be raised
-    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, !frame->may_cut);
+    // The frame may already have been cut by the restart of its held port, and
+    // a frame ends with one outcome only, so the error then need not be raised
+    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, !frame->source_held && !frame->may_cut);
     frame->error = true;
     frame->error_cycle = cycle;
   }
@@ -451,6 +541,7 @@ void Bench::wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done) {
                frame.want.bytes.size(), bad.c_str());
   } else {
     ++wb_abandoned_count_;
+    if (frame.overflowed) ++wb_overflow_count_;
     log().info("write-back frame %" PRIu64 " abandoned after %zu of %zu bursts (%s)", frame.serial, frame.issued_all(),
                frame.bursts(), frame.error ? "bus error" : frame.overflowed ? "overflow" : "cut");
   }
@@ -515,7 +606,7 @@ bool Bench::wb_fault_allowed(const FetchSeq& seq) const {
     const WbFrame& frame = wb_frames_.back();
     return !frame.ended && frame.cfg.source == seq.layer + 2 && frame.source_serial == seq.serial;
   }
-  if (!faults.wb_layers) return true;
+  if (!faults.wb_layers || faults.wb_any_layers) return true;
   for (const auto& frame : wb_frames_) {
     if (frame.ended || frame.cfg.source != seq.owner || frame.source_serial != seq.serial) continue;
     for (const auto& hit : frame.hits) {
@@ -751,8 +842,13 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
   uint32_t value = result.rdata;
   bool busy_bit = addr == MDP_WB_STATUS ? (value & MDP_WB_STATUS_BUSY) != 0 : (value & MDP_COMMIT_STATUS_WB_BUSY) != 0;
 
-  // A start that met a held frame: taken, write-back is busy with the new frame
-  if (wb_candidate_valid_ && now > wb_candidate_.start_cycle + kWbEndMargin) wb_settle_candidate(busy_bit, now);
+  // A start that met a held frame: taken, write-back is busy with the new frame.
+  // A start that may have been skipped by a running frame is told only once
+  // that frame has ended, or by an idle write-back.
+  if (wb_candidate_valid_ && now > wb_candidate_.start_cycle + kWbEndMargin) {
+    const WbFrame& held = wb_frames_.back();
+    if (!wb_candidate_skip_ || (held.ended && now > held.end_hi) || !busy_bit) wb_settle_candidate(busy_bit, now);
+  }
 
   // Busy against the frame's known span
   if (!wb_frames_.empty()) {
@@ -783,6 +879,10 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
   } else if (busy_bit && now > core_release_cycle_ + 200) {
     log().error("%s: write-back busy with no frame started", addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS");
   }
+  // Read again while a start or a frame that may overflow is unsettled
+  if (wb_candidate_valid_ ||
+      (!wb_frames_.empty() && !wb_frames_.back().ended && wb_frames_.back().may_overflow && wb_frames_.back().source_done))
+    wb_background_read(now + 256);
   if (addr != MDP_WB_STATUS) return;
 
   // Event bits
@@ -807,6 +907,7 @@ void Bench::wb_reset() {
     }
   }
   wb_candidate_valid_ = false;
+  wb_candidate_skip_ = false;
   for (auto& bit : wb_status_) bit = IrqBit();
   wb_beat_seen_ = false;
   wb_bresp_plans_.clear();

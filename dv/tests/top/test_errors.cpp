@@ -2,10 +2,12 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <memory>
 
 #include "mdp_regs.h"
 #include "tb_scene.h"
 #include "tb_test.h"
+#include "top_reset.h"
 
 using namespace tb;
 
@@ -15,6 +17,10 @@ struct Program {
   OutputSetup out[2];
   LayerSetup layer[4];
   std::string text[4];
+  // Tables in use, written again after a core reset
+  std::vector<uint32_t> clut[2];
+  mdp::ScalerTable scaler[2];
+  bool has_scaler[2] = {false, false};
 };
 
 Program make_program(Bench& bench, const Program* previous, double scale_chance) {
@@ -26,6 +32,8 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance)
     } else {
       program.out[port] = random_timing(rng, port == 0 ? 640 : 320, port == 0 ? 8 : 6, bench.opt.core_period_ps,
                                         bench.opt.port_period_ps[port], port == 0 ? 320 : 160);
+      // The commit line right after the active area, the earliest that rule 1 allows
+      if (rng.chance(0.3)) program.out[port].commit_line = program.out[port].vact;
     }
     random_post(rng, program.out[port]);
     program.out[port].gamma_en = false;
@@ -41,10 +49,22 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance)
     if (layer < 2) {
       random = random_graphics_layer(bench, owner, layer, program.out[owner], random_ring(rng, layer * 12, 12, 1, 2),
                                      Placement::kAny, program.out[owner].hact / 2);
-      if (random.setup.fmt == MDP_FMT_INDEX8) bench.write_clut(layer, random_clut(rng));
+      if (random.setup.fmt == MDP_FMT_INDEX8) {
+        program.clut[layer] = random_clut(rng);
+        bench.write_clut(layer, program.clut[layer]);
+      } else if (previous) {
+        program.clut[layer] = previous->clut[layer];
+      }
     } else {
       random = random_video_layer(bench, owner, layer, program.out[owner], layer * 12, 12, Placement::kAny, scale_chance);
-      if (random.setup.scale_en) write_scaler(bench, layer - 2, random_scaler(rng));
+      if (random.setup.scale_en) {
+        program.scaler[layer - 2] = random_scaler(rng);
+        program.has_scaler[layer - 2] = true;
+        write_scaler(bench, layer - 2, program.scaler[layer - 2]);
+      } else if (previous) {
+        program.scaler[layer - 2] = previous->scaler[layer - 2];
+        program.has_scaler[layer - 2] = previous->has_scaler[layer - 2];
+      }
     }
     program.layer[layer] = random.setup;
     program.text[layer] = random.text;
@@ -160,8 +180,9 @@ std::string describe(const Capture& c) {
 }
 
 // A capture of a source of source_w x source_h onto fresh surfaces. Blender
-// captures are scaled down only, since a scaler that writes more pixels than
-// the blender delivers may overflow; a layer runs at write-back's pace.
+// captures are scaled down, or up to twice the source size, where the
+// scaler may fall behind the blender and overflow; a layer runs at
+// write-back's pace.
 Capture random_capture(Bench& bench, Rng& rng, int source, int source_w, int source_h) {
   static const int kFormats[7] = {MDP_FMT_ARGB8888, MDP_FMT_RGB565, MDP_FMT_UYVY, MDP_FMT_YUY2,
                                   MDP_FMT_NV12,     MDP_FMT_NV21,   MDP_FMT_P010};
@@ -180,11 +201,12 @@ Capture random_capture(Bench& bench, Rng& rng, int source, int source_w, int sou
   }
   c.scale_en = rng.chance(layer ? 0.5 : 0.4);
   if (c.scale_en) {
-    int max_w = layer ? std::min(4 * source_w, 400) : source_w;
-    int max_h = layer ? std::min(4 * source_h, 20) : source_h;
+    bool up = !layer && rng.chance(0.5);
+    int max_w = layer ? std::min(4 * source_w, 400) : up ? std::min(2 * source_w, 3840) : source_w;
+    int max_h = layer ? std::min(4 * source_h, 20) : up ? 2 * source_h : source_h;
     c.out_w = int(rng.range(std::max(1, (source_w + 3) / 4), std::max(1, max_w)));
     c.out_h = int(rng.range(std::max(1, (source_h + 3) / 4), std::max(1, max_h)));
-    int64_t lowest = layer ? 0x1000 : 0x10000;
+    int64_t lowest = layer ? 0x1000 : up ? 0x8000 : 0x10000;
     c.hstep = uint32_t(std::clamp<int64_t>((int64_t(source_w) << 16) / c.out_w + rng.range(-0x800, 0x800), lowest, 0x40000));
     c.vstep = uint32_t(std::clamp<int64_t>((int64_t(source_h) << 16) / c.out_h + rng.range(-0x800, 0x800), lowest, 0x40000));
     c.hphase = int32_t(rng.range(-0x18000, 0x18000));
@@ -220,6 +242,10 @@ struct WriteBack {
   bool stuck = false;  // a GO never decided: the seed ends
 };
 
+// A scaled-up capture of a blender may overflow where its scaler falls
+// behind the blender, which the specification allows
+bool may_overflow(const Capture& c) { return c.enable && c.source < 2 && c.scale_en && (c.hstep < 0x10000 || c.vstep < 0x10000); }
+
 // GO for write-back. A commit point must not meet a frame start of the
 // blender that is or will be captured, and a commit that turns captures on
 // must also end its table copy before it. When the next frame start is too
@@ -235,6 +261,18 @@ bool commit_wb(Bench& bench, WriteBack& wb, const char* what) {
     int64_t guard = shadow.enable ? 1800 : 600;
     if (next < 0 || next - int64_t(bench.cycle()) < guard)
       bench.run_to_line(port, bench.model().active_output(port).port.commit_line + 1);
+  }
+  // A frame that may overflow ends without telling the traffic, and the GO
+  // would wait for that end unseen, so GO waits until reads show write-back
+  // idle with room before the next frame start
+  for (int attempt = 0; bench.wb_overflow_allowed && port >= 0 && attempt < 12; ++attempt) {
+    for (int poll = 0; poll < 400 && bench.wb_busy(); ++poll) {
+      bench.read(MDP_WB_STATUS);
+      bench.run_cycles(200);
+    }
+    int64_t next = bench.predicted_commit_cycle(port);
+    if (!bench.wb_busy() && next >= 0 && next - int64_t(bench.cycle()) >= 1800) break;
+    bench.run_to_line(port, bench.model().active_output(port).port.commit_line + 1);
   }
   bench.go(MDP_GO_WB);
   if (!bench.wait_go_done(mdp::kOwnerWb)) {
@@ -275,8 +313,9 @@ void source_size(const Program& program, int source, int* width, int* height) {
 }
 
 // A blender is captured only when its port has at least one blank line
-// between the active area and the commit line, so that a capture's end and
-// the next frame start never fall together
+// between the active area and the commit line. At a commit line of VACT a
+// running capture ends just before the next frame start, so a write-back
+// commit waiting for that end cannot be placed against the frame start.
 bool blender_capturable(const Program& program, int port) {
   return program.out[port].commit_line > program.out[port].vact;
 }
@@ -381,16 +420,19 @@ void new_capture(Bench& bench, WriteBack& wb, const Program& program) {
   // A blender capture starts at a frame start, so it is committed just after one
   if (source < 2) bench.run_to_line(source, program.out[source].commit_line + 1);
   program_wb(bench, capture);
+  bench.wb_overflow_allowed = may_overflow(capture);
   log().info("write-back: capture %s", describe(capture).c_str());
   if (!commit_wb(bench, wb, "a capture")) {
     if (wb.stuck) return;
     log().error("write-back: capture rejected, cause 0x%05x", bench.model().apb_read(MDP_REJECT_CAUSE(2)).data);
+    bench.wb_overflow_allowed = may_overflow(wb.capture);
     capture.enable = false;
     program_wb(bench, capture);
     return;
   }
   wb.capture = capture;
   ++wb.programs;
+  if (may_overflow(capture)) log().info("write-back: the capture may overflow");
   if (wb.rng.chance(0.35)) plan_bresp(bench, wb);
   wb_start(bench, wb);
 }
@@ -496,6 +538,32 @@ void wb_status(Bench& bench) {
   bench.flush();
 }
 
+// Read errors planned on two layers of the blender being captured, in the
+// frame that starts next
+void plan_two_hits(Bench& bench, WriteBack& wb) {
+  if (!wb.capture.enable || wb.capture.source >= 2) return;
+  int port = wb.capture.source;
+  std::vector<int> shown;
+  for (int layer = 0; layer < 4; ++layer) {
+    const mdp::LayerCfg& cfg = bench.model().active_layer(layer);
+    if (cfg.owner == port && cfg.vis) shown.push_back(layer);
+  }
+  if (shown.size() < 2) return;
+  size_t first = size_t(wb.rng.range(0, int64_t(shown.size()) - 1));
+  size_t second = (first + 1 + size_t(wb.rng.range(0, int64_t(shown.size()) - 2))) % shown.size();
+  bench.run_to_line(port, bench.model().active_output(port).port.commit_line + 1);
+  static const Fault kKinds[4] = {Fault::kSlverr, Fault::kDecerr, Fault::kEarlyLast, Fault::kLateLast};
+  for (size_t pick : {first, second}) {
+    FaultPlan plan;
+    plan.kind = kKinds[wb.rng.range(0, 3)];
+    plan.beat = int(wb.rng.range(0, 3));
+    plan.extra = 1;
+    bench.inject_fault(shown[pick], plan, bench.cycle() + 200);
+  }
+  log().info("write-back: read errors planned on layers %d and %d of captured blender %d", shown[first], shown[second],
+             port);
+}
+
 void wb_step(Bench& bench, WriteBack& wb, const Program& program, int round) {
   int pick = int(wb.rng.range(0, 9));
   log().info("round %d: write-back step %d", round, pick);
@@ -508,8 +576,122 @@ void wb_step(Bench& bench, WriteBack& wb, const Program& program, int round) {
   } else if (pick < 8) {
     if (wb.rng.chance(0.3)) plan_bresp(bench, wb);
     wb_start(bench, wb);
+  } else if (wb.rng.chance(0.5)) {
+    plan_two_hits(bench, wb);
   }
   if (!wb.stuck) wb_status(bench);
+}
+
+void write_tables(Bench& bench, const Program& program) {
+  for (int layer = 0; layer < 2; ++layer) {
+    if (!program.clut[layer].empty()) bench.write_clut(layer, program.clut[layer]);
+  }
+  for (int video = 0; video < 2; ++video) {
+    if (program.has_scaler[video]) write_scaler(bench, video, program.scaler[video]);
+  }
+}
+
+// A new table for a layer of the output, or one gamma entry, which the
+// output's next commit copies
+std::string change_table(Bench& bench, Program& program, int out) {
+  Rng& rng = bench.rng;
+  for (int video = 0; video < 2; ++video) {
+    if (program.layer[2 + video].owner != out || !program.has_scaler[video]) continue;
+    program.scaler[video] = random_scaler(rng);
+    write_scaler(bench, video, program.scaler[video]);
+    return strf("the scaler table of V%d", video);
+  }
+  for (int layer = 0; layer < 2; ++layer) {
+    if (program.layer[layer].owner != out || program.clut[layer].empty()) continue;
+    program.clut[layer] = random_clut(rng);
+    bench.write_clut(layer, program.clut[layer]);
+    return strf("the CLUT of G%d", layer);
+  }
+  bench.write(MDP_GAMMA(uint32_t(out), uint32_t(rng.range(0, 2)), uint32_t(rng.range(0, 1023))),
+              uint32_t(rng.range(0, 4095)));
+  return strf("a gamma table of output %d", out);
+}
+
+// A reset of the core (domain 0) or of a port in the middle of a read burst,
+// of a W burst, of a table copy or of a capture. After a core reset both
+// outputs are programmed again, tables included, and write-back is off.
+void reset_round(Bench& bench, ResetWatch& watch, WriteBack& wb, Program& program, int round, int domain) {
+  Rng& rng = bench.rng;
+  int port = domain - 1;
+  uint64_t cycles = reset_length(rng, round, port < 0 ? 400 : 600);
+  enum { kReadBurst, kWriteBurst, kTableCopy, kCapture };
+  int point = int(rng.range(0, 3));
+  // A port reset keeps clear of the first pairs of its commit line, where the event may still cross
+  auto clear = [&] {
+    if (port < 0) return true;
+    const FrameSink& sink = *bench.sink[port];
+    return !(sink.frame_line() == sink.cfg().commit_line && sink.pair() < 40);
+  };
+  std::string what;
+  if (point == kTableCopy) {
+    int out = port >= 0 ? port : int(rng.range(0, 1));
+    what = change_table(bench, program, out);
+    bench.go(MDP_GO_OUT(uint32_t(out)));
+    bench.flush();
+    if (!bench.run_until([&] { return !bench.model().go_pending(out); }, 400000, "the commit before the reset")) return;
+    uint64_t delay = uint64_t(rng.range(1, 700));
+    bench.run_cycles(delay);
+    bench.run_until([&] { return bench.apb.idle() && clear(); }, 10000, "the APB queue to drain");
+    what = strf("%" PRIu64 " cycles after output %d committed %s", delay, out, what.c_str());
+  } else {
+    if (point != kReadBurst && wb.capture.enable && wb.capture.source >= 2) wb_start(bench, wb);
+    if (!wb.capture.enable) point = kReadBurst;
+    auto at_point = [&] {
+      switch (point) {
+        case kReadBurst: return bench.axi.mid_read_burst();
+        case kWriteBurst: return bench.axi.mid_write_burst();
+        default: return capture_running(bench);
+      }
+    };
+    // A capture of a layer may end before the point comes
+    bool layer_source = wb.capture.enable && wb.capture.source >= 2;
+    if (!bench.run_until([&] { return bench.apb.idle() && (at_point() || (layer_source && !bench.wb_busy())) && clear(); },
+                         300000, "the reset point"))
+      return;
+    static const char* kNames[4] = {"inside a read burst", "inside a W burst", "", "during a capture"};
+    what = at_point() ? kNames[point] : "after the capture of a layer ended";
+  }
+  log_reset_point(bench, round, strf("%s reset %s", port < 0 ? "core" : strf("port %d", port).c_str(), what.c_str()).c_str(),
+                  cycles);
+
+  if (port < 0) {
+    bench.on_core_reset = [&] { watch.quiet = true; };
+    bench.core_reset(cycles);
+    bool done = bench.run_until([&] { return bench.core_in_reset(); }, 1000, "the core reset") &&
+                bench.run_until([&] { return !bench.core_in_reset(); }, 2000, "the core reset release");
+    bench.on_core_reset = nullptr;
+    if (!done) return;
+
+    // The ports keep their timing in the underflow color until the program is written again
+    bench.run_frames(0, 1);
+    if (bench.sink[1]->running()) bench.run_frames(1, 1);
+    watch.quiet = false;
+    wb.capture = Capture{false};
+    wb.lent = -1;
+    bench.wb_overflow_allowed = false;
+    bench.write(MDP_QOS, 0x00000F31);
+    write_tables(bench, program);
+    write_program(bench, program);
+    bench.commit_each(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+    for (int out = 0; out < 2; ++out) {
+      if (bench.last_outcome(out) != mdp::Model::Outcome::kCommitted)
+        log().error("round %d: output %d program not committed after the core reset", round, out);
+    }
+    return;
+  }
+
+  watch.port = port;
+  watch.port_released = false;
+  bench.port_reset(port, cycles);
+  if (!bench.run_until([&] { return watch.port_released; }, 100000, "the port reset release")) return;
+  uint64_t released = bench.cycle();
+  watch.port = -1;
+  if (wb.capture.enable && wb.capture.source == port) settle_own_capture(bench, port, released, round, 800);
 }
 
 }  // namespace
@@ -546,6 +728,14 @@ TOP_TEST(errors) {
   bool with_wb = args.get("wb", 1) != 0;
   WriteBack wb(opt.seed);
   bench.faults.wb_layers = with_wb;
+  bench.faults.wb_any_layers = with_wb;
+
+  // One seed in reset_every resets each domain once, in rounds 1, 4 and 6
+  int64_t reset_every = args.get("reset_every", 10);
+  bool resets = reset_every > 0 && opt.seed % uint64_t(reset_every) == 5 % uint64_t(reset_every);
+  std::unique_ptr<ResetWatch> watch;
+  if (resets) watch.reset(new ResetWatch(bench));
+  int resets_done = 0;
   int rounds = int(args.get("rounds", 8));
   for (int round = 0; round < rounds; ++round) {
     int action = int(rng.range(0, 5));
@@ -556,7 +746,14 @@ TOP_TEST(errors) {
     if (with_wb) wb_step(bench, wb, program, round);
     if (wb.stuck) return bench.finish(args.name);
     if (bench.cycle() < action_cycle) bench.run_cycles(action_cycle - bench.cycle());
+    if (resets && (round == 1 || round == 4 || round == 6)) {
+      int domain = int((opt.seed / uint64_t(reset_every) + uint64_t(resets_done++)) % 3);
+      reset_round(bench, *watch, wb, program, round, domain);
+      action = -1;
+    }
     switch (action) {
+      case -1:
+        break;
       case 0: {
         // Shadow writes that no GO follows, then the good program again
         int count = int(rng.range(1, 6));
@@ -623,7 +820,8 @@ TOP_TEST(errors) {
                   bench.wb_frames_done() - bench.wb_frames_exact(), bench.wb_frames_done());
   }
   bench.check_status();
-  log().info("errors: %" PRIu64 " faults injected", bench.faults_injected());
+  log().info("errors: %" PRIu64 " faults injected, %d resets, %" PRIu64 " captures overflowed", bench.faults_injected(),
+             resets_done, bench.wb_overflows());
   return bench.finish(args.name);
 }
 

@@ -8,6 +8,7 @@
 #include "mdp_regs.h"
 #include "tb_scene.h"
 #include "tb_test.h"
+#include "top_reset.h"
 
 using namespace tb;
 
@@ -37,9 +38,22 @@ struct FullScene {
   WbSetup capture;  // a blender at half size in NV12
 };
 
+// An interlaced port: fields of the same active lines with odd and even
+// totals, the commit line in field 1's blanking
+void make_interlaced(OutputSetup& out, uint64_t core_ps, uint64_t port_ps) {
+  int lead = min_lead_lines(out.htotal, core_ps, port_ps);
+  out.interlaced = true;
+  out.vtotal0 = out.vact + lead + 1;
+  out.vtotal0 += 1 - out.vtotal0 % 2;
+  out.vtotal1 = out.vtotal0 + 1;
+  out.vsync_start = out.vact + 1;
+  out.vsync_end = out.vact + 2;
+  out.commit_line = out.vtotal0 + out.vtotal1 - lead;
+}
+
 // Both outputs with all four layers: G0 and the upscaled V0, cut by the right
 // edge, on port 0; G1 and the downscaled V1 on port 1
-FullScene make_scene(Bench& bench, int capture_source) {
+FullScene make_scene(Bench& bench, int capture_source, int interlaced_mask = 0) {
   const BenchOptions& opt = bench.opt;
   FullScene scene;
   OutputSetup& out0 = scene.out[0];
@@ -54,6 +68,14 @@ FullScene make_scene(Bench& bench, int capture_source) {
   out1.mon_ctrl = kMonCtrl;
   scene.region[0] = {6, 301, 1, 15};
   scene.region[1] = {0, 0xFFFF, 2, 11};
+
+  // Field 1 starts the scaled video layers half a step lower, so the CRC
+  // region of an interlaced port leaves them out and both fields match
+  for (int port = 0; port < 2; ++port) {
+    if (!((interlaced_mask >> port) & 1)) continue;
+    make_interlaced(scene.out[port], opt.core_period_ps, opt.port_period_ps[size_t(port)]);
+    scene.region[port].x1 = port == 0 ? 230 : 40;
+  }
 
   // Graphics layers with rings of one segment, so that reads go on through the active lines
   uint32_t g0_pitch = pitch_for(MDP_FMT_ARGB8888, 288);
@@ -100,6 +122,7 @@ FullScene make_scene(Bench& bench, int capture_source) {
     int64_t bytes = mdp::wb_row_bytes(MDP_FMT_NV12, plane, capture.out_w);
     uint32_t pitch = uint32_t((bytes + 31) & ~int64_t(31));
     uint32_t rows = plane == 0 ? uint32_t(capture.out_h) : uint32_t(capture.out_h + 1) / 2u;
+    if (scene.out[capture_source].interlaced) rows *= 2;
     (plane == 0 ? capture.base0 : capture.base1) = bench.alloc(pitch * rows);
     (plane == 0 ? capture.pitch0 : capture.pitch1) = pitch;
   }
@@ -140,136 +163,6 @@ bool commit_capture(Bench& bench, int source) {
   return true;
 }
 
-bool capture_running(const Bench& bench) {
-  const WbFrame* frame = bench.wb_frame();
-  return frame && !frame->ended && frame->issued_all() > 0;
-}
-
-// Reset lengths: one cycle first, then short, long, and short again
-uint64_t reset_length(Rng& rng, int round, int64_t long_max) {
-  switch (round % 3) {
-    case 0: return round == 0 ? 1 : uint64_t(rng.range(1, 3));
-    case 1: return uint64_t(rng.range(2, 16));
-    default: return uint64_t(rng.range(17, long_max));
-  }
-}
-
-// Pin checks at every edge: outputs after a core reset and during a port
-// reset, and what the bench offers in the first cycle after a core reset
-struct Watch {
-  Bench& bench;
-  bool quiet = false;  // every active bank is disabled, so no request may be issued
-  int port = -1;       // the port whose reset is checked
-
-  // First core cycle after the core reset
-  bool armed = false;
-  bool write_first = false;
-  bool offer_read = false;
-  int first_cycles = 0;
-  std::array<bool, kPorts> port_after_core{};
-
-  // Port reset
-  bool port_in_reset = false;
-  bool port_released = false;
-  uint64_t port_reset_pairs = 0;
-
-  // First requests after a new program
-  bool want_ar = false;
-  bool want_aw = false;
-  uint64_t first_ar = 0;
-  uint64_t first_aw = 0;
-
-  bool core_was_reset = false;
-  bool after_port = false;
-  uint64_t bready_low = 0;
-
-  explicit Watch(Bench& owner) : bench(owner) {
-    bench.on_core_edge = [this] { core_edge(); };
-    bench.on_port_edge = [this](int p, const PortOut& pins, bool reset) { port_edge(p, pins, reset); };
-  }
-  ~Watch() {
-    bench.on_core_edge = nullptr;
-    bench.on_port_edge = nullptr;
-  }
-
-  void core_edge() {
-    const CoreIn& in = bench.core_in();
-    const CoreOut& out = bench.core_out();
-    bool reset = !in.rst_n;
-    bool first = core_was_reset && !reset;
-    core_was_reset = reset;
-    if (reset) return;
-
-    // AXI traffic in the core's first cycle after a port reset
-    if (after_port) {
-      after_port = false;
-      log().info("core cycle after the port reset: ARVALID %d ARREADY %d RVALID %d RREADY %d AWVALID %d WVALID %d "
-                 "WREADY %d BVALID %d",
-                 out.arvalid, in.arready, in.rvalid, out.rready, out.awvalid, out.wvalid, in.wready, in.bvalid);
-    }
-
-    // BREADY is high outside a core reset
-    if (!out.bready && bready_low++ < 4)
-      log().error("BREADY low %s", first ? "in the first cycle after the core reset" : "outside a core reset");
-
-    if (first) {
-      for (auto& pending : port_after_core) pending = true;
-      log().info("first cycle after the core reset: PSEL %d PENABLE %d PWRITE %d RVALID %d ARREADY %d BVALID %d "
-                 "AWREADY %d; the design drives RREADY %d BREADY %d ARVALID %d AWVALID %d WVALID %d",
-                 in.psel, in.penable, in.pwrite, in.rvalid, in.arready, in.bvalid, in.awready, out.rready, out.bready,
-                 out.arvalid, out.awvalid, out.wvalid);
-      if (armed) {
-        armed = false;
-        ++first_cycles;
-        if (!in.psel || in.penable || in.pwrite != write_first)
-          log().error("the bench did not present the APB setup phase in the first cycle after the core reset");
-        if (!in.bvalid || !in.awready || (offer_read ? !in.rvalid : !in.arready))
-          log().error("the bench did not offer a response and ready in the first cycle after the core reset");
-      }
-    }
-
-    // Every active bank is disabled until the next program
-    if (quiet && (out.arvalid || out.awvalid || out.wvalid))
-      log().error("ARVALID %d AWVALID %d WVALID %d after a core reset, before any program", out.arvalid, out.awvalid,
-                  out.wvalid);
-    if (want_ar && out.arvalid) {
-      want_ar = false;
-      first_ar = bench.cycle();
-    }
-    if (want_aw && out.awvalid) {
-      want_aw = false;
-      first_aw = bench.cycle();
-    }
-  }
-
-  void port_edge(int p, const PortOut& pins, bool reset) {
-    bool zero = !pins.hsync && !pins.vsync && !pins.de && !pins.field && pins.data[0] == 0 && pins.data[1] == 0;
-    if (port_after_core[size_t(p)]) {
-      port_after_core[size_t(p)] = false;
-      log().info("port %d: first pair after the core reset at %s, hsync %d vsync %d de %d", p,
-                 bench.sink[p]->position().c_str(), pins.hsync, pins.vsync, pins.de);
-      if (!bench.sink[p]->running()) log().error("port %d stopped its timing across the core reset", p);
-    }
-    if (p != port) return;
-
-    // Idle from the first edge of the reset to the first edge after it
-    bool first = port_in_reset && !reset;
-    if (reset) {
-      port_in_reset = true;
-      ++port_reset_pairs;
-    }
-    if ((reset || first) && !zero)
-      log().error("port %d %s: hsync %d vsync %d de %d field %d data 0x%08x 0x%08x, all must be 0", p,
-                  first ? "in the first cycle after its reset" : "in reset", pins.hsync, pins.vsync, pins.de,
-                  pins.field, pins.data[0], pins.data[1]);
-    if (first) {
-      port_in_reset = false;
-      port_released = true;
-      after_port = true;
-    }
-  }
-};
-
 // Registers of the map, read back after a core reset against the model's reset values
 std::vector<uint32_t> register_sweep() {
   std::vector<uint32_t> addrs;
@@ -282,23 +175,6 @@ std::vector<uint32_t> register_sweep() {
   }
   for (uint32_t offset = 0; offset < 0x80; offset += 4) addrs.push_back(MDP_WB_CTRL + offset);
   return addrs;
-}
-
-ApbOp first_op(bool write, uint32_t addr, uint32_t data, const char* when, std::function<void(const ApbResult&)> check) {
-  ApbOp op;
-  op.write = write;
-  op.addr = addr;
-  op.data = data;
-  op.guarded = false;
-  std::string label = when;
-  op.done = [write, label, check](const ApbOp& done, const ApbResult& result) {
-    log().info("%s: APB %s 0x%04x = 0x%08x at cycle %" PRIu64 ", %d wait states%s", label.c_str(),
-               write ? "write" : "read", done.addr, write ? done.data : result.rdata, result.cycle, result.waits,
-               result.slverr ? ", PSLVERR" : "");
-    if (result.waits != 0) log().error("%s: a register access took %d wait states", label.c_str(), result.waits);
-    if (check) check(result);
-  };
-  return op;
 }
 
 BenchOptions full_options(const TestArgs& args) {
@@ -344,40 +220,6 @@ bool start_scene(Bench& bench, const FullScene& scene, bool first) {
                          "a bit-exact capture");
 }
 
-// Mid-traffic: reads and writes in flight, a capture being written. A port
-// to be reset stays clear of the first 40 pairs of its commit line, where
-// the event sent at pair 0 may still be crossing to the core. Early keeps it
-// two lines before the end of its active area, so that its blender has not
-// yet composed the whole frame.
-bool to_mid_traffic(Bench& bench, int port, bool mid_burst, int reset_port = -1, bool early = false) {
-  const mdp::PortCfg& cfg = bench.sink[port]->cfg();
-  int last_line = early ? cfg.vact - 3 : cfg.vact - 1;
-  if (!bench.run_to_line(port, int(bench.rng.range(0, last_line)))) return false;
-  bench.run_cycles(uint64_t(bench.rng.range(0, 300)));
-  auto near_event = [&] {
-    if (reset_port < 0) return false;
-    const FrameSink& sink = *bench.sink[reset_port];
-    if (early && (sink.frame_line() < 0 || sink.frame_line() > sink.cfg().vact - 3)) return true;
-    return sink.frame_line() == sink.cfg().commit_line && sink.pair() < 40;
-  };
-  return bench.run_until(
-      [&] {
-        return bench.apb.idle() && bench.axi.in_flight() > 0 && bench.axi.writes_outstanding() > 0 &&
-               capture_running(bench) && (!mid_burst || bench.axi.mid_write_burst()) && !near_event();
-      },
-      300000, "reads, writes and a capture in flight");
-}
-
-void log_point(Bench& bench, int round, const char* what, uint64_t cycles) {
-  const WbFrame* frame = bench.wb_frame();
-  log().info("round %d: %s for %" PRIu64 " cycles at %s and %s, %d reads in flight, %d writes outstanding%s, "
-             "capture %" PRIu64 " at burst %zu of %zu",
-             round, what, cycles, bench.sink[0]->position().c_str(), bench.sink[1]->position().c_str(),
-             bench.axi.in_flight(), bench.axi.writes_outstanding(),
-             bench.axi.mid_write_burst() ? " (inside a W burst)" : "", frame ? frame->serial : 0,
-             frame ? frame->issued_all() : 0, frame ? frame->bursts() : 0);
-}
-
 }  // namespace
 
 // The core reset alone while both ports show all four layers, write-back
@@ -387,8 +229,8 @@ void log_point(Bench& bench, int round, const char* what, uint64_t cycles) {
 TOP_TEST(reset_core_full) {
   Bench bench(full_options(args));
   memory_traffic(bench);
-  FullScene scene = make_scene(bench, 0);
-  Watch watch(bench);
+  FullScene scene = make_scene(bench, 0, int(args.get("interlaced", 0)));
+  ResetWatch watch(bench);
   FULL_REQUIRE(start_scene(bench, scene, true));
   bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(0) | MDP_IRQ_FROZEN(1) | kMismatchBits | MDP_IRQ_WB_DONE);
   const std::vector<uint32_t> sweep = register_sweep();
@@ -406,11 +248,11 @@ TOP_TEST(reset_core_full) {
       uint64_t delay = uint64_t(bench.rng.range(1, 700));
       bench.run_cycles(delay);
       FULL_REQUIRE(bench.run_until([&] { return bench.apb.idle(); }, 10000, "the APB queue to drain"));
-      log_point(bench, round, strf("core reset %" PRIu64 " cycles after a commit of output 0", delay).c_str(), cycles);
+      log_reset_point(bench, round, strf("core reset %" PRIu64 " cycles after a commit of output 0", delay).c_str(), cycles);
     } else {
       bool mid_burst = bench.rng.chance(0.5);
       FULL_REQUIRE(to_mid_traffic(bench, 0, mid_burst));
-      log_point(bench, round, "core reset", cycles);
+      log_reset_point(bench, round, "core reset", cycles);
     }
     std::array<uint64_t, kPorts> timing_errors{};
     for (int port = 0; port < 2; ++port) timing_errors[size_t(port)] = bench.sink[port]->timing_errors();
@@ -540,8 +382,9 @@ TOP_TEST(reset_port_full) {
   Bench bench(full_options(args));
   memory_traffic(bench);
   int source = args.get("own_capture", 0) ? port : other;
-  FullScene scene = make_scene(bench, source);
-  Watch watch(bench);
+  bool late = source == port && args.get("late", 0) != 0;
+  FullScene scene = make_scene(bench, source, int(args.get("interlaced", 0)));
+  ResetWatch watch(bench);
   watch.port = port;
   FULL_REQUIRE(start_scene(bench, scene, true));
   bench.write(MDP_IRQ_ENABLE, MDP_IRQ_FROZEN(port) | kMismatchBits);
@@ -560,12 +403,16 @@ TOP_TEST(reset_port_full) {
       uint64_t pairs = uint64_t(bench.rng.range(0, 12));
       bench.run_cycles(pairs * bench.opt.port_period_ps[size_t(port)] / bench.opt.core_period_ps);
       FULL_REQUIRE(bench.run_until([&] { return bench.apb.idle(); }, 10000, "the APB queue to drain"));
-      log_point(bench, round, strf("port %d reset about %" PRIu64 " pairs after its commit line", port, pairs).c_str(),
+      log_reset_point(bench, round, strf("port %d reset about %" PRIu64 " pairs after its commit line", port, pairs).c_str(),
                 cycles);
+    } else if (late && round % 2 == 1) {
+      // After the blender may have composed the whole frame that write-back captures
+      FULL_REQUIRE(to_late_point(bench, port));
+      log_reset_point(bench, round, strf("port %d reset late in its frame", port).c_str(), cycles);
     } else {
       bool mid_burst = bench.rng.chance(0.3);
       FULL_REQUIRE(to_mid_traffic(bench, port, mid_burst, port, source == port));
-      log_point(bench, round, strf("port %d reset", port).c_str(), cycles);
+      log_reset_point(bench, round, strf("port %d reset", port).c_str(), cycles);
     }
     uint64_t skips = bench.wb_skips();
     uint64_t abandoned = bench.wb_frames_abandoned();
@@ -618,29 +465,11 @@ TOP_TEST(reset_port_full) {
       log().error("round %d: the port sampled its reset on %" PRIu64 " edges, driven for %" PRIu64, round,
                   watch.port_reset_pairs, cycles);
 
-    // A capture of the port's own blender that the restart's frame start may
-    // have cut ends in a way that only WB_STATUS tells, so it is read until
-    // idle. A capture that received its last pixel while the port was held
-    // ends done, and write-back may then take the restart's frame start.
-    if (source == port) {
-      FULL_REQUIRE(bench.run_until([&] { return bench.sink[port]->running(); }, 100000, "the port restart"));
-      auto restarted = [&] {
-        const WbFrame* frame = bench.wb_frame();
-        return frame && !frame->ended && frame->start_cycle >= released;
-      };
-      uint32_t status = MDP_WB_STATUS_BUSY;
-      for (int read = 0; read < 40 && (status & MDP_WB_STATUS_BUSY) && !restarted(); ++read) {
-        bench.run_cycles(100);
-        status = bench.read(MDP_WB_STATUS);
-      }
-      log().info("round %d: WB_STATUS 0x%02x after the restart%s", round, status,
-                 restarted() ? ", busy with a capture taken at the restart" : "");
-      if ((status & MDP_WB_STATUS_BUSY) && !restarted())
-        log().error("round %d: write-back still busy 4,000 cycles after the restart", round);
-    }
+    if (source == port) FULL_REQUIRE(settle_own_capture(bench, port, released, round));
 
     // The port restarts and shows exact frames; the other port and the captures go on
-    FULL_REQUIRE(bench.run_frames(port, 3));
+    // Two fields of each parity start the new freeze run on an interlaced port
+    FULL_REQUIRE(bench.run_frames(port, bench.sink[port]->cfg().interlaced ? 5 : 3));
     FULL_REQUIRE(bench.run_frames(other, 1));
     FULL_REQUIRE(bench.run_until([&] { return bench.wb_frames_exact() >= exact + 2 || log().errors > 200; }, 400000,
                                  "two bit-exact captures"));
