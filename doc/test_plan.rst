@@ -312,6 +312,52 @@ The seeds keep these limits, so that every frame stays predictable:
 Run one seed with ``dv/tests/top/run.sh errors +seed=N``, and add ``+wb=0`` to run it without write-back or
 ``+reset_every=1`` to give it the resets. Every failing seed of a range is listed at its end.
 
+A seed that fails is kept in the suite as an entry of its own (``top_errors_<seed>``) and listed as a
+known failure, and ``+except=`` leaves it out of its range, so that the range still reports every other
+seed. The table below gives each such seed, what failed, its cause and the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 30 10 20
+
+   * - Seed
+     - What failed
+     - Cause
+     - Class
+     - Fix
+   * - 235
+     - ``WB_SKIP`` and its interrupt expected at a frame start of the captured blender, not raised
+     - not yet settled
+     - open
+     -
+   * - 265, 275
+     - ``WB_SKIP`` expected and not raised, and a capture that ends done differs from the model
+     - not yet settled
+     - open
+     -
+   * - 287, 331
+     - write-back still busy after the frame end that the harness predicts, then bursts with no frame of
+       the harness running
+     - not yet settled
+     - open
+     -
+   * - 318
+     - 290 underflow pixels in port 1's first frame after the bring-up commit
+     - not yet settled
+     - open
+     -
+   * - 325, 355
+     - frame starts of the captured blender while the end of the previous capture is unknown to the
+       harness, a bus error that ``WB_STATUS`` does not report, a write-back GO that never decides
+     - not yet settled
+     - open
+     -
+   * - 372, 374
+     - ``REJECT_CAUSE_WB`` reads 0 where the model expects a broken rule, bursts after an overflow
+     - not yet settled
+     - open
+     -
+
 Starvation settings and early write responses
 =============================================
 

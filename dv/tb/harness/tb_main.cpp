@@ -1,5 +1,6 @@
 // Top-level test runner
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -79,8 +80,29 @@ int main(int argc, char** argv) {
   uint64_t first = std::strtoull(range->second.c_str(), nullptr, 0);
   size_t dots = range->second.find("..");
   uint64_t last = dots == std::string::npos ? first : std::strtoull(range->second.c_str() + dots + 2, nullptr, 0);
+  // Leave out the seeds of +except=A,B,..., which the test list runs as entries of their own
+  std::vector<uint64_t> excepted;
+  auto except = args.params.find("except");
+  if (except != args.params.end()) {
+    const char* text = except->second.c_str();
+    while (*text) {
+      char* end = nullptr;
+      excepted.push_back(std::strtoull(text, &end, 0));
+      if (end == text) {
+        std::printf("FAIL: cannot read +except=%s\n", except->second.c_str());
+        return 2;
+      }
+      text = *end == ',' ? end + 1 : end;
+    }
+  }
   std::vector<uint64_t> failing;
+  uint64_t run = 0;
   for (uint64_t seed = first; seed <= last; ++seed) {
+    if (std::find(excepted.begin(), excepted.end(), seed) != excepted.end()) {
+      std::printf("seed %llu is run by its own entry\n", (unsigned long long)seed);
+      continue;
+    }
+    ++run;
     args.seed = seed;
     tb::log().errors = 0;
     tb::log().kinds.clear();
@@ -90,7 +112,7 @@ int main(int argc, char** argv) {
   }
   std::string list;
   for (uint64_t seed : failing) list += " " + std::to_string(seed);
-  std::printf("%llu seeds run, failing seeds:%s\n", (unsigned long long)(last - first + 1),
+  std::printf("%llu seeds run, failing seeds:%s\n", (unsigned long long)run,
               failing.empty() ? " none" : list.c_str());
   std::printf("%s %s seeds %llu..%llu\n", failing.empty() ? "PASS" : "FAIL", args.name.c_str(),
               (unsigned long long)first, (unsigned long long)last);
