@@ -185,6 +185,7 @@ bool Bench::wb_prepare(int source, uint64_t cycle, uint64_t slack, const mdp::Mo
   if (!start_model.wb_source_size(&width, &height, &interlaced)) return false;
   const mdp::WbCfg& cfg = start_model.active_wb();
   bool layer_start = source < 0;
+  frame->start_lo = cycle;
   frame->start_cycle = cycle + slack;
   frame->cfg = cfg;
   start_model.clear_unwritten_use();

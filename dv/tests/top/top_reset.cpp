@@ -109,15 +109,19 @@ bool settle_own_capture(Bench& bench, int port, uint64_t released, int round, in
   if (!bench.run_until([&] { return bench.sink[port]->running(); }, 100000, "the port restart")) return false;
   auto restarted = [&] {
     const WbFrame* frame = bench.wb_frame();
-    return frame && !frame->ended && frame->start_cycle >= released;
+    return frame && !frame->ended && frame->start_lo >= released;
   };
   uint32_t status = MDP_WB_STATUS_BUSY;
-  for (int read = 0; read < polls && (status & MDP_WB_STATUS_BUSY) && !restarted(); ++read) {
+  int reads = 0;
+  for (; reads < polls && (status & MDP_WB_STATUS_BUSY) && !restarted(); ++reads) {
     bench.run_cycles(100);
     status = bench.read(MDP_WB_STATUS);
   }
-  log().info("round %d: WB_STATUS 0x%02x after the restart%s", round, status,
-             restarted() ? ", busy with a capture taken at the restart" : "");
+  if (reads == 0)
+    log().info("round %d: WB_STATUS not read after the restart, busy with a capture taken at the restart", round);
+  else
+    log().info("round %d: WB_STATUS 0x%02x after the restart%s", round, status,
+               restarted() ? ", busy with a capture taken at the restart" : "");
   if ((status & MDP_WB_STATUS_BUSY) && !restarted())
     log().error("round %d: write-back still busy %d cycles after the restart", round, 100 * polls);
   return true;
