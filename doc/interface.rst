@@ -222,15 +222,24 @@ Port reset
 During a reset of port k and until it has received settings, the port is idle: ``o_vp_hsync``,
 ``o_vp_vsync``, ``o_vp_de``, ``o_vp_field`` and ``o_vp_data`` are all 0, and no commit line or field
 start is sent to the core. The core discards every pixel composed for output k while the port is
-held. A write-back capture of blender k that is still receiving pixels when the reset begins may or may
-not receive the rest of its frame before the first frame start of output k after the restart. If it has
-received every pixel by then, it ends as usual, and write-back captures that frame start if it is idle by
-then. Otherwise that frame start cuts it (``WB_SKIP``) and is not captured. When the port leaves
-reset, the core sends the output's active settings again, provided the active bank of output k is
-enabled. An idle port that receives enabled settings starts its timing at the start of frame line
-``COMMIT_LINE`` of those settings, so the first event it sends is a commit line. A GO of an enabled
-output stays pending through a reset of its port, however long, and commits at the first commit line
-after the restart at the earliest (see Commit point).
+held. When the port leaves reset, the core sends the output's active settings again, provided the
+active bank of output k is enabled. An idle port that receives enabled settings starts its timing at the
+start of frame line ``COMMIT_LINE`` of those settings, so the first event it sends is a commit line. A GO
+of an enabled output stays pending through a reset of its port, however long, and commits at the first
+commit line after the restart at the earliest (see Commit point).
+
+A port reset does not cancel a frame start of output k that is waiting for table copies when the reset
+begins (see Table copies). That frame start comes when the copies have ended, also while the port is
+still held. If the restarted port's first commit-line event reaches the core before then, the two events
+share the one frame start. ``FRAME_COUNTk`` then counts it once, the restarted port shows its frame,
+and a write-back capture of blender k taken at it receives that frame as usual. An event that
+reaches the core after the copies have ended has a frame start of its own.
+
+A write-back capture of blender k that is still receiving pixels when the reset begins, or whose frame
+starts while the port is held, may or may not receive the rest of its frame before the next frame start
+of output k. That frame start cuts it if it is still receiving pixels (``WB_SKIP``) and is then not
+captured. Otherwise the capture ends as usual, and write-back captures that frame start if it is idle by
+then.
 
 Register map
 ============

@@ -308,6 +308,10 @@ The seeds keep these limits, so that every frame stays predictable:
 - A second ``START`` comes at least 200 cycles after the first, once the first frame's fetch has begun.
 - A port reset keeps clear of the first 40 pairs of the port's commit line, where the commit-line event
   may still be crossing to the core.
+- A port reset that follows a commit with table copies is placed so that the restarted port's first
+  commit-line event reaches the core either well before the copies end, when it shares the frame start
+  that waits for them, or after they have surely ended. The harness knows the end of the copies of a
+  commit at a commit line only to within 64 cycles either way.
 
 Run one seed with ``dv/tests/top/run.sh errors +seed=N``, and add ``+wb=0`` to run it without write-back or
 ``+reset_every=1`` to give it the resets. Every failing seed of a range is listed at its end.

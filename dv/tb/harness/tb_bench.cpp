@@ -271,6 +271,7 @@ void Bench::core_post_edge() {
     for (int port = 0; port < kPorts; ++port) {
       for (auto& expect : expects_[port]) expect->tolerant = true;
       frame_events_[port].clear();
+      reset_start_[port] = HeldStart();
       underflow_since_clear_[port] = 0;
       underflow_unknown_[port] = 0;
     }
@@ -725,7 +726,10 @@ void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& 
   last_commit_cycle_ = cycle_;
   ++commits_seen_;
   // The copies end exactly when the commit cycle is known
-  copy_end_[size_t(owner)] = after.copies_idle(owner, point_cycle_) + (point_exact_ ? 0 : kCopyEndMargin);
+  uint64_t copies_idle = after.copies_idle(owner, point_cycle_);
+  copy_end_[size_t(owner)] = copies_idle + (point_exact_ ? 0 : kCopyEndMargin);
+  copy_end_lo_[size_t(owner)] = point_exact_ ? copies_idle : copies_idle - std::min(copies_idle, kCopyEndMargin);
+  copy_start_[size_t(owner)] = point_cycle_;
   commit_unraised_[size_t(owner)].push_back(point_cycle_);
   irq_event(owner, cycle_, kCommitIrqLatency, true);
   if (owner == mdp::kOwnerWb && after.active_wb().enable) wb_ever_enabled_ = true;
@@ -868,6 +872,27 @@ void Bench::place_start(int port, uint64_t time_ps) {
                model().verdict_ready_cycle());
   uint64_t event_latest = event_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
   uint64_t slack = std::max(event_latest, copy_end_[size_t(port)]) - event_cycle;
+
+  // Share a frame start that has waited for table copies since before the
+  // reset when this event reaches the core while they still run
+  HeldStart held = reset_start_[port];
+  reset_start_[port] = HeldStart();
+  bool shared = held.valid && event_latest + 2 <= held.copy_lo;
+  if (held.valid && !shared && event_cycle <= held.copy_hi + 1)
+    log().error("port %d: its first commit-line event reaches the core at cycles %" PRIu64 " to %" PRIu64
+                ", around the end of the table copies (cycles %" PRIu64 " to %" PRIu64
+                ") for which frame %" PRIu64 " waits: sharing unpredictable",
+                port, event_cycle, event_latest, held.copy_lo, held.copy_hi, held.serial);
+  if (shared) {
+    ++shared_starts_[size_t(port)];
+    log().info("port %d: its first commit-line event shares the frame start of frame %" PRIu64
+               ", which waits for table copies until cycle %" PRIu64,
+               port, held.serial, held.copy_hi);
+    if (committed_at_event_[port] || restarted)
+      log().error("port %d: a commit at its first commit-line event changes the banks of frame %" PRIu64
+                  ", taken before the reset: not followed",
+                  port, held.serial);
+  }
   if (committed_at_event_[port] || start.serial == 0) {
     // The frame starts from the banks of this commit, not from the ones taken at the start
     for (int layer = 0; layer < 4; ++layer) {
@@ -904,6 +929,19 @@ void Bench::place_start(int port, uint64_t time_ps) {
     }
   }
 
+  // One frame start, already counted and captured before the reset
+  if (shared) {
+    auto& events = frame_events_[port];
+    for (auto it = events.begin(); it != events.end(); ++it) {
+      if (it->cycle == start.armed_cycle && !it->certain) {
+        events.erase(it);
+        break;
+      }
+    }
+    wb_shared_start(port, held.serial, start.serial, event_cycle);
+    return;
+  }
+
   // The frame counter now surely counts this start
   bool lost = core_reset_active_ || event_cycle < core_release_cycle_ + kResetAck;
   if (lost || restarted) return;
@@ -926,14 +964,25 @@ void Bench::place_start(int port, uint64_t time_ps) {
 void Bench::port_reset_frames(int port) {
   uint64_t window = port_to_core(port, kEventPortClocks + kStartMarginPort) + kEventCoreClocks + kStartMarginCore;
   uint64_t earliest = UINT64_MAX;
-  // A frame start still waiting for the table copies of its commit is not
-  // covered by the reset rules either, so it is taken as uncertain too
-  bool copying = cycle_ < copy_end_[size_t(port)];
   for (auto& event : frame_events_[port]) {
-    bool waiting = copying && event.cycle <= copy_end_[size_t(port)];
-    if (!event.certain || (event.cycle + window < cycle_ && !waiting)) continue;
+    if (!event.certain || event.cycle + window < cycle_) continue;
     event.certain = false;
     earliest = std::min(earliest, event.cycle);
+  }
+
+  // An event that has reached the core keeps its frame start, which still
+  // waits for the table copies of the output when they run
+  reset_start_[port] = HeldStart();
+  const auto& events = frame_events_[port];
+  bool since_commit = !events.empty() && events.back().cycle + window + kCommitLatency >= copy_start_[size_t(port)];
+  if (cycle_ < copy_end_[size_t(port)] && since_commit && events.back().certain) {
+    HeldStart& held = reset_start_[port];
+    held.valid = true;
+    held.serial = frame_serial_[port];
+    held.copy_lo = copy_end_lo_[size_t(port)];
+    held.copy_hi = copy_end_[size_t(port)];
+    log().info("port %d reset while frame %" PRIu64 " waits for table copies that end at cycles %" PRIu64 " to %" PRIu64,
+               port, held.serial, held.copy_lo, held.copy_hi);
   }
   if (earliest != UINT64_MAX) {
     IrqBit& bit = irq_[size_t(6 + port)];

@@ -292,6 +292,11 @@ class Bench : public SinkListener {
   };
   const PlacedEvent& placed_event(int port) const { return placed_[port]; }
   uint64_t commits_raised(int owner) const { return commits_raised_[size_t(owner)]; }
+  // The owner's last table copies end within these cycles
+  uint64_t copy_end_lo(int owner) const { return copy_end_lo_[size_t(owner)]; }
+  uint64_t copy_end_hi(int owner) const { return copy_end_[size_t(owner)]; }
+  // First events of a restarted port that shared a frame start waiting for table copies
+  uint64_t shared_starts(int port) const { return shared_starts_[size_t(port)]; }
 
   // Write-back
   uint64_t wb_frames_started() const { return wb_serial_; }
@@ -398,6 +403,7 @@ class Bench : public SinkListener {
   uint64_t wb_check_memory(WbFrame& frame, bool complete);
   void wb_source_line(int port, int frame_line);
   void wb_port_reset(int port);
+  void wb_shared_start(int port, uint64_t held_serial, uint64_t serial, uint64_t event_cycle);
   bool wb_prepare(int source, uint64_t cycle, uint64_t slack, const mdp::Model& model, WbFrame* frame);
   void wb_settle_candidate(bool taken, uint64_t cycle);
   bool wb_offer_candidate(int source, uint64_t cycle, uint64_t slack, const char* why);
@@ -458,6 +464,8 @@ class Bench : public SinkListener {
   uint64_t idle_commit_cycle_ = 0;
   uint64_t event_commit_until_ = 0;
   std::array<uint64_t, 3> copy_end_{};
+  std::array<uint64_t, 3> copy_end_lo_{};  // the copies end in [copy_end_lo_, copy_end_]
+  std::array<uint64_t, 3> copy_start_{};   // commit point that started them
   std::array<uint64_t, 3> copy_unsure_reported_{};
   uint64_t commits_seen_ = 0;
   std::array<bool, kPorts> committed_at_event_{};
@@ -475,6 +483,18 @@ class Bench : public SinkListener {
     uint64_t seen_cycle = 0;
   };
   std::array<PortStart, kPorts> start_{};
+
+  // A frame start that waited for table copies when its port was reset, which
+  // the restarted port's first event shares if it reaches the core before
+  // the copies end
+  struct HeldStart {
+    bool valid = false;
+    uint64_t serial = 0;
+    uint64_t copy_lo = 0;
+    uint64_t copy_hi = 0;
+  };
+  std::array<HeldStart, kPorts> reset_start_{};
+  std::array<uint64_t, kPorts> shared_starts_{};
 
   // Events waiting to be placed, held accesses and the interrupt watch
   struct Waiting {

@@ -368,6 +368,20 @@ void Bench::wb_port_reset(int port) {
              frame.serial, port);
 }
 
+// A capture taken at a frame start that waited for table copies across its
+// port's reset receives the frame that the restarted port shows, since the
+// port's first event shares that start
+void Bench::wb_shared_start(int port, uint64_t held_serial, uint64_t serial, uint64_t event_cycle) {
+  if (wb_frames_.empty()) return;
+  WbFrame& frame = wb_frames_.back();
+  if (frame.ended || frame.cfg.source != port || frame.source_serial != held_serial) return;
+  frame.source_held = false;
+  frame.source_serial = serial;
+  frame.start_lo = std::max(frame.start_lo, event_cycle);
+  log().info("write-back frame %" PRIu64 ": its source is frame %" PRIu64 " of port %d, which the restarted port shows",
+             frame.serial, serial, port);
+}
+
 // Write channels
 
 void Bench::wb_on_aw(WriteBurst& burst) {

@@ -634,10 +634,22 @@ void reset_round(Bench& bench, ResetWatch& watch, WriteBack& wb, Program& progra
     bench.go(MDP_GO_OUT(uint32_t(out)));
     bench.flush();
     if (!bench.run_until([&] { return !bench.model().go_pending(out); }, 400000, "the commit before the reset")) return;
-    uint64_t delay = uint64_t(rng.range(1, 700));
-    bench.run_cycles(delay);
+    uint64_t committed = bench.cycle();
+    bench.run_cycles(uint64_t(rng.range(1, 700)));
     bench.run_until([&] { return bench.apb.idle() && clear(); }, 10000, "the APB queue to drain");
-    what = strf("%" PRIu64 " cycles after output %d committed %s", delay, out, what.c_str());
+    // The restarted port's first commit-line event shares the frame start
+    // that waits for the copies only if it reaches the core before they end,
+    // so a restart that may land near their end waits for the copies instead
+    if (port >= 0) {
+      uint64_t ratio_ps = bench.opt.port_period_ps[port];
+      uint64_t restart_lo = bench.cycle() + cycles * ratio_ps / bench.opt.core_period_ps;
+      uint64_t restart_hi = restart_lo + 100 * ratio_ps / bench.opt.core_period_ps + 120;
+      if (restart_hi + 8 >= bench.copy_end_lo(out) && restart_lo <= bench.copy_end_hi(out) + 8) {
+        bench.run_until([&] { return bench.cycle() > bench.copy_end_hi(out) + 2 && bench.apb.idle() && clear(); },
+                        20000, "the end of the table copies");
+      }
+    }
+    what = strf("%" PRIu64 " cycles after output %d committed %s", bench.cycle() - committed, out, what.c_str());
   } else {
     if (point != kReadBurst && wb.capture.enable && wb.capture.source >= 2) wb_start(bench, wb);
     if (!wb.capture.enable) point = kReadBurst;
