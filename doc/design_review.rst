@@ -204,3 +204,16 @@ entry of the project's test list.
        1,024 (gamma) cycles, a commit restarts a running copy, and ``COMMIT`` and the frame start come in
        the cycle after the first cycle in which no copy of the owner runs.
      - ``regs_go_windows``, ``regs_tables``, ``regs_latency``, ``regs_commit_race``
+   * - DR-25
+     - A port reset during the table copies of a commit, which hold back the output's frame start, left
+       open whether that frame start still comes and whether the restarted port's first commit-line event
+       starts a frame of its own. A harness that counted two frame starts expected write-back to skip the
+       second one and checked a capture against the wrong source frame.
+     - Minor
+     - A frame start that waits for table copies survives the port reset and comes when they end, also
+       while the port is held. A first event of the restarted port that reaches the core before then
+       shares it, so the output counts one frame start and a capture taken there receives the restarted
+       port's frame. A capture whose frame starts while the port is held, or that is still receiving
+       pixels when the reset begins, is cut by the next frame start only if it still receives pixels.
+     - ``top_reset_port0_copy``, ``top_errors_235``, ``top_errors_265``, ``top_errors_275``,
+       ``top_errors_355``

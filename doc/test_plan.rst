@@ -461,7 +461,10 @@ reset and that ``BREADY`` is high outside it.
 The shorter tests cover one aspect each: ``top_reset_core``, ``top_reset_port0`` and
 ``top_reset_port1`` reset one domain under two graphics layers, ``top_reset_core_short`` gives a
 one-cycle core reset to a port clock 18 times slower, ``top_reset_core_commit`` resets the core while
-new port settings are on their way, ``top_mon_reset_*`` follow the monitor's results and freeze runs
+new port settings are on their way, ``top_reset_port0_copy`` resets port 0 while its frame start waits for
+a gamma table copy, with blender 0 captured at every frame start (briefly, so that the restarted port's
+first commit-line event shares that frame start, and past the end of the copy, so that the start comes
+while the port is held), ``top_mon_reset_*`` follow the monitor's results and freeze runs
 across each reset, and ``top_wb_reset`` resets the core inside a W burst.
 
 Monitor unit tests

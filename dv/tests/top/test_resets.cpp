@@ -5,6 +5,8 @@
 #include "mdp_regs.h"
 #include "tb_scene.h"
 #include "tb_test.h"
+#include "tb_wb.h"
+#include "top_reset.h"
 
 using namespace tb;
 
@@ -201,4 +203,81 @@ TOP_TEST(reset_core_commit) {
   }
   bench.check_status();
   return bench.finish(args.name);
+}
+
+// A reset of port 0 while its frame start waits for the gamma table copy of
+// a commit, with blender 0 captured at every frame start. A short reset
+// early in the copy restarts the port before the copy ends, so its first
+// commit-line event shares the waiting frame start: the capture taken there
+// is done and bit-exact, nothing is skipped and FRAME_COUNT0 counts one
+// start. A reset that outlasts the copy lets the start come while the port
+// is held, and the restart's own frame start follows.
+TOP_TEST(reset_port_copy) {
+  Bench bench(args.options());
+  Rng& rng = bench.rng;
+  const BenchOptions& opt = bench.opt;
+  SmallScene scene = small_scene(bench, 320, 12, 30);
+  WbSetup capture = scene_capture(scene, MDP_FMT_ARGB8888);
+  if (!show_scene(bench, scene) || !commit_capture(bench, capture, capture.out_h, 0)) {
+    log().error("stopped: the scene or its capture was not committed");
+    return bench.finish(args.name);
+  }
+  ResetWatch watch(bench);
+  const mdp::PortCfg& cfg = bench.model().active_output(0).port;
+  auto clear = [&] {
+    const FrameSink& sink = *bench.sink[0];
+    return !(sink.frame_line() == cfg.commit_line && sink.pair() < 40);
+  };
+
+  int rounds = int(args.get("rounds", 8));
+  int short_rounds = 0;
+  for (int round = 0; round < rounds; ++round) {
+    bool outlast = round % 2 == 1;
+    short_rounds += outlast ? 0 : 1;
+    if (!bench.run_frames(0, 1)) break;
+    uint64_t skips = bench.wb_skips();
+    uint64_t done = bench.wb_frames_done();
+
+    // Commit one new gamma entry at the next commit line
+    bench.write(MDP_GAMMA(0, uint32_t(rng.range(0, 2)), uint32_t(rng.range(0, 1023))), uint32_t(rng.range(0, 4095)));
+    bench.go(MDP_GO_OUT(0));
+    bench.flush();
+    if (!bench.run_until([&] { return !bench.model().go_pending(0); }, 400000, "the commit")) break;
+    bench.run_cycles(uint64_t(rng.range(80, 300)));
+    bench.run_until([&] { return bench.apb.idle() && clear(); }, 10000, "the reset point");
+
+    // Reset for a few port clocks, or until past the end of the copy
+    uint64_t port_clocks = uint64_t(rng.range(1, 16));
+    if (outlast) {
+      uint64_t left = bench.copy_end_hi(0) + 64 - bench.cycle();
+      port_clocks = left * opt.core_period_ps / opt.port_period_ps[0] + uint64_t(rng.range(10, 300));
+    }
+    log().info("round %d: port 0 reset for %" PRIu64 " port clocks at cycle %" PRIu64 ", copy ends at cycles %" PRIu64
+               " to %" PRIu64,
+               round, port_clocks, bench.cycle(), bench.copy_end_lo(0), bench.copy_end_hi(0));
+    watch.port = 0;
+    watch.port_released = false;
+    bench.port_reset(0, port_clocks);
+    if (!bench.run_until([&] { return watch.port_released; }, 100000, "the port reset release")) break;
+    uint64_t released = bench.cycle();
+    watch.port = -1;
+    settle_own_capture(bench, 0, released, round, 800);
+    if (!bench.run_frames(0, 2)) break;
+    bench.read(MDP_FRAME_COUNT(0));
+    uint32_t status = bench.read(MDP_WB_STATUS);
+    log().info("round %d: WB_STATUS 0x%02x, %" PRIu64 " frame starts skipped, %" PRIu64 " captures done", round, status,
+               bench.wb_skips() - skips, bench.wb_frames_done() - done);
+    if (!outlast && bench.wb_skips() != skips)
+      log().error("round %d: a frame start was skipped around a reset that the shared frame start covers", round);
+    clear_status(bench);
+  }
+
+  log().info("%" PRIu64 " of %d short resets shared the waiting frame start", bench.shared_starts(0), short_rounds);
+  if (bench.shared_starts(0) != uint64_t(short_rounds))
+    log().error("%" PRIu64 " first commit-line events shared a waiting frame start, expected %d", bench.shared_starts(0),
+                short_rounds);
+  if (bench.wb_frames_done() != bench.wb_frames_exact())
+    log().error("%" PRIu64 " of %" PRIu64 " captures done are not bit-exact",
+                bench.wb_frames_done() - bench.wb_frames_exact(), bench.wb_frames_done());
+  return finish_wb(bench, args.name, "reset_port_copy");
 }
