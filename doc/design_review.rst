@@ -217,3 +217,12 @@ entry of the project's test list.
        pixels when the reset begins, is cut by the next frame start only if it still receives pixels.
      - ``top_reset_port0_copy``, ``top_errors_235``, ``top_errors_265``, ``top_errors_275``,
        ``top_errors_355``
+   * - DR-26
+     - A capture abandoned for overflow or cut by a frame start still waits for the B responses of the
+       bursts it presented. Whether an error response among them raises ``WB_ERROR`` was left open, and
+       a harness required it.
+     - Minor
+     - An abandoned frame keeps the outcome that abandoned it, and a later error response raises
+       nothing. A testbench that cannot tell whether a frame ended before such a response accepts either
+       outcome and requires one of them in ``WB_STATUS``.
+     - ``top_errors_325``

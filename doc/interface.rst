@@ -1522,6 +1522,9 @@ frame.
      - A frame start of the source while the frame is still receiving its source pixels
      - ``WB_SKIP`` at that frame start
 
+A frame that has been abandoned keeps the outcome that abandoned it. A B response that would be a bus
+error, arriving later for a burst that the frame presented, raises no ``WB_ERROR``.
+
 Write-back stays busy until its frame has ended, the B responses of all the frame's bursts have
 arrived and every burst presented has sent its last beat. While it is busy, a frame start of the source
 with parity 0, or a ``START`` of a layer source, is not captured and raises ``WB_SKIP`` (that ``START``

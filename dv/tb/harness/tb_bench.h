@@ -96,6 +96,8 @@ struct WbFrame {
   size_t responses = 0;
   bool error = false;         // a B response other than OKAY
   uint64_t error_cycle = 0;
+  bool error_or_earlier = false;  // the frame may have ended before that response
+  bool outcome_read = false;      // WB_STATUS read once the frame ended
   bool source_done = false;   // the source has surely sent its last pixel
   uint64_t source_done_cycle = 0;
   bool seen_first_line = false;
@@ -549,6 +551,7 @@ class Bench : public SinkListener {
   uint64_t wb_done_count_ = 0;
   uint64_t wb_exact_count_ = 0;
   uint64_t wb_clear_cycle_ = 0;  // latest write clearing WB_STATUS done or IRQ_STATUS WB_DONE
+  uint64_t wb_outcome_clear_cycle_ = 0;  // latest write clearing WB_STATUS overflow, bus error or skipped
   uint64_t wb_abandoned_count_ = 0;
   uint64_t wb_skip_count_ = 0;
   // A frame start that met a held frame written in full, taken or not

@@ -117,6 +117,14 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
     if (!layer_start && busy && !run.ended && run.may_overflow && !run.may_cut && run.source_done &&
         !run.writes_done && wb_offer_candidate(source, cycle, slack, "after a frame that may have overflowed"))
       return;
+    // A frame whose port was held may still receive pixels, or may have
+    // overflowed unseen: the start is taken if write-back is idle by then,
+    // and otherwise skipped, cutting the frame if it still receives pixels
+    if (!layer_start && busy && !run.ended && run.may_overflow && run.source_held && !run.writes_done &&
+        wb_offer_candidate(source, cycle, slack, "after a frame with its port held that may have overflowed")) {
+      run.may_cut = true;
+      return;
+    }
     if (busy && run.ended && cycle >= run.end_lo) {
       log().error("write-back frame start at cycle %" PRIu64 " within the end of frame %" PRIu64
                   " (cycles %" PRIu64 " to %" PRIu64 "): acceptance unpredictable",
@@ -502,9 +510,12 @@ void Bench::wb_on_b(const WriteBurst& burst, uint64_t cycle) {
   if (burst.bresp != 0 || burst.early_b) {
     log().info("write-back frame %" PRIu64 ": bus error on the burst at 0x%08x (%s), the frame is abandoned",
                frame->serial, burst.addr, burst.early_b ? "early B" : "BRESP");
-    // The frame may already have been cut by the restart of its held port, and
-    // a frame ends with one outcome only, so the error then need not be raised
-    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, !frame->source_held && !frame->may_cut);
+    // The frame may already have been cut by the restart of its held port, or
+    // have overflowed unseen, and a frame ends with one outcome only, so the
+    // error then need not be raised
+    bool first = !frame->source_held && !frame->may_cut && !frame->may_overflow;
+    if (!frame->error) wb_status_event(3, cycle, kWbIrqLatency, first);
+    if (!frame->error && !first) frame->error_or_earlier = true;
     frame->error = true;
     frame->error_cycle = cycle;
   }
@@ -838,6 +849,7 @@ bool Bench::run_wb_frames(int count, uint64_t max_cycles) {
 
 void Bench::wb_cleared(uint32_t data, uint64_t cycle) {
   if (data & MDP_WB_STATUS_DONE) wb_clear_cycle_ = cycle;
+  if (data & (MDP_WB_STATUS_OVERFLOW | MDP_WB_STATUS_ERROR | MDP_WB_STATUS_SKIPPED)) wb_outcome_clear_cycle_ = cycle;
   for (int bit = 1; bit < 5; ++bit) {
     if (!((data >> bit) & 1u)) continue;
     IrqBit& state = wb_status_[size_t(bit)];
@@ -907,12 +919,24 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
     if (!set && state.certain_at <= now) log().error("WB_STATUS %s clear, its event happened", kStatusNames[bit]);
     if (set && !state.any && !state.possible) log().error("WB_STATUS %s set without its event", kStatusNames[bit]);
   }
+  // A frame answered with a bus error after it may have ended shows one of its possible outcomes
+  for (auto& frame : wb_frames_) {
+    if (!frame.error_or_earlier || frame.outcome_read || !frame.ended || now <= frame.end_hi + kWbIrqLatency) continue;
+    frame.outcome_read = true;
+    if (wb_outcome_clear_cycle_ >= frame.start_lo) continue;
+    uint32_t outcomes = MDP_WB_STATUS_ERROR | (frame.may_overflow ? MDP_WB_STATUS_OVERFLOW : 0u) |
+                        (frame.may_cut || frame.source_held ? MDP_WB_STATUS_SKIPPED : 0u);
+    if (!(value & outcomes))
+      log().error("WB_STATUS 0x%02x: write-back frame %" PRIu64 " had a bus error response and shows none of its outcomes",
+                  value, frame.serial);
+  }
   if (value >> 5) log().error("WB_STATUS reserved bits set: 0x%08x", value);
   if (!wb_ever_enabled_ && value != 0) log().error("WB_STATUS reads 0x%08x with write-back never enabled", value);
 }
 
 void Bench::wb_reset() {
   for (auto& frame : wb_frames_) {
+    frame.outcome_read = true;
     if (!frame.ended) {
       frame.ended = true;
       frame.end_lo = frame.end_hi = cycle_;
