@@ -331,14 +331,25 @@ seed. The table below gives each such seed, what failed, its cause and the fix.
      - Fix
    * - 235
      - ``WB_SKIP`` and its interrupt expected at a frame start of the captured blender, not raised
-     - not yet settled
-     - open
-     -
+     - Port 0 was reset 180 cycles after a commit whose V0 scaler table copy (641 cycles) held back the
+       frame start, on which write-back had taken a capture of blender 0. The restarted port's first
+       commit-line event reached the core before the copy ended and shared that frame start, so write-back
+       saw one frame start. The harness counted two and expected the second to be skipped.
+     - gap in the specification
+     - The interface specification, section Port reset, keeps a frame start that waits for table copies
+       across the reset and lets the restarted port's first event share it. The harness follows, and the
+       error seeds place the reset clear of the span in which sharing cannot be told. Covered by
+       ``top_reset_port0_copy``.
    * - 265, 275
      - ``WB_SKIP`` expected and not raised, and a capture that ends done differs from the model
-     - not yet settled
-     - open
-     -
+     - The reset of seed 235. The capture taken at the shared frame start received the restarted port's
+       frame, whose read errors the harness had recorded against another frame, so its bytes differed.
+       With the reset moved past the end of the copy (seed 265), a second fault showed: after the reset the
+       test took the running capture for one taken at the restart, from the latest bound of its frame
+       start, and never read ``WB_STATUS`` to settle the capture that the restart cut.
+     - gap in the specification, harness bug
+     - As for seed 235. A capture now counts as taken at the restart only if its frame start surely
+       follows the release, so the test reads ``WB_STATUS`` until write-back is idle.
    * - 287, 331
      - write-back still busy after the frame end that the harness predicts, then bursts with no frame of
        the harness running
@@ -350,12 +361,26 @@ seed. The table below gives each such seed, what failed, its cause and the fix.
      - not yet settled
      - open
      -
-   * - 325, 355
+   * - 325
+     - a frame start of the captured blender while the end of the previous capture is unknown to the
+       harness, a bus error that ``WB_STATUS`` does not report
+     - A scaled-up capture of blender 0, which may overflow, was receiving pixels when port 0 was reset for
+       one cycle. The harness had no outcome for the restart's frame start meeting such a capture. A later
+       capture of the same program overflowed before the SLVERR response planned for one of its bursts,
+       and write-back raised no ``WB_ERROR`` for the frame it had already abandoned, while the harness
+       required one.
+     - harness bug, gap in the specification
+     - The restart's frame start is taken if write-back is idle by then and skipped otherwise, cutting
+       the capture if it still receives pixels. The interface specification, section Events, states that
+       an abandoned frame keeps its outcome and that a later error response raises nothing. The harness
+       then requires one of the frame's possible outcomes in ``WB_STATUS``.
+   * - 355
      - frame starts of the captured blender while the end of the previous capture is unknown to the
-       harness, a bus error that ``WB_STATUS`` does not report, a write-back GO that never decides
-     - not yet settled
-     - open
-     -
+       harness, a capture that differs from the model, a write-back GO that never decides
+     - The reset of seed 235, 264 cycles after the commit. The other errors followed from the capture that
+       the harness then kept running.
+     - gap in the specification
+     - As for seed 235.
    * - 372, 374
      - ``REJECT_CAUSE_WB`` reads 0 where the model expects a broken rule, bursts after an overflow
      - not yet settled
