@@ -865,15 +865,101 @@ and start the new frame or field from the active banks. Each such layer's epoch 
 A commit that disables a layer, changes its owner or changes its rings also advances its epoch and empties
 its rings in the cycle of the commit. Therefore a frame is always composed from one active set.
 
+Lead of the commit line
+~~~~~~~~~~~~~~~~~~~~~~~
+
 The first line of a frame is shown only if its data has arrived by its first active pair (see Output data
-and underflow). The lead from the commit line to the first active line, (``VTOTAL0`` - ``COMMIT_LINE``) x
-``LINE_BUDGET`` core cycles in a progressive frame, must therefore cover the table copies of the commit
-(up to ``TABLE_COPY_MAX``), the memory latency of the first bursts, the source rows that each layer's
-first output line needs, and the composition of that line. A scaled video layer needs up to four source
-rows for its first output line (six in field 1), at ceil(``src_w`` / G) cycles each (G as in rule 7), and
-emits that line while it takes the last of them, within the latency given under Scaler throughput. The
-checker does not test the lead, and a shorter one can show underflow pixels in the first lines of the frame
-that follows the commit.
+and underflow), and the port writer sends a line to the port only once the whole line is composed. The
+time from the commit line to the first active line, the lead, must therefore cover the crossing of the
+event, the table copies of the commit, the fetch of the source rows that the first line needs and the
+composition of that line. The rule below is sufficient for this, and where it holds the frame that follows
+the event shows no underflow pixel. It is a rule for software. The checker does not test it, because the
+rule depends on the memory's latency, which the hardware does not know, and a commit that breaks it can
+show underflow pixels in the frame that it starts.
+
+In a progressive frame the lead is (``VTOTAL0`` - ``COMMIT_LINE``) x ``LINE_BUDGET`` core cycles, which
+requires ``LINE_BUDGET`` to be no more than the core cycles of one line (``HTOTAL``/2 port clocks). In
+interlaced mode the commit line lies in field 1's blanking and field 0 follows it, so the lead is
+(``VTOTAL0`` + ``VTOTAL1`` - ``COMMIT_LINE``) x ``LINE_BUDGET``. The field-1 start, at frame line
+``COMMIT_LINE`` - ``VTOTAL1`` of field 0, has the same number of lines before field 1's first active line.
+Use the committed values. When a commit changes ``HTOTAL``, the commit line itself still runs at the old
+length (see Loading new settings), so count that line at the old length.
+
+The rule is
+
+  lead >= T_event + T_copy + T_mem + max over L of (T_data(L) + T_first(L)) + T_compose
+
+in core cycles, where L runs over the visible layers whose active owner is the output. Every frame start
+follows an event, so the rule applies to every frame and field, with T_copy = 2 where no copy runs.
+
+The first output line of a layer needs row 0 of its source rectangle, or rows 0 to m_0 of a scaled layer,
+with m_0 as under Scaler throughput and floor(``VSTEP`` / 2) added to the position in field 1 (up to four
+rows, six in field 1). A 4:2:0 chroma plane needs chroma rows floor(``src_y`` / 2) to floor((``src_y`` +
+m + 1) / 2), at most rmax, where m is the last luma row needed (m_0, or 0 without scaling). For each used
+plane p of the output's layers, n_p is the number of bursts of these rows (see Fetch) and B_p = 32 x their
+beats. B_L is the sum of B_p over the planes of layer L, and n is the largest n_p of the output.
+
+The rule applies only where B_p <= ``URGENT`` x 512 for every used plane p of the output. The fetch serves
+urgent planes first, and such a plane stays urgent until its first line's bytes have arrived. A plane with
+a lower ``URGENT`` level stops being urgent earlier and then waits while any plane of any owner is urgent,
+for as long as that lasts, so no lead is sufficient for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Term
+     - Value
+   * - T_event
+     - 16 port clocks plus 16 core clocks, the longest crossing of the event to the core
+   * - T_copy
+     - L_c + 2, where L_c is the number of cycles from the event to the last cycle of the copies belonging
+       to the output (L from Table copies for a copy that the commit starts or restarts), or 2 when no
+       such copy runs
+   * - T_mem
+     - r x (T_issue + L_mem), plus L_mem when a layer of the output still has bursts of an older epoch
+       outstanding at the frame start (after a hit, after a commit that moved or re-ringed it, or for a
+       scaled layer that still takes rows after its last tap row), since such a layer issues nothing
+       until they have returned, and plus L_mem when the turns of T_issue and the bursts outstanding at
+       the frame start add up to more than ``AXI_MAX_READS``, since the last turns then wait for bursts
+       to retire
+   * - r
+     - the largest ceil(B_p / (``HIGH`` x 512)) over the output's planes. A plane requests up to ``HIGH``
+       x 512 bytes and asks for the rest only once its layer has drained the ring, so each further
+       ``HIGH`` x 512 bytes of the first line costs another round trip.
+   * - T_issue
+     - the turns, that is the sum over every used plane of every enabled layer, of any owner, of min(n, 4
+       x ``HIGH`` + 1). The fetch issues at most one AR per cycle, in turn among the urgent planes, and a
+       plane has at most 4 x ``HIGH`` + 1 bursts reserved. Cycles in which the memory holds ``ARREADY``
+       low add to it.
+   * - T_data(L)
+     - ceil(B_ahead(L) / B_mem) + max(ceil(B_L / B_mem), T_rows(L)), where B_ahead(L) is 128 bytes for
+       each turn of the planes of every other layer. This is the time in which the layer has taken its
+       rows if the memory returns its bytes after those of every other turn.
+   * - T_rows(L)
+     - (m_0 + 1) x ceil(``src_w`` / G) for a scaled layer (G as in rule 7), which takes these rows before
+       it ends its first output row; 0 for other layers, which take their row as they emit it
+   * - T_first(L)
+     - 32 for a scaled layer: its first output beat within 24 cycles of the starting beat and 8 for the
+       row (see Scaler throughput); 0 for other layers
+   * - T_compose
+     - ceil(``HACT`` / 2) + P_out, the blender's two pixels per cycle over the whole line
+   * - P_out
+     - 64 core cycles plus 8 port clocks, which the design guarantees from a layer's buffer read
+       through the layer, the blender, post and the port writer to the line's header at the head of the
+       port's FIFO
+
+Two terms belong to the system and not to the design, so you must take them from the memory system that
+the block is built into:
+
+- L_mem, the longest time from the cycle in which the fetch offers a burst's AR to the burst's last beat,
+  with the bursts outstanding at the frame start ahead of it;
+- B_mem, the bytes per core cycle, at most 32, at which the memory returns read data to the block once the
+  first burst has arrived.
+
+A stall of the memory that can fall within the lead adds its length to L_mem. Where the rule fails only
+because of T_copy, the frames after the one that the commit starts still meet it, since they have no copy
+to wait for.
 
 Timing
 ======
