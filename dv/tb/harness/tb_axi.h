@@ -136,6 +136,15 @@ class AxiMemory {
   void request_stray(uint32_t id) { stray_requests_.push_back(id); }
 
   int in_flight() const { return in_flight_; }
+  // R beats still owed, and whether an ID has a burst in flight
+  uint64_t beats_owed() const {
+    uint64_t beats = 0;
+    for (const auto& queue : queues_) {
+      for (const auto& burst : queue) beats += uint64_t(burst.beats_to_send() - burst.sent);
+    }
+    return beats;
+  }
+  bool id_in_flight(uint32_t id) const { return id < 8 && !queues_[id].empty(); }
   bool quiet() const { return in_flight_ == 0 && !presented_ && stray_requests_.empty(); }
   uint64_t beats_delivered() const { return beats_delivered_; }
   uint64_t ars_accepted() const { return ars_accepted_; }

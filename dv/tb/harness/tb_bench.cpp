@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <cmath>
 
 #include "mdp_regs.h"
 
@@ -727,7 +728,11 @@ void Bench::after_commit(int owner, const mdp::Model& before, const mdp::Model& 
   // The copies end exactly when the commit cycle is known
   copy_end_[size_t(owner)] = after.copies_idle(owner, point_cycle_) + (point_exact_ ? 0 : kCopyEndMargin);
   commit_unraised_[size_t(owner)].push_back(point_cycle_);
-  irq_event(owner, cycle_, kCommitIrqLatency, true);
+  // A commit that meets the owner's running copies shares their COMMIT, which
+  // comes only once the restarted copies end
+  if (before.copy_running(owner, point_cycle_)) irq_[size_t(owner)].certain_at = UINT64_MAX;
+  uint64_t idle = after.copies_idle(owner, point_cycle_);
+  irq_event(owner, cycle_, std::max(kCommitIrqLatency, idle > cycle_ ? idle - cycle_ + kIrqLatency : 0), true);
   if (owner == mdp::kOwnerWb && after.active_wb().enable) wb_ever_enabled_ = true;
   if (owner < kPorts) {
     const mdp::PortCfg& cfg = after.active_output(owner).port;
@@ -772,9 +777,14 @@ void Bench::sink_event(int port, bool commit_line, int parity, uint64_t time_ps)
   }
   uint64_t commits = commits_seen_;
   log().debug("port %d %s", port, commit_line ? "commit-line event" : "field-1 start");
-  // Placed at its frame start by the frame interrupt
+  // Placed at its frame start by the frame interrupt. An earlier event still
+  // waiting for its frame start shares this event's, so it is placed now.
   if (commit_line && (irq_watch_ & (1u << (6 + port)))) {
     Waiting& wait = waiting_[port];
+    if (wait.active && wait.by_irq && !wait.start) {
+      place_event(port, wait.since, std::min(wait.hi, cycle_), -1);
+      merge_start(port, cycle_ + kCommitLatency);
+    }
     wait = Waiting();
     wait.active = true;
     wait.by_irq = true;
@@ -784,9 +794,11 @@ void Bench::sink_event(int port, bool commit_line, int parity, uint64_t time_ps)
     if (on_event) on_event(port, commit_line, parity);
     return;
   }
+  merge_start(port, cycle_ + kCommitLatency);
   if (commit_line) commit_point(port, cycle_ + kCommitLatency, true);
   committed_at_event_[port] = commits_seen_ != commits;
-  frame_start(port, parity, cycle_, committed_at_event_[port] ? kFrameStartSlack : kEventSlack);
+  frame_start(port, parity, cycle_, committed_at_event_[port] ? kFrameStartSlack : kEventSlack, true,
+              int64_t(cycle_ + kCommitLatency));
   if (on_event) on_event(port, commit_line, parity);
 }
 
@@ -823,6 +835,7 @@ void Bench::arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, u
   // Frame start at the latest
   uint64_t event_latest = start.latest_cycle + port_to_core(port, kEventPortClocks) + kEventCoreClocks;
   uint64_t latest = std::max(event_latest, copy_end_[size_t(port)]);
+  lead_starting_[port] = true;
   frame_start(port, 0, cycle_, latest - cycle_, false);
   start.serial = frame_serial_[port];
 }
@@ -882,7 +895,8 @@ void Bench::place_start(int port, uint64_t time_ps) {
         break;
       }
     }
-    frame_start(port, 0, event_cycle, slack);
+    lead_starting_[port] = true;
+    frame_start(port, 0, event_cycle, slack, true, int64_t(event_cycle + kCommitLatency));
     return;
   }
 
@@ -988,7 +1002,7 @@ void Bench::restart_frames(int port, uint64_t serial, uint64_t event_cycle) {
   }
 }
 
-void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain) {
+void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain, int64_t event) {
   auto expect = std::make_shared<FrameExpect>();
   expect->serial = ++frame_serial_[port];
   expect->parity = parity;
@@ -1001,11 +1015,16 @@ void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bo
   }
   expects_[port].push_back(expect);
   if (expects_[port].size() > 4) expects_[port].pop_front();
+  uint64_t event_cycle = event >= 0 ? uint64_t(event) : cycle;
+  uint64_t due = lost ? 0 : std::max(event_cycle + 2, model().copies_idle(port, event_cycle) + 1);
   if (!core_reset_active_) {
     frame_events_[port].push_back({cycle, certain && !lost});
-    irq_event(6 + port, cycle, kCommitIrqLatency, certain && !lost);
+    uint64_t latency = std::max(kCommitIrqLatency, due > cycle ? due - cycle + kIrqLatency : 0);
+    irq_event(6 + port, cycle, latency, certain && !lost);
   }
   if (lost) return;
+  due_start_[port] = {due, expect->serial, cycle};
+  if (!expect->all_underflow) lead_check(port, *expect, event_cycle);
 
   // Fetch plans of the layers the output owns; a frame start that follows a
   // commit disabling the output still starts them, though no port shows it
@@ -1044,6 +1063,122 @@ void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bo
 
   // Write-back takes a blender's frame at its start with parity 0
   if (certain && parity == 0) wb_source_start(port, cycle, slack);
+}
+
+// Memory side of the lead rule from the AXI model: its longest latency, the
+// stalls that can fall in the lead, its R rate and ARREADY rate with their
+// random gaps counted twice over, and the bursts owed at the event
+LeadMemory Bench::lead_memory(int port, int64_t lead_lines) const {
+  LeadMemory memory;
+  const AxiConfig& cfg = axi.cfg;
+  double extra = 0.0;
+  for (int id = 0; id < 4; ++id) extra = std::max(extra, cfg.extra_latency_ns[size_t(id)]);
+  memory.latency_ns = std::max(cfg.latency_min_ns, cfg.latency_max_ns) + extra;
+
+  // Stalls that can start inside the lead
+  const mdp::PortCfg& shown = alts_.front().model.active_output(port).port;
+  double lead_ns = double(lead_lines) * double(shown.htotal / 2) * double(clock_[port_domain(port)].period) / 1000.0;
+  if (cfg.stall_ns > 0 && cfg.stall_period_ns > 0)
+    memory.stall_ns += cfg.stall_ns * (1.0 + std::floor(lead_ns / cfg.stall_period_ns));
+  if (opt.stall_every_lines > 0 && opt.stall_ns > 0) {
+    const mdp::PortCfg& first = alts_.front().model.active_output(0).port;
+    double every_ns = double(opt.stall_every_lines) * double(std::max(first.htotal / 2, 1)) *
+                      double(clock_[port_domain(0)].period) / 1000.0;
+    memory.stall_ns += opt.stall_ns * (1.0 + std::floor(lead_ns / every_ns));
+  }
+
+  double beats = cfg.bandwidth_gbps > 0 ? std::min(1.0, cfg.bandwidth_gbps * double(opt.core_period_ps) / 32000.0) : 1.0;
+  memory.beats_per_cycle = beats * std::max(0.05, 1.0 - 2.0 * cfg.rgap_probability);
+  memory.ars_per_cycle =
+      cfg.arready_probability >= 1.0 ? 1.0 : std::max(0.1, 2.0 * cfg.arready_probability - 1.0);
+  memory.outstanding_beats = axi.beats_owed();
+  memory.outstanding_bursts = uint64_t(axi.in_flight());
+  for (int layer = 0; layer < 4; ++layer) memory.old_bursts[size_t(layer)] = axi.id_in_flight(uint32_t(layer));
+  return memory;
+}
+
+// The lead rule of a frame start. The frame a commit starts (or a port start,
+// or one that waited for copies) may show underflow only where its lead
+// breaks the rule; a frame with no copy is noted when it breaks it.
+void Bench::lead_check(int port, FrameExpect& expect, uint64_t event) {
+  const mdp::Model& now = model();
+  int64_t copy = int64_t(now.copies_idle(port, event)) - 1 - int64_t(event);
+  bool first = committed_at_event_[port] || lead_starting_[port] || copy > 0;
+  lead_starting_[port] = false;
+  if (expect.parity == 1) first = first || lead_first_[port];
+  else lead_first_[port] = first;
+
+  const mdp::PortCfg& cfg = now.active_output(port).port;
+  const mdp::PortCfg& shown = sink[port]->running() ? sink[port]->cfg() : cfg;
+  uint64_t period = clock_[port_domain(port)].period;
+  int64_t old_line = int64_t(uint64_t(shown.htotal / 2) * period / opt.core_period_ps);
+  int64_t lines = cfg.interlaced ? int64_t(cfg.vtotal0) + cfg.vtotal1 - cfg.commit_line
+                                 : int64_t(cfg.vtotal0) - cfg.commit_line;
+  LeadRule rule = lead_rule(now, port, expect.parity, copy, lead_memory(port, lines), opt.core_period_ps, period,
+                            old_line);
+  expect.first = first;
+  expect.lead = rule;
+  last_lead_[port] = rule;
+  if (!rule.valid) return;
+
+  if (first) {
+    expect.lead_short = !rule.holds;
+    if (rule.holds) {
+      ++lead_stats_.met;
+      lead_stats_.least_margin = std::min(lead_stats_.least_margin, rule.margin);
+    } else {
+      ++lead_stats_.broken;
+    }
+    steady_noted_[port] = false;
+    log().info("output %d frame %" PRIu64 "%s after a commit: lead rule %s, %s", port, expect.serial,
+               expect.parity ? " field 1" : "", rule.holds ? "met" : "broken", rule.str().c_str());
+  } else if (!rule.holds) {
+    ++lead_stats_.steady_broken;
+    if (!steady_noted_[port])
+      log().info("output %d: a frame start with no copy breaks the lead rule, %s", port, rule.str().c_str());
+    steady_noted_[port] = true;
+  }
+}
+
+// An event that comes while the previous event's frame start still waits for
+// the output's copies: both frame starts come in one cycle once the copies
+// end, so the earlier frame is never composed and shows the underflow color
+void Bench::merge_start(int port, uint64_t event) {
+  DueStart& due = due_start_[port];
+  if (due.serial == 0) return;
+  int64_t gap = int64_t(due.cycle) - int64_t(event + 1);
+  if (gap > -int64_t(kUnsure) && gap < int64_t(kUnsure))
+    log().error("output %d: an event at cycle %" PRIu64 " comes %" PRId64
+                " cycles from the frame start it would share, too close to predict",
+                port, event, gap);
+  if (gap <= 0) return;
+  for (auto& expect : expects_[port]) {
+    if (expect->serial != due.serial) continue;
+    if (expect->first && expect->lead.valid) --(expect->lead_short ? lead_stats_.broken : lead_stats_.met);
+    expect->all_underflow = true;
+    expect->models.clear();
+    expect->hits.clear();
+  }
+  for (int layer = 0; layer < 4; ++layer) {
+    for (FetchSeq* seq : {&current_[layer], &pending_[layer]}) {
+      if (seq->valid && seq->owner == port && seq->serial == due.serial) seq->excused = true;
+    }
+  }
+  auto& events = frame_events_[port];
+  for (auto it = events.begin(); it != events.end(); ++it) {
+    if (it->cycle == due.noted) {
+      events.erase(it);
+      break;
+    }
+  }
+  IrqBit& bit = irq_[size_t(6 + port)];
+  bit.certain_at = UINT64_MAX;
+  bit.possible = true;
+  ++lead_stats_.merged;
+  log().info("output %d: the event at cycle %" PRIu64 " comes before frame %" PRIu64
+             " has started (at cycle %" PRIu64 " after the copies), so the two share one frame start",
+             port, event, due.serial, due.cycle);
+  due.serial = 0;
 }
 
 void Bench::sink_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg) {
@@ -1168,8 +1303,17 @@ void Bench::check_frame(int port, FrameExpect& expect, const mdp::Frame& frame, 
     irq_event(8 + port, cycle_, kIrqLatency, false);
   }
   if (ok && underflow > 0 && !expect.all_underflow && !expect.tolerant && !opt.allow_underflow[port]) {
-    ok = false;
-    why = strf("%" PRId64 " underflow pixels", underflow);
+    if (expect.lead_short) {
+      ++lead_stats_.accepted;
+      log().info("port %d frame %" PRIu64 ": %" PRId64 " underflow pixels accepted, its lead breaks the rule",
+                 port, expect.serial, underflow);
+    } else {
+      ok = false;
+      why = strf("%" PRId64 " underflow pixels", underflow);
+      if (expect.first && expect.lead.valid)
+        why += strf(" in the first frame after a commit, whose lead meets the rule by %" PRId64 " cycles",
+                    expect.lead.margin);
+    }
   }
 
   std::string hits;
@@ -1323,6 +1467,17 @@ bool Bench::check_against(const mdp::Model& model, int port, FrameExpect& expect
 }
 
 // Fetch tracking
+
+bool Bench::first_read(int layer, uint64_t serial, uint64_t* cycle) const {
+  std::vector<const FetchSeq*> seqs = {&current_[size_t(layer)], &pending_[size_t(layer)]};
+  for (const auto& old : history_[size_t(layer)]) seqs.push_back(&old);
+  for (const FetchSeq* seq : seqs) {
+    if (!seq->valid || seq->serial != serial || !seq->read_any) continue;
+    *cycle = seq->first_read_cycle;
+    return true;
+  }
+  return false;
+}
 
 FetchSeq* Bench::find_seq(int layer, uint64_t serial) {
   if (current_[layer].valid && current_[layer].serial == serial) return &current_[layer];
@@ -1903,14 +2058,15 @@ void Bench::place_event(int port, uint64_t lo, uint64_t hi, int64_t start_at) {
         break;
       }
     }
-    frame_start(port, 0, uint64_t(start_at), 0);
+    lead_starting_[port] = true;
+    frame_start(port, 0, uint64_t(start_at), 0, true, int64_t(placed.event));
     start_[port].serial = frame_serial_[port];
     placed_[port].restarted = true;
   }
   if (!wait.start) {
     committed_at_event_[port] = placed.committed;
     uint64_t start_cycle = start_at >= 0 ? uint64_t(start_at) : cycle_;
-    frame_start(port, wait.parity, start_cycle, 0);
+    frame_start(port, wait.parity, start_cycle, 0, true, int64_t(placed.event));
   }
   release_held(UINT64_MAX);
 }

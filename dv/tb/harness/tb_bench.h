@@ -16,6 +16,7 @@
 #include "tb_apb.h"
 #include "tb_axi.h"
 #include "tb_dut.h"
+#include "tb_lead.h"
 #include "tb_log.h"
 #include "tb_mon.h"
 #include "tb_rng.h"
@@ -54,6 +55,9 @@ struct FrameExpect {
   uint64_t start_cycle = 0;
   bool all_underflow = false;  // no composition: the core was in reset or its output disabled
   bool tolerant = false;       // lines may end early in underflow (reset in the frame)
+  bool first = false;          // the frame a commit starts, or one that waited for copies
+  bool lead_short = false;     // first, and its lead breaks the rule: underflow accepted
+  LeadRule lead;
   std::vector<std::pair<int, mdp::Model>> models;  // alternative id, model at the frame start
   std::vector<HitRecord> hits;
 };
@@ -220,6 +224,23 @@ class Bench : public SinkListener {
   // Faults the memory injected and the layer hits they caused
   uint64_t faults_injected() const { return faults_injected_; }
 
+  // Lead rule of the interface specification, section Frame start, at every
+  // frame start: the memory side from the AXI model, and the rule of the
+  // latest frame start of each port
+  LeadMemory lead_memory(int port, int64_t lead_lines) const;
+  const LeadRule& last_lead(int port) const { return last_lead_[port]; }
+  struct LeadStats {
+    uint64_t met = 0;        // first frames whose lead meets the rule
+    uint64_t broken = 0;     // and whose lead breaks it
+    uint64_t accepted = 0;   // of those, frames shown with underflow pixels
+    uint64_t merged = 0;     // frame starts shared with a later event's
+    uint64_t steady_broken = 0;  // frame starts with no copy whose lead breaks the rule
+    int64_t least_margin = INT64_MAX;  // over the first frames that meet it
+  };
+  const LeadStats& lead_stats() const { return lead_stats_; }
+  // Cycle of the first read of a layer's frame or field, once it has come
+  bool first_read(int layer, uint64_t serial, uint64_t* cycle) const;
+
   // Random fault injection on accepted bursts
   struct FaultMix {
     double burst_probability = 0.0;
@@ -353,7 +374,10 @@ class Bench : public SinkListener {
   void idle_commits();
   void commit_point(int owner, uint64_t cycle, bool at_event);
   void after_commit(int owner, const mdp::Model& before, const mdp::Model& after, bool at_event);
-  void frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain = true);
+  // event is the event's core cycle, when it differs from cycle
+  void frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain = true, int64_t event = -1);
+  void lead_check(int port, FrameExpect& expect, uint64_t event);
+  void merge_start(int port, uint64_t event);
   void arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, uint64_t core_clocks);
   void place_start(int port, uint64_t time_ps);
   void port_reset_frames(int port);
@@ -461,6 +485,20 @@ class Bench : public SinkListener {
   uint64_t commits_seen_ = 0;
   std::array<bool, kPorts> committed_at_event_{};
   std::array<mdp::Model::Outcome, 3> outcome_{};
+
+  // Lead rule: the latest rule, a first frame whose field 1 follows, and the
+  // frame start the latest event waits for (cycle, serial, frame_start cycle)
+  std::array<LeadRule, kPorts> last_lead_{};
+  LeadStats lead_stats_;
+  std::array<bool, kPorts> lead_first_{};
+  std::array<bool, kPorts> lead_starting_{};
+  std::array<bool, kPorts> steady_noted_{};
+  struct DueStart {
+    uint64_t cycle = 0;
+    uint64_t serial = 0;
+    uint64_t noted = 0;
+  };
+  std::array<DueStart, kPorts> due_start_{};
 
   // Start of an idle port, whose first commit-line event is placed once its
   // first levels are seen; its frame starts earlier with bounds until then

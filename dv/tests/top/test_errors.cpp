@@ -822,6 +822,10 @@ TOP_TEST(errors) {
   bench.check_status();
   log().info("errors: %" PRIu64 " faults injected, %d resets, %" PRIu64 " captures overflowed", bench.faults_injected(),
              resets_done, bench.wb_overflows());
+  const Bench::LeadStats& lead = bench.lead_stats();
+  log().info("lead rule: %" PRIu64 " first frames after a commit meet it (least margin %" PRId64 " cycles), %" PRIu64
+             " break it and %" PRIu64 " of those showed underflow, %" PRIu64 " frame starts with no copy break it",
+             lead.met, lead.met ? lead.least_margin : 0, lead.broken, lead.accepted, lead.steady_broken);
   return bench.finish(args.name);
 }
 
