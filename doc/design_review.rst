@@ -204,3 +204,18 @@ entry of the project's test list.
        1,024 (gamma) cycles, a commit restarts a running copy, and ``COMMIT`` and the frame start come in
        the cycle after the first cycle in which no copy of the owner runs.
      - ``regs_go_windows``, ``regs_tables``, ``regs_latency``, ``regs_commit_race``
+   * - DR-25
+     - A commit line close to the active area leaves too little lead for the commit's table copies, the
+       fetch of the first line's source rows and the composition of that line, so the first frame after
+       the commit shows underflow. The specification gave the lead in words only, so software could not
+       check a program against it, and a plane whose ``URGENT`` level is below the bytes of its first
+       line waits behind other owners' urgent planes for as long as they stay urgent (port 1's first
+       frame in error seed 318).
+     - Serious
+     - The interface specification, section Frame start, gives the lead as an inequality in core cycles
+       with named terms, which applies only where every plane's first line lies within its ``URGENT``
+       level. It names the memory's latency and rate as parameters of the system and a bound on the
+       design's output latency (64 core cycles plus 8 port clocks). The rule is for software, and the
+       checker does not test it.
+     - ``top_lead_rule_met``, ``top_lead_rule_short``, ``top_lead_commit_during_copy``,
+       ``top_video_commit_lead``, ``top_errors_*`` (the rule computed at every frame start)

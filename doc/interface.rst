@@ -899,8 +899,8 @@ m + 1) / 2), at most rmax, where m is the last luma row needed (m_0, or 0 withou
 plane p of the output's layers, n_p is the number of bursts of these rows (see Fetch) and B_p = 32 x their
 beats. B_L is the sum of B_p over the planes of layer L, and n is the largest n_p of the output.
 
-The rule applies only where B_p <= ``URGENT`` x 512 for every used plane p of the output. The fetch serves
-urgent planes first, and such a plane stays urgent until its first line's bytes have arrived. A plane with
+The rule needs B_p <= ``URGENT`` x 512 for every used plane p of the output. The fetch serves urgent
+planes first, and such a plane stays urgent until its first line's bytes have arrived. A plane with
 a lower ``URGENT`` level stops being urgent earlier and then waits while any plane of any owner is urgent,
 for as long as that lasts, so no lead is sufficient for it.
 
@@ -925,7 +925,7 @@ for as long as that lasts, so no lead is sufficient for it.
        to retire
    * - r
      - the largest ceil(B_p / (``HIGH`` x 512)) over the output's planes. A plane requests up to ``HIGH``
-       x 512 bytes and asks for the rest only once its layer has drained the ring, so each further
+       x 512 bytes and asks for the rest only once its layer has drained the ring below ``LOW``, so each further
        ``HIGH`` x 512 bytes of the first line costs another round trip.
    * - T_issue
      - the turns, that is the sum over every used plane of every enabled layer, of any owner, of min(n, 4

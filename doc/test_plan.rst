@@ -58,9 +58,25 @@ video-layer programs and read errors on video planes.
      - A program change at the commit line of a 598x4 output with 324-pair lines and five lines of lead,
        where V0 becomes ARGB8888 921x3 scaled to 622x5 and the memory answers at 800 ns
      - zero underflow pixels from the first frame after the commit, bit-exact
+   * - ``top_lead_rule_met``
+     - The same change with a scaler table copy on six lines of lead, at the largest memory latency (in
+       steps of 10 ns) at which the lead meets the rule of the interface specification, section Frame
+       start (380 ns, 4 cycles of margin)
+     - the rule met at the commit by the harness's own figure, zero underflow pixels in the first frame
+       and the three after it, bit-exact
+   * - ``top_lead_rule_short``
+     - The same change with a gamma copy on five lines of lead at 800 ns, 1,245 cycles short of the rule
+     - underflow in the first frame (598 pixels) with exact timing and pixel count and the model's pixels
+       before it on every line, then three frames bit-exact without underflow
    * - ``uc3_ffmpeg``
      - NV12, NV21, UYVY, YUY2 and P010 surfaces converted with the BT.709 limited-range matrix
      - within 2 LSB at 8 bits of ffmpeg's conversion of the same surfaces
+
+The lead rule is sufficient but not tight for the AXI model. The rule assumes that the memory returns
+every other plane's data before the layer's own and that the read limit binds, while the model
+interleaves IDs at random. In the scene of ``top_lead_rule_short``, run once at each of four to six lines
+of lead and latencies from 100 to 2,000 ns (``+lead=N +latency_ns=L``), no run that fell short of the rule
+by less than 1,000 cycles showed underflow, and every run short by more than 1,300 cycles did.
 
 For ``uc3_ffmpeg`` you need the Debian package ffmpeg. Its scale filter is run with ``in_h_chr_pos=0``
 and ``in_v_chr_pos=0`` (chroma on the even luma columns and rows) and ``flags=bilinear`` with
@@ -133,8 +149,26 @@ would commit at some of those cycles and not at others.
      - where every access landed, GO still pending when the first sync shows, every frame against the
        model, the GO and the writes committed together at the next commit line
 
-An enabled output whose next commit line comes while the copies of its previous commit still run is not
-covered by a directed test yet.
+When a commit-line event comes while the previous event's frame start still waits for the output's
+copies, both frame starts come in one cycle (the interface specification, section Table copies), and the
+harness takes them as one. The earlier frame is never composed, its start counts once in
+``FRAME_COUNT``, and ``COMMIT`` is due only when the restarted copies end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Check
+   * - ``top_lead_commit_during_copy``
+     - Two commits of output 0 back to back, twice. The first shortens the frame to 830 cycles and copies
+       a gamma table. The second, written 150 cycles after the first commit line, restores the long frame
+       and changes the background and 16 CLUT entries, and commits at the next commit line, which comes
+       while the gamma copy runs.
+     - ``COMMIT0`` still clear 1,301 cycles after the first event and set after the copies, the frame
+       between the events shown in the underflow color, the gamma copy restarted from entry 0, the shared
+       frame's first read 6 and 7 cycles after the frame start that the model gives, and the frames of
+       the second set bit-exact without underflow
 
 Table entries are undefined from power-up until written. The model marks the entries written and
 carries the marks into the active copies at each commit. A frame or write-back result that needs an
@@ -297,6 +331,19 @@ such frame is therefore either done and bit-exact, or ends in overflow with a pr
 written, which background reads of ``WB_STATUS`` settle. Scaled-down captures are still required not to
 overflow. The seed's summary line counts the captures that overflowed.
 
+At every frame start the harness computes the lead rule of the interface specification, section Frame
+start, from the active banks, the copies that run at the event and the AXI model. It takes the model's
+longest latency, its R rate and ``ARREADY`` rate with their random gaps counted at twice their
+probability, and the bursts still owed at the event. In the frame that a commit starts, and in a port's
+first frame, underflow is accepted where the rule fails. The frame's timing and pixel count are still
+checked, and every line must show the model's pixels up to its first underflow pixel. Where the rule
+holds, that frame must show no underflow pixel, and so must every other frame. Each seed logs the rule at
+every commit and counts in its last lines the first frames that met it and those that broke it.
+Over seeds 201 to 400 (``dv/tests/top/run.sh errors +seeds=201..300`` and ``+seeds=301..400``), 603
+first frames met the rule, the closest by 303 cycles, and every one of them showed no underflow. Another
+566 broke it, all but one because a plane's first line passes its ``URGENT`` level, which the seeds draw
+at random from 0 to ``LOW``/2. One of these showed underflow (port 1's first frame in seed 318).
+
 The seeds keep these limits, so that every frame stays predictable:
 
 - A blender is captured only when its output's commit line lies below ``VACT``. At a commit line of
@@ -343,9 +390,12 @@ seed. The table below gives each such seed, what failed, its cause and the fix.
      -
    * - 318
      - 290 underflow pixels in port 1's first frame after the bring-up commit
-     - not yet settled
-     - open
-     -
+     - Port 1's only layer, G1, has ``URGENT`` 0, and both ports start in one cycle. The fetch serves the
+       urgent planes of output 0's V1 first, and G1's first AR comes 1,425 cycles after the frame start.
+       The specification allows this, and the lead rule gives no bound for such a plane.
+     - harness
+     - The harness applies the lead rule and accepts this underflow. The seed passes and runs in
+       ``top_errors_c`` again.
    * - 325, 355
      - frame starts of the captured blender while the end of the previous capture is unknown to the
        harness, a bus error that ``WB_STATUS`` does not report, a write-back GO that never decides

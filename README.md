@@ -154,7 +154,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 
 | Item | Reason |
 |---|---|
-| Lead of a commit line | The first frame after a commit is free of underflow only when the lead from the commit line covers the table copies, the memory latency and the first line's source rows (the interface specification, section Frame start). The checker does not test it. |
+| Lead of a commit line | The interface specification, section Frame start, gives the lead that a commit line needs as an exact inequality in core cycles, with the memory's latency and rate as parameters of the system. It is a rule for software, and the checker does not test it, since the hardware does not know the memory's latency. The harness computes it at every frame start and accepts underflow only in the first frame after a commit that breaks it. It is sufficient but not tight for the testbench's memory: in `top_lead_rule_short`'s scene no run less than 1,000 cycles short of it showed underflow. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Layout has been run on `mdp_layer` only (see the implementation guide, section Layout): setup at WC is met (+239.1 ps) with no DRC, slew, capacitance or fanout violation, but hold at BC misses by 15.3 ps on 48 endpoints (TNS -441.6 ps) after detailed routing, on paths into the CLUT macro's data pins; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells), `mdp_blend_stage` and `mdp_vp` (35,481 cells, 4 macros) have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the gate-level run of `mdp_vp`, on a netlist from before the held-word crossing, finished 12 of its 29 unit tests, all passing, before it was stopped. |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
