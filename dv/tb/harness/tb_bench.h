@@ -86,6 +86,7 @@ struct FetchSeq {
 // Write-back: one frame against the model's bursts
 struct WbFrame {
   uint64_t serial = 0;
+  uint64_t start_lo = 0;  // the source's frame start falls in [start_lo, start_cycle]
   uint64_t start_cycle = 0;
   mdp::WbCfg cfg;
   mdp::WbResult want;

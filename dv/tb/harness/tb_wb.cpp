@@ -185,6 +185,7 @@ bool Bench::wb_prepare(int source, uint64_t cycle, uint64_t slack, const mdp::Mo
   if (!start_model.wb_source_size(&width, &height, &interlaced)) return false;
   const mdp::WbCfg& cfg = start_model.active_wb();
   bool layer_start = source < 0;
+  frame->start_lo = cycle;
   frame->start_cycle = cycle + slack;
   frame->cfg = cfg;
   start_model.clear_unwritten_use();
@@ -377,9 +378,11 @@ void Bench::wb_on_aw(WriteBurst& burst) {
       const auto& list = wb_candidate_.want.plane[size_t(p)].bursts;
       if (!list.empty() && list[0].addr == burst.addr && list[0].beats == burst.beats) first = true;
     }
-    // Another burst comes from the running frame, which was still busy
+    // Another burst comes from the running frame, which was still busy at
+    // the start if the start had surely come by then
     if (first) wb_settle_candidate(true, burst.valid_cycle);
-    else if (wb_candidate_skip_ && !wb_frames_.back().ended) wb_settle_candidate(false, burst.valid_cycle);
+    else if (wb_candidate_skip_ && !wb_frames_.back().ended && burst.valid_cycle >= wb_candidate_.start_cycle)
+      wb_settle_candidate(false, burst.valid_cycle);
   }
 
   uint32_t qos = (model().apb_read(MDP_QOS).data >> 8) & 0xF;
@@ -844,19 +847,27 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
 
   // A start that met a held frame: taken, write-back is busy with the new frame.
   // A start that may have been skipped by a running frame is told only once
-  // that frame has ended, or by an idle write-back.
-  if (wb_candidate_valid_ && now > wb_candidate_.start_cycle + kWbEndMargin) {
+  // that frame has ended, or by an idle write-back. Busy after the running
+  // frame has surely ended can only be the start's frame.
+  if (wb_candidate_valid_) {
     const WbFrame& held = wb_frames_.back();
-    if (!wb_candidate_skip_ || (held.ended && now > held.end_hi) || !busy_bit) wb_settle_candidate(busy_bit, now);
+    bool held_over = held.ended && now > held.end_hi;
+    if (now > wb_candidate_.start_cycle + kWbEndMargin) {
+      if (!wb_candidate_skip_ || held_over || !busy_bit) wb_settle_candidate(busy_bit, now);
+    } else if (wb_candidate_skip_ && held_over && busy_bit && now > wb_candidate_.start_lo) {
+      wb_settle_candidate(true, now);
+    }
   }
 
   // Busy against the frame's known span
   if (!wb_frames_.empty()) {
     WbFrame& frame = wb_frames_.back();
-    bool running = !frame.ended && now > frame.start_cycle + kWbIrqLatency && !frame.may_overflow && !frame.may_cut &&
-                   !frame.writes_done;
+    // Idle before the frame's start has surely been taken tells nothing,
+    // since a start after a commit waits for the commit's table copies
+    bool started = now > frame.start_cycle + kWbIrqLatency;
+    bool running = !frame.ended && started && !frame.may_overflow && !frame.may_cut && !frame.writes_done;
     bool idle = frame.ended && now > frame.end_hi;
-    if (!frame.ended && (frame.may_overflow || frame.may_cut) && !busy_bit) {
+    if (!frame.ended && (frame.may_overflow || frame.may_cut) && !busy_bit && started) {
       // The frame ended without telling the traffic: settle it
       if (addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW)) frame.overflowed = true;
       if (frame.responses != frame.issued_all())
