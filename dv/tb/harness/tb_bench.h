@@ -538,6 +538,10 @@ class Bench : public SinkListener {
   bool wb_candidate_skip_ = false;
   bool wb_read_queued_ = false;
   uint64_t wb_overflow_count_ = 0;
+  // WB_STATUS overflow may still hold the event of an ended frame until a
+  // clear after that frame's end
+  bool wb_overflow_stale_ = false;
+  uint64_t wb_overflow_stale_until_ = 0;
   uint64_t wb_layer_serial_ = 0;
   bool wb_ever_enabled_ = false;
   std::array<IrqBit, 5> wb_status_;

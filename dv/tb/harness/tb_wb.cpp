@@ -545,6 +545,10 @@ void Bench::wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done) {
   } else {
     ++wb_abandoned_count_;
     if (frame.overflowed) ++wb_overflow_count_;
+    if (frame.overflowed || frame.may_overflow) {
+      wb_overflow_stale_ = true;
+      wb_overflow_stale_until_ = std::max(wb_overflow_stale_until_, hi);
+    }
     log().info("write-back frame %" PRIu64 " abandoned after %zu of %zu bursts (%s)", frame.serial, frame.issued_all(),
                frame.bursts(), frame.error ? "bus error" : frame.overflowed ? "overflow" : "cut");
   }
@@ -826,6 +830,7 @@ bool Bench::run_wb_frames(int count, uint64_t max_cycles) {
 
 void Bench::wb_cleared(uint32_t data, uint64_t cycle) {
   if (data & MDP_WB_STATUS_DONE) wb_clear_cycle_ = cycle;
+  if ((data & MDP_WB_STATUS_OVERFLOW) && cycle > wb_overflow_stale_until_) wb_overflow_stale_ = false;
   for (int bit = 1; bit < 5; ++bit) {
     if (!((data >> bit) & 1u)) continue;
     IrqBit& state = wb_status_[size_t(bit)];
@@ -844,6 +849,9 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
   uint64_t now = result.cycle;
   uint32_t value = result.rdata;
   bool busy_bit = addr == MDP_WB_STATUS ? (value & MDP_WB_STATUS_BUSY) != 0 : (value & MDP_COMMIT_STATUS_WB_BUSY) != 0;
+  // The overflow bit is sticky, so it tells of the running frame only once
+  // every earlier frame's overflow has been cleared
+  bool overflow_bit = addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW) && !wb_overflow_stale_;
 
   // A start that met a held frame: taken, write-back is busy with the new frame.
   // A start that may have been skipped by a running frame is told only once
@@ -869,7 +877,7 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
     bool idle = frame.ended && now > frame.end_hi;
     if (!frame.ended && (frame.may_overflow || frame.may_cut) && !busy_bit && started) {
       // The frame ended without telling the traffic: settle it
-      if (addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW)) frame.overflowed = true;
+      if (overflow_bit) frame.overflowed = true;
       if (frame.responses != frame.issued_all())
         log().error("write-back idle with %zu of %zu bursts of frame %" PRIu64 " answered", frame.responses,
                     frame.issued_all(), frame.serial);
@@ -885,8 +893,7 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
       log().error("%s: write-back busy after frame %" PRIu64 " ended at cycle %" PRIu64,
                   addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS", frame.serial, frame.end_hi);
     }
-    if (addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW) && frame.may_overflow && !frame.ended)
-      frame.overflowed = true;
+    if (overflow_bit && frame.may_overflow && !frame.ended) frame.overflowed = true;
   } else if (busy_bit && now > core_release_cycle_ + 200) {
     log().error("%s: write-back busy with no frame started", addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS");
   }
@@ -919,6 +926,7 @@ void Bench::wb_reset() {
   }
   wb_candidate_valid_ = false;
   wb_candidate_skip_ = false;
+  wb_overflow_stale_ = false;
   for (auto& bit : wb_status_) bit = IrqBit();
   wb_beat_seen_ = false;
   wb_bresp_plans_.clear();
