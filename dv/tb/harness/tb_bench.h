@@ -409,6 +409,8 @@ class Bench : public SinkListener {
   void wb_reset();
   void wb_finish();
   WbFrame* wb_find(uint64_t serial);
+  template <typename Visit>
+  void wb_each_open_frame(Visit&& visit);
   void wb_record_hit(int source, uint64_t serial, const HitRecord& hit);
   void wb_layer_hit(const FetchSeq& seq, const HitRecord& hit);
   bool wb_fault_allowed(const FetchSeq& seq) const;

@@ -31,6 +31,11 @@ uint64_t wb_tag_serial(uint64_t tag) { return tag & 0x7FFFFFFF; }
 
 const char* kStatusNames[5] = {"busy", "done", "overflow", "bus error", "skipped"};
 
+// A frame is numbered once its start is taken
+std::string frame_name(const WbFrame& frame) {
+  return frame.serial ? strf("%" PRIu64, frame.serial) : strf("starting at cycle %" PRIu64, frame.start_lo);
+}
+
 // Visit each byte a capture has written with the model's value: every byte of
 // a done frame, the strobed bytes of the bursts written of an abandoned one
 template <typename Visit>
@@ -585,25 +590,35 @@ uint64_t Bench::wb_check_memory(WbFrame& frame, bool complete) {
 
 // Read errors on a captured source
 
-void Bench::wb_record_hit(int source, uint64_t serial, const HitRecord& hit) {
+// The frames that may capture a hit source: those running, and a start
+// not yet settled, which carries its hits into the frame if it is taken
+template <typename Visit>
+void Bench::wb_each_open_frame(Visit&& visit) {
   for (auto& frame : wb_frames_) {
-    if (frame.ended || frame.cfg.source != source || frame.source_serial != serial) continue;
-    const mdp::LayerCfg& cfg = frame.model->active_layer(hit.layer);
-    if (cfg.owner != source || !cfg.vis) continue;
-    frame.hits.push_back(hit);
-    log().info("write-back frame %" PRIu64 ": layer %d of its source is hit (%s)", frame.serial, hit.layer,
-               hit.certain ? "certain" : "may fall in the next frame");
+    if (!frame.ended) visit(frame);
   }
+  if (wb_candidate_valid_) visit(wb_candidate_);
+}
+
+void Bench::wb_record_hit(int source, uint64_t serial, const HitRecord& hit) {
+  wb_each_open_frame([&](WbFrame& frame) {
+    if (frame.cfg.source != source || frame.source_serial != serial) return;
+    const mdp::LayerCfg& cfg = frame.model->active_layer(hit.layer);
+    if (cfg.owner != source || !cfg.vis) return;
+    frame.hits.push_back(hit);
+    log().info("write-back frame %s: layer %d of its source is hit (%s)", frame_name(frame).c_str(), hit.layer,
+               hit.certain ? "certain" : "may fall in the next frame");
+  });
 }
 
 void Bench::wb_layer_hit(const FetchSeq& seq, const HitRecord& hit) {
-  for (auto& frame : wb_frames_) {
-    if (frame.ended || frame.cfg.source != seq.layer + 2) continue;
-    if (frame.source_serial != seq.serial && hit.certain) continue;
+  wb_each_open_frame([&](WbFrame& frame) {
+    if (frame.cfg.source != seq.layer + 2) return;
+    if (frame.source_serial != seq.serial && hit.certain) return;
     frame.hits.push_back(hit);
-    log().info("write-back frame %" PRIu64 ": its source layer %d is hit (%s)", frame.serial, seq.layer,
+    log().info("write-back frame %s: its source layer %d is hit (%s)", frame_name(frame).c_str(), seq.layer,
                hit.certain ? "certain" : "near its START");
-  }
+  });
 }
 
 // A captured frame takes hits of one layer only, so that the capture can be matched
