@@ -264,14 +264,19 @@ bool commit_wb(Bench& bench, WriteBack& wb, const char* what) {
   }
   // A frame that may overflow ends without telling the traffic, and the GO
   // would wait for that end unseen, so GO waits until reads show write-back
-  // idle with room before the next frame start
+  // idle with room before the next frame start. A rejection needs room for
+  // the verdict only, since it starts no table copy.
+  int64_t room = shadow.enable && bench.model().check(mdp::kOwnerWb).good ? 1800 : 600;
   for (int attempt = 0; bench.wb_overflow_allowed && port >= 0 && attempt < 12; ++attempt) {
+    // Check the room in the cycle after a read that ends the frame, since an
+    // overflowed frame can end well under a frame before the next start
     for (int poll = 0; poll < 400 && bench.wb_busy(); ++poll) {
       bench.read(MDP_WB_STATUS);
-      bench.run_cycles(200);
+      bench.run_cycles(1);
+      if (bench.wb_busy()) bench.run_cycles(199);
     }
     int64_t next = bench.predicted_commit_cycle(port);
-    if (!bench.wb_busy() && next >= 0 && next - int64_t(bench.cycle()) >= 1800) break;
+    if (!bench.wb_busy() && next >= 0 && next - int64_t(bench.cycle()) >= room) break;
     bench.run_to_line(port, bench.model().active_output(port).port.commit_line + 1);
   }
   bench.go(MDP_GO_WB);
