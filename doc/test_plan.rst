@@ -288,14 +288,18 @@ A capture that has received its whole source may end just before the next frame 
 If the harness cannot tell whether write-back was idle by then, it accepts both outcomes: the frame start
 is taken, or it is skipped with ``WB_SKIP``. The first AW of either frame, a read of ``WB_STATUS`` that the
 harness makes in the background, or the end of the source's next active area without a burst of the new
-frame settles which. In 30% of the outputs the commit line is ``VACT``, the earliest that the checker
-allows.
+frame settles which. A frame start that follows a commit at the commit line waits for the commit's table
+copies, so a read or an AW settles it only once the start has surely come, and a read that shows
+write-back busy after the running capture has surely ended settles it as taken. Read errors that come
+before the start is settled are kept with the frame it would capture. In 30% of the outputs the commit
+line is ``VACT``, the earliest that the checker allows.
 
 A scaled-up capture of a blender may overflow, because the specification allows overflow wherever the
 scaler cannot take the source as fast as the blender delivers it and does not give the scaler's rate. Each
 such frame is therefore either done and bit-exact, or ends in overflow with a prefix of its bursts
-written, which background reads of ``WB_STATUS`` settle. Scaled-down captures are still required not to
-overflow. The seed's summary line counts the captures that overflowed.
+written, which background reads of ``WB_STATUS`` settle. The overflow bit stays set until it is cleared,
+so a read counts it for the running capture only after a clear that follows the end of every earlier
+capture that may have overflowed. Scaled-down captures are still required not to overflow. The seed's summary line counts the captures that overflowed.
 
 The seeds keep these limits, so that every frame stays predictable:
 
@@ -304,7 +308,9 @@ The seeds keep these limits, so that every frame stays predictable:
   that end commits at a point the harness cannot place against the frame start.
 - Write-back's GO is written where its commit point cannot meet a frame start of a captured blender,
   and a commit that turns captures on ends its table copy before the next frame start. While a capture
-  may overflow, GO also waits until reads of ``WB_STATUS`` show write-back idle.
+  may overflow, GO also waits until reads of ``WB_STATUS`` show write-back idle with 1,800 cycles before
+  the next frame start for a program that turns captures on, or 600 for one that stops them or that the
+  checker will reject, since no frame start then waits for its table copy.
 - A second ``START`` comes at least 200 cycles after the first, once the first frame's fetch has begun.
 - A port reset keeps clear of the first 40 pairs of the port's commit line, where the commit-line event
   may still be crossing to the core.
@@ -338,9 +344,14 @@ seed. The table below gives each such seed, what failed, its cause and the fix.
    * - 287, 331
      - write-back still busy after the frame end that the harness predicts, then bursts with no frame of
        the harness running
-     - not yet settled
-     - open
-     -
+     - A commit of the captured output at its commit line copied a scaler table, so the frame start
+       came when the copy had ended, about 640 cycles after the commit-line event (the interface
+       specification, section Table copies). A read showing write-back idle (287) or an AW of the running
+       capture (331) came before that start, and the harness took it as the start's outcome: the new
+       capture ended with nothing written, or the start skipped. Write-back then took the start.
+     - harness
+     - A read or an AW settles a start only once the start has surely come, and write-back busy after
+       the running capture has surely ended settles a pending start as taken
    * - 318
      - 290 underflow pixels in port 1's first frame after the bring-up commit
      - not yet settled
@@ -354,9 +365,20 @@ seed. The table below gives each such seed, what failed, its cause and the fix.
      -
    * - 372, 374
      - ``REJECT_CAUSE_WB`` reads 0 where the model expects a broken rule, bursts after an overflow
-     - not yet settled
-     - open
-     -
+     - The overflow bit of ``WB_STATUS`` stays set until it is written with 1 (the interface
+       specification, section Events). The harness took the bit, still set by the previous capture's
+       overflow, as an overflow of the next capture, which write-back was still writing. That capture's
+       bursts then came with no frame of the harness running, and the model decided a write-back GO while
+       write-back was busy. With that fixed, read errors that came while the harness could not yet tell
+       whether a frame start was taken were left out of the captured frame, and a write-back GO behind
+       captures that overflow every frame found no room before the next frame start, so it was written
+       while a capture ran and never decided in the model.
+     - harness
+     - The overflow bit counts for the running capture only after a clear that follows the end of every
+       earlier capture that may have overflowed. A start not yet settled carries the read errors recorded
+       meanwhile. The GO of a program that the checker rejects needs 600 cycles of room before the next
+       frame start rather than 1,800, since a rejection copies no table (372), and the room is checked in
+       the cycle after the read that shows the end rather than 200 cycles later (374).
 
 Starvation settings and early write responses
 =============================================
