@@ -204,3 +204,13 @@ entry of the project's test list.
        1,024 (gamma) cycles, a commit restarts a running copy, and ``COMMIT`` and the frame start come in
        the cycle after the first cycle in which no copy of the owner runs.
      - ``regs_go_windows``, ``regs_tables``, ``regs_latency``, ``regs_commit_race``
+   * - DR-25
+     - The specification did not say in which cycle write-back's busy falls against its ``WB_DONE``
+       event, its commit point and the next frame start of its source. Write-back read busy in the cycle
+       of the done event, and its GO waited through that cycle, yet it took a frame start in that cycle,
+       although a frame start that meets a busy write-back is skipped with ``WB_SKIP``.
+     - Minor
+     - Busy falls in the cycle after the ``WB_DONE`` event. That first idle cycle is the first in which a
+       frame start is taken and the first commit point of a waiting write-back GO, and a frame start in
+       the cycle of the done event is skipped with ``WB_SKIP``.
+     - ``wb_start_at_done``, ``wb_start_at_done_blend``

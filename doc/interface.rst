@@ -1514,7 +1514,11 @@ frame.
      - ``WB_SKIP`` at that frame start
 
 Write-back stays busy until its frame has ended, the B responses of all the frame's bursts have
-arrived and every burst presented has sent its last beat. While it is busy, a frame start of the source
+arrived and every burst presented has sent its last beat. For a frame that is done, busy falls in the
+cycle after the ``WB_DONE`` event, so a read that shows write-back idle also shows the bit of the frame's
+outcome. The first idle cycle is the first in which write-back takes a frame start of its source and the
+first commit point of a write-back GO that waited for the frame, and a frame start in the cycle of the
+``WB_DONE`` event meets a busy write-back. While it is busy, a frame start of the source
 with parity 0, or a ``START`` of a layer source, is not captured and raises ``WB_SKIP`` (that ``START``
 still restarts the layer). If the running frame is still receiving its source pixels, the same frame
 start cuts it, with a single ``WB_SKIP``. A field-1 start continues an interlaced frame whose field 0

@@ -152,7 +152,7 @@ module mdp_wb_ctrl
 
   // Decide the frame's next step
   // The field end seen in a cycle counts before a start in the same cycle.
-  assign accept = (state_r == S_IDLE) && start0 && i_cfg.enable && source_ok && !i_copy_busy;
+  assign accept = !o_busy && start0 && i_cfg.enable && source_ok && !i_copy_busy;
   assign field_ends = (state_r == S_RUN) && i_src_eof;
   assign frame_ends = field_ends && !(interlaced_r && !field_r);
   assign resume = start1 && from_blend && !start0 &&
@@ -171,6 +171,8 @@ module mdp_wb_ctrl
         if (accept) begin
           state_nxt = frame_in ? S_RUN : S_DRAIN;
         end
+        // Skip a start in the done event's cycle, since write-back still reads busy then.
+        skip_nxt = start0 && o_done;
       end
       S_RUN, S_WAIT_FIELD1: begin
         if (frame_ends) begin

@@ -68,6 +68,7 @@ struct Knobs {
   bool cut = false;            // a frame start while the frame is received
   bool skip = false;           // a frame start while the frame is written
   bool copy_busy = false;      // frame starts during a table copy
+  bool start_at_done = false;  // a frame start in the cycle of the done event
   int field_gap_max = 20;      // cycles from field 0's last beat to the field-1 start
   bool fill_writes = false;  // responses slow enough to reach the write limit
   bool reset = false;        // core resets in the middle of frames
@@ -169,6 +170,7 @@ class Bench {
 
   // Events
   int done_ = 0, error_ = 0, overflow_ = 0, skip_ = 0;
+  int starts_at_done_ = 0;
 };
 
 void Bench::fail(const std::string& what) {
@@ -734,6 +736,22 @@ bool Bench::run_frame(int frame) {
     }
   }
 
+  // A frame start in the cycle of the done event, in which write-back still reads busy
+  if (knobs_.start_at_done && !skipped && received) {
+    limit = now_ + 400000;
+    while (top_->o_busy && !top_->o_done && now_ < limit) cycle();
+    if (top_->o_done) {
+      if (!top_->o_busy) fail("write-back reads idle in the cycle of its done event");
+      if (knobs_.blend) frame_start_ = true;
+      else start_ = true;
+      cycle();
+      cycle();
+      ++starts_at_done_;
+      if (top_->o_busy) fail("a frame start in the cycle of the done event was taken");
+      if (skip_ != 1) fail("a frame start in the cycle of the done event raised no skip");
+    }
+  }
+
   // Wait for the end of the frame
   limit = now_ + 400000;
   while (top_->o_busy && now_ < limit) cycle();
@@ -761,7 +779,7 @@ bool Bench::run_frame(int frame) {
   if (outcome == Outcome::kError && error_burst_ < 0) fail("bus error without an error response");
   if (outcome == Outcome::kOverflow && !knobs_.blend) fail("overflow on a layer source");
   if (skipped && skip_ == 0) fail("cut frame raised no skip");
-  if (!skipped && !knobs_.skip && skip_ != 0) fail("skip without a frame start while busy");
+  if (!skipped && !knobs_.skip && !knobs_.start_at_done && skip_ != 0) fail("skip without a frame start while busy");
   return check_frame(exp, outcome, frame) && !failed_;
 }
 
@@ -789,6 +807,8 @@ bool Bench::run() {
   std::printf("frames done %d, bus error %d, overflow %d, cut or reset %d, most writes outstanding %d\n", counts[0],
               counts[1], counts[2], counts[3], max_outstanding_);
   if (knobs_.fill_writes && max_outstanding_ != kMaxWrites) fail("the write limit was never reached");
+  if (knobs_.start_at_done) std::printf("frame starts in the cycle of a done event %d\n", starts_at_done_);
+  if (knobs_.start_at_done && starts_at_done_ == 0) fail("no frame start met a done event");
   return !failed_;
 }
 
@@ -875,6 +895,10 @@ bool make_knobs(const std::string& test, Knobs& k) {
     k.skip = true;
     k.p_awready = 0.3;
     k.frames = 150;
+  } else if (test == "start_at_done" || test == "start_at_done_blend") {
+    k.start_at_done = true;
+    k.blend = test == "start_at_done_blend";
+    k.frames = 80;
   } else if (test == "copy_busy") {
     k.copy_busy = true;
     k.scale = -1;
