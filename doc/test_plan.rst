@@ -299,7 +299,8 @@ scaler cannot take the source as fast as the blender delivers it and does not gi
 such frame is therefore either done and bit-exact, or ends in overflow with a prefix of its bursts
 written, which background reads of ``WB_STATUS`` settle. The overflow bit stays set until it is cleared,
 so a read counts it for the running capture only after a clear that follows the end of every earlier
-capture that may have overflowed. Scaled-down captures are still required not to overflow. The seed's summary line counts the captures that overflowed.
+capture that may have overflowed. Scaled-down captures are still required not to overflow. The seed's
+summary line counts the captures that overflowed.
 
 The seeds keep these limits, so that every frame stays predictable:
 
@@ -347,8 +348,9 @@ seed. The table below gives each such seed, what failed, its cause and the fix.
      - A commit of the captured output at its commit line copied a scaler table, so the frame start
        came when the copy had ended, about 640 cycles after the commit-line event (the interface
        specification, section Table copies). A read showing write-back idle (287) or an AW of the running
-       capture (331) came before that start, and the harness took it as the start's outcome: the new
-       capture ended with nothing written, or the start skipped. Write-back then took the start.
+       capture (331) came before that start, and the harness took it as the start's outcome. It ended the
+       new capture with nothing written (287) or took the start as skipped (331), and write-back then
+       took the start.
      - harness
      - A read or an AW settles a start only once the start has surely come, and write-back busy after
        the running capture has surely ended settles a pending start as taken
