@@ -441,6 +441,8 @@ class Bench : public SinkListener {
   void wb_reset();
   void wb_finish();
   WbFrame* wb_find(uint64_t serial);
+  template <typename Visit>
+  void wb_each_open_frame(Visit&& visit);
   void wb_record_hit(int source, uint64_t serial, const HitRecord& hit);
   void wb_layer_hit(const FetchSeq& seq, const HitRecord& hit);
   bool wb_fault_allowed(const FetchSeq& seq) const;
@@ -599,6 +601,10 @@ class Bench : public SinkListener {
   bool wb_candidate_skip_ = false;
   bool wb_read_queued_ = false;
   uint64_t wb_overflow_count_ = 0;
+  // WB_STATUS overflow may still hold the event of an ended frame until a
+  // clear after that frame's end
+  bool wb_overflow_stale_ = false;
+  uint64_t wb_overflow_stale_until_ = 0;
   uint64_t wb_layer_serial_ = 0;
   bool wb_ever_enabled_ = false;
   std::array<IrqBit, 5> wb_status_;

@@ -31,6 +31,11 @@ uint64_t wb_tag_serial(uint64_t tag) { return tag & 0x7FFFFFFF; }
 
 const char* kStatusNames[5] = {"busy", "done", "overflow", "bus error", "skipped"};
 
+// A frame is numbered once its start is taken
+std::string frame_name(const WbFrame& frame) {
+  return frame.serial ? strf("%" PRIu64, frame.serial) : strf("starting at cycle %" PRIu64, frame.start_lo);
+}
+
 // Visit each byte a capture has written with the model's value: every byte of
 // a done frame, the strobed bytes of the bursts written of an abandoned one
 template <typename Visit>
@@ -400,9 +405,11 @@ void Bench::wb_on_aw(WriteBurst& burst) {
       const auto& list = wb_candidate_.want.plane[size_t(p)].bursts;
       if (!list.empty() && list[0].addr == burst.addr && list[0].beats == burst.beats) first = true;
     }
-    // Another burst comes from the running frame, which was still busy
+    // Another burst comes from the running frame, which was still busy at
+    // the start if the start had surely come by then
     if (first) wb_settle_candidate(true, burst.valid_cycle);
-    else if (wb_candidate_skip_ && !wb_frames_.back().ended) wb_settle_candidate(false, burst.valid_cycle);
+    else if (wb_candidate_skip_ && !wb_frames_.back().ended && burst.valid_cycle >= wb_candidate_.start_cycle)
+      wb_settle_candidate(false, burst.valid_cycle);
   }
 
   uint32_t qos = (model().apb_read(MDP_QOS).data >> 8) & 0xF;
@@ -568,6 +575,10 @@ void Bench::wb_end(WbFrame& frame, uint64_t lo, uint64_t hi, bool done) {
   } else {
     ++wb_abandoned_count_;
     if (frame.overflowed) ++wb_overflow_count_;
+    if (frame.overflowed || frame.may_overflow) {
+      wb_overflow_stale_ = true;
+      wb_overflow_stale_until_ = std::max(wb_overflow_stale_until_, hi);
+    }
     log().info("write-back frame %" PRIu64 " abandoned after %zu of %zu bursts (%s)", frame.serial, frame.issued_all(),
                frame.bursts(), frame.error ? "bus error" : frame.overflowed ? "overflow" : "cut");
   }
@@ -604,25 +615,35 @@ uint64_t Bench::wb_check_memory(WbFrame& frame, bool complete) {
 
 // Read errors on a captured source
 
-void Bench::wb_record_hit(int source, uint64_t serial, const HitRecord& hit) {
+// The frames that may capture a hit source: those running, and a start
+// not yet settled, which carries its hits into the frame if it is taken
+template <typename Visit>
+void Bench::wb_each_open_frame(Visit&& visit) {
   for (auto& frame : wb_frames_) {
-    if (frame.ended || frame.cfg.source != source || frame.source_serial != serial) continue;
-    const mdp::LayerCfg& cfg = frame.model->active_layer(hit.layer);
-    if (cfg.owner != source || !cfg.vis) continue;
-    frame.hits.push_back(hit);
-    log().info("write-back frame %" PRIu64 ": layer %d of its source is hit (%s)", frame.serial, hit.layer,
-               hit.certain ? "certain" : "may fall in the next frame");
+    if (!frame.ended) visit(frame);
   }
+  if (wb_candidate_valid_) visit(wb_candidate_);
+}
+
+void Bench::wb_record_hit(int source, uint64_t serial, const HitRecord& hit) {
+  wb_each_open_frame([&](WbFrame& frame) {
+    if (frame.cfg.source != source || frame.source_serial != serial) return;
+    const mdp::LayerCfg& cfg = frame.model->active_layer(hit.layer);
+    if (cfg.owner != source || !cfg.vis) return;
+    frame.hits.push_back(hit);
+    log().info("write-back frame %s: layer %d of its source is hit (%s)", frame_name(frame).c_str(), hit.layer,
+               hit.certain ? "certain" : "may fall in the next frame");
+  });
 }
 
 void Bench::wb_layer_hit(const FetchSeq& seq, const HitRecord& hit) {
-  for (auto& frame : wb_frames_) {
-    if (frame.ended || frame.cfg.source != seq.layer + 2) continue;
-    if (frame.source_serial != seq.serial && hit.certain) continue;
+  wb_each_open_frame([&](WbFrame& frame) {
+    if (frame.cfg.source != seq.layer + 2) return;
+    if (frame.source_serial != seq.serial && hit.certain) return;
     frame.hits.push_back(hit);
-    log().info("write-back frame %" PRIu64 ": its source layer %d is hit (%s)", frame.serial, seq.layer,
+    log().info("write-back frame %s: its source layer %d is hit (%s)", frame_name(frame).c_str(), seq.layer,
                hit.certain ? "certain" : "near its START");
-  }
+  });
 }
 
 // A captured frame takes hits of one layer only, so that the capture can be matched
@@ -850,6 +871,7 @@ bool Bench::run_wb_frames(int count, uint64_t max_cycles) {
 void Bench::wb_cleared(uint32_t data, uint64_t cycle) {
   if (data & MDP_WB_STATUS_DONE) wb_clear_cycle_ = cycle;
   if (data & (MDP_WB_STATUS_OVERFLOW | MDP_WB_STATUS_ERROR | MDP_WB_STATUS_SKIPPED)) wb_outcome_clear_cycle_ = cycle;
+  if ((data & MDP_WB_STATUS_OVERFLOW) && cycle > wb_overflow_stale_until_) wb_overflow_stale_ = false;
   for (int bit = 1; bit < 5; ++bit) {
     if (!((data >> bit) & 1u)) continue;
     IrqBit& state = wb_status_[size_t(bit)];
@@ -868,24 +890,35 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
   uint64_t now = result.cycle;
   uint32_t value = result.rdata;
   bool busy_bit = addr == MDP_WB_STATUS ? (value & MDP_WB_STATUS_BUSY) != 0 : (value & MDP_COMMIT_STATUS_WB_BUSY) != 0;
+  // The overflow bit is sticky, so it tells of the running frame only once
+  // every earlier frame's overflow has been cleared
+  bool overflow_bit = addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW) && !wb_overflow_stale_;
 
   // A start that met a held frame: taken, write-back is busy with the new frame.
   // A start that may have been skipped by a running frame is told only once
-  // that frame has ended, or by an idle write-back.
-  if (wb_candidate_valid_ && now > wb_candidate_.start_cycle + kWbEndMargin) {
+  // that frame has ended, or by an idle write-back. Busy after the running
+  // frame has surely ended can only be the start's frame.
+  if (wb_candidate_valid_) {
     const WbFrame& held = wb_frames_.back();
-    if (!wb_candidate_skip_ || (held.ended && now > held.end_hi) || !busy_bit) wb_settle_candidate(busy_bit, now);
+    bool held_over = held.ended && now > held.end_hi;
+    if (now > wb_candidate_.start_cycle + kWbEndMargin) {
+      if (!wb_candidate_skip_ || held_over || !busy_bit) wb_settle_candidate(busy_bit, now);
+    } else if (wb_candidate_skip_ && held_over && busy_bit && now > wb_candidate_.start_lo) {
+      wb_settle_candidate(true, now);
+    }
   }
 
   // Busy against the frame's known span
   if (!wb_frames_.empty()) {
     WbFrame& frame = wb_frames_.back();
-    bool running = !frame.ended && now > frame.start_cycle + kWbIrqLatency && !frame.may_overflow && !frame.may_cut &&
-                   !frame.writes_done;
+    // Idle before the frame's start has surely been taken tells nothing,
+    // since a start after a commit waits for the commit's table copies
+    bool started = now > frame.start_cycle + kWbIrqLatency;
+    bool running = !frame.ended && started && !frame.may_overflow && !frame.may_cut && !frame.writes_done;
     bool idle = frame.ended && now > frame.end_hi;
-    if (!frame.ended && (frame.may_overflow || frame.may_cut) && !busy_bit) {
+    if (!frame.ended && (frame.may_overflow || frame.may_cut) && !busy_bit && started) {
       // The frame ended without telling the traffic: settle it
-      if (addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW)) frame.overflowed = true;
+      if (overflow_bit) frame.overflowed = true;
       if (frame.responses != frame.issued_all())
         log().error("write-back idle with %zu of %zu bursts of frame %" PRIu64 " answered", frame.responses,
                     frame.issued_all(), frame.serial);
@@ -901,8 +934,7 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
       log().error("%s: write-back busy after frame %" PRIu64 " ended at cycle %" PRIu64,
                   addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS", frame.serial, frame.end_hi);
     }
-    if (addr == MDP_WB_STATUS && (value & MDP_WB_STATUS_OVERFLOW) && frame.may_overflow && !frame.ended)
-      frame.overflowed = true;
+    if (overflow_bit && frame.may_overflow && !frame.ended) frame.overflowed = true;
   } else if (busy_bit && now > core_release_cycle_ + 200) {
     log().error("%s: write-back busy with no frame started", addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS");
   }
@@ -947,6 +979,7 @@ void Bench::wb_reset() {
   }
   wb_candidate_valid_ = false;
   wb_candidate_skip_ = false;
+  wb_overflow_stale_ = false;
   for (auto& bit : wb_status_) bit = IrqBit();
   wb_beat_seen_ = false;
   wb_bresp_plans_.clear();
