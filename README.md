@@ -163,10 +163,10 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Formal proofs | `mdp_pbuf` as a whole is not proved, only its ring and staging queue, and its write side rests on those proofs, the assertion `write_in_own_ring` and simulation. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. The full-width task `fetch_agen_facts:wide` does not finish within the 400 s limit since the row offset fix (`formal_fetch_agen_facts_wide`, listed known failure). |
 | Commit point of a disabled output | While an output's active bank is disabled, its commit point follows the port's running level as the core sees it through a synchronizer (after a core reset and after a disabling commit), so a GO whose verdict turns ready within the crossing span of a change of that level may meet either kind of commit point, as the interface specification, section Commit point, allows. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. The memory testbench checks the monitor's flag in every cycle against the prefill rule, and `memory_starve_low_commit` shows that a commit changing `LOW` takes effect at the next frame start. |
-| Use case 2 over the whole design | The 200 error seeds run write-back with write errors, read errors on its source and its own rejected programs, but capture a blender only when its output's commit line lies below the active area, scale blender captures down only, and plan read errors on one layer of a captured frame at a time. Each domain's reset runs alone in mid-traffic with both video layers scaling, write-back writing and both monitors checking (`top_reset_core_full`, `top_reset_port0_full`, `top_reset_port1_full` and four variants), on progressive outputs only, and resets are not mixed into the error seeds. A port is reset while its own blender is captured only before the blender can have composed the whole frame. A version of the error seeds with domain resets in one seed in ten, commit lines at `VACT` and scaled-up blender captures failed 13 of the 200 seeds against the present write-back and commit rules (write-back status and reject timing, a first frame after a commit line on `VACT`, frame starts around a port restart), so it is not in the suite. |
+| Use case 2 over the whole design | The 200 error seeds mix in domain resets (core, port 0 and port 1 in turn, in one seed in ten, mid-burst on R and on W, during table copies and during a capture), commit lines at `VACT` in 30% of the outputs with blender captures at any commit line, scaled-up blender captures that may overflow, and read errors on two layers of a captured frame. Every seed passes. Ten seeds failed when this stimulus was added; the test plan gives each one's cause (two gaps of the specification, now closed, one write-back timing of busy against the done event, now fixed, and harness faults), and each still runs as an entry of its own. Some cases are kept out of the random stimulus because the harness cannot place them: a port restart whose first commit-line event may reach the core within a few cycles of the end of the table copies that a frame start waits for (the directed test `top_reset_port0_copy` covers the sharing of that frame start), and about half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. The interlaced and late own-capture full-traffic reset tests run as well. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
-| Top-level harness | The harness places a commit-line event in the core exactly only when a test enables the frame interrupt alone; otherwise it places it within the crossing latency and reports a GO whose outcome would differ inside that range. No directed test has a commit line that comes while the previous commit's copies still run, and the port-reset window is stepped ten cycles at a time. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. Each top-level probe of `make probes` builds its own top-level testbench (6 to 13 minutes on two cores), so these probes run outside CI, and only the unit-level probe runs in `make test`. |
+| Top-level harness | The harness places a commit-line event in the core exactly only when a test enables the frame interrupt alone; otherwise it places it within the crossing latency and reports a GO whose outcome would differ inside that range. The port-reset window is stepped ten cycles at a time. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. Each top-level probe of `make probes` builds its own top-level testbench (6 to 13 minutes on two cores), so these probes run outside CI, and only the unit-level probe runs in `make test`. |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from random initial state, so the testbenches turn assertions on after the first reset. |
 | Reference model | A frame is reported as using an unwritten table entry when any CLUT index of a layer's source rectangle, or any scaler phase of its window, was never written, even where a key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format code is given no plane, so it passes rules 6 and 7 as well as the plane rules. |
