@@ -340,16 +340,15 @@ run it from the repository root::
    of 200 core cycles. The data outputs are checked once at the end and reported, but do not fail the
    run. The check first makes sure that the outputs start unknown, so that it can fail at all.
 
-On the current ``mdp_vp`` the speed-mapped netlist has 33,815 cells, and its 6,501 flops are all
-``DFFHQx4_ASAP7_75t_R``. The Verilator build takes about 15 minutes on a loaded machine, and a test takes
-5 to 20 minutes instead of seconds. In the run recorded here, 12 of the 29 tests finished before the run
-was stopped (``vp_prog_basic_1`` to ``vp_underflow_fast_port``, ``vp_late_start`` and
-``vp_drop_frames_1``), and every one of them passed on the netlist. The other 17 were not run to the end.
-That netlist was synthesized before the held-word crossing replaced the port's holding registers, so the
-run does not cover the present ``mdp_vp``. The reset check, run by hand with the script's commands on the
-same netlist, passed. The control outputs start unknown and are all known
-in every cycle after reset, and so are the data outputs at the end of the check. When both resets are left
-inactive instead, the same check reports every control output as unknown.
+On the present ``mdp_vp``, with the held-word crossing, the speed-mapped netlist has 35,141 cells, and its
+6,812 flops are all ``DFFHQx4_ASAP7_75t_R``. In the run recorded here (``make gls``, two tests at a time on
+a machine that also ran two layouts and the top-level tests), synthesis and the Verilator build took 12
+minutes and the 29 tests 116 minutes. Every one of the 29 unit tests of the port passed on the netlist,
+with both clocks running from the testbench at the ratios of each test (port clock faster, equal and
+slower than the core clock, and the slow-port reset tests). The reset check passed too. The control
+outputs start unknown and are all known in every cycle after reset, and so are the data outputs at the
+end of the check. When both resets are left inactive instead, the same check reports every control output
+as unknown.
 
 Layout
 ======
