@@ -600,6 +600,28 @@ way, so that induction can relate them to its reference.
      - full
      - 41 s
      - proved
+   * - ``pbuf``, tasks ``queue``, ``tag``, ``write`` and ``publish0`` to ``publish5``, with
+       ``pbuf_rings``, tasks ``ring0`` to ``ring5``
+     - ``mdp_pbuf`` with its rings, staging queue and RAM slots, package sizes except a staging
+       queue of 4 beats (``STAGE_DEPTH``), RAM macros with free read data, 8 data bits
+     - every beat that arrives finds room; the tagged accepted beat is written to the RAM at most
+       once, and within 2 x 4 + 1 cycles unless its plane is flushed; only if its plane was not
+       flushed (its layer neither started nor hit) since it was accepted; with its plane, address,
+       data, publish flag and burst size; at the next word of its plane's ring as loaded, inside
+       the ring; and with fewer than a ring of its plane's earlier words unread, so the word it
+       lands on has been read (no overrun)
+     - smtbmc bitwuzla (``queue``, ``tag``, ``write``) and yices (the others), k-induction
+     - full
+     - 238 s (``pbuf``), 220 s (``pbuf_rings``)
+     - proved
+   * - ``pbuf``, task ``reach``
+     - as above
+     - covers the tagged beat written alone and with a partner in the other column, behind unread
+       words of its plane, as the last beat of a two-beat burst, and dropped by a flush
+     - smtbmc bitwuzla, cover
+     - 10 steps
+     - included above
+     - all reached
    * - ``fetch_agen``, tasks ``luma`` and ``chroma``
      - ``mdp_fetch_agen``, CHROMA 0 and 1, pitch below 1 KB and crops within 16 surface rows
      - a frame walks only after a start of a visible, walked and used plane; its rows in order and,
@@ -783,10 +805,50 @@ before the shift, which is exact within the address space. The memory test
 ``memory_cex_far_rows`` repeats the case in simulation, where the assertion ``burst_in_window`` of
 ``mdp_fetch_agen`` checks every burst.
 
-``mdp_pbuf`` as a whole is not proved. That every returned beat lands once in its own layer's ring
-rests on the ring and staging queue proofs, the assertion ``write_in_own_ring`` of ``mdp_pbuf`` and the
-memory unit tests, and the composition of the rings, the staging queue and the RAM slots is checked in
-simulation only. ``WLAST`` is passed through from the write FIFO, so it is checked by the simulation assertion of
+The write side of ``mdp_pbuf`` is proved as a whole, with its rings, staging queue and RAM slots,
+and the guarantees that it needs of its neighbours become assumptions of the harness, each stated with
+a comment: a reset at the start; a burst of one to four beats issued only for a plane whose ring, as
+loaded at its layer's last start, the checker accepted (at least one segment, inside the buffer), only
+within the plane's free space and never in a cycle that starts or hits its layer; a beat only two cycles
+after a cycle in which the buffer was ready (the R register and the output register of the fetch); a
+beat of a plane that is not flushed only for space reserved since the plane's last flush (the fetch
+drops the beats of older epochs); and, since a plane's bursts return in order, a last beat that carries
+its burst's number of beats, at most four. Starts, hits, the ring settings, the plane requests and the
+layers' room are free. Disjoint rings are not assumed, since every property concerns the beat's own
+plane; that a write never lands in another plane's data follows from the write landing in its own ring
+and from the checker's rule that rings do not overlap.
+
+The harness lets the solver tag one accepted beat of free plane and value and follows it through the
+staging queue and the RAM command to its write, counting the words of its plane that arrived before it
+and are not yet read. Bit 0 of the data marks the tagged beat and bits 1 to 7 carry a free value; the
+other bits are zero, since the buffer moves every data bit alike and never looks at them. For each plane it keeps a reference since the plane's
+last flush: the ring as loaded, the reserved words not yet arrived, the arrived words not yet published,
+the beats of the burst that is arriving and the ring offset of the next beat. The proof script ties
+the rings' registers, the staging queue's entries and the RAM command registers to harness inputs, as
+in the ring proof. The lemmas fall into 15 groups: the staging queue, the command slots and each ring's
+settings and write pointer (``queue``), the tagged beat's place (``tag``), the properties (``write``),
+and for each plane the accounts of its reserved space (``ringN``) and its unpublished words, which equal
+the beats of its arriving burst plus the bursts of its staged and commanded last beats (``publishN``). One induction over all of them does not finish, so each task
+proves one group and assumes that the other groups held in every earlier cycle; the ring groups are
+in a proof of their own, ``pbuf_rings``, so that each proof finishes within the time limit. Together the tasks
+prove every group: in the first cycle in which any group fails, all groups held before it, so the task
+of that group would have found the failure. The staging queue has 4 beats instead of 8, since the
+publish tasks did not finish within 500 s each with 8; the parameter ``STAGE_DEPTH`` of ``mdp_pbuf``
+keeps 8 in the design. The run times are those of one ``make formal PROOF="pbuf pbuf_rings"`` run, with each
+proof's tasks one after another on one core and the two proofs at once. The read side (grants, the read pipeline and the push ports) is
+checked in simulation only.
+
+The same properties are written in ``mdp_pbuf`` for simulation, where one accepted beat at a time is
+followed by its plane and address: ``tracked_written_once``, ``tracked_written_in_time``,
+``tracked_write_fields`` and ``tracked_not_overrun``, with ``beat_at_next_word`` for the ring offset,
+``write_in_own_ring`` for the ring, ``flushed_plane_quiet`` for the beats of a flushed plane, which are
+never written, and ``stage_push_accepted`` for the room. Two one-line faults on a copy of the RTL were
+found by a bounded check of the same harness: writing each beat one word past its ring pointer failed
+``tag_in_own_ring`` at step 7, and leaving a RAM command column valid after its write, so that a beat is
+written again, failed ``tag_epoch_current`` and, checked alone, ``tag_written_once`` at step 9. These
+checks ran the properties of ``write`` without the lemmas, for 10 and 12 steps from reset.
+
+``WLAST`` is passed through from the write FIFO, so it is checked by the simulation assertion of
 ``mdp_wb_axi`` and not by the proof.
 
 Coverage

@@ -3,6 +3,8 @@
 module mdp_pbuf
   import mdp_pkg::*;
 #(
+    // Beats the staging queue holds; the formal proof runs with 4
+    parameter  int unsigned STAGE_DEPTH = 8,
     localparam int unsigned PLANE_W = $clog2(NUM_PLANES),
     localparam int unsigned FREE_W  = $clog2(PBUF_WORDS + 1)
 ) (
@@ -40,7 +42,6 @@ module mdp_pbuf
     output logic                  o_urgent
 );
 
-  localparam int unsigned STAGE_DEPTH = 8;
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned COLUMNS = 2;
   localparam int unsigned ROW_W = PBUF_WORD_AW - 1;
@@ -397,6 +398,118 @@ module mdp_pbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         write_live[c] |-> word >= ring_first_r[cmd_wplane_r[c]] &&
         word < ring_end_r[cmd_wplane_r[c]]);
+  end
+
+  // The write side as the formal proof pbuf states it (see the test plan).
+  // Count each plane's words accepted since its flush and not yet read, and
+  // the ring offset of its next beat; a flushed plane stays quiet until it
+  // accepts a beat again.
+  localparam int unsigned WRITE_BOUND = 2 * STAGE_DEPTH + 1;
+
+  logic [NUM_PLANES-1:0][31:0] unread_r;
+  logic [NUM_PLANES-1:0][31:0] offset_r;
+  logic [NUM_PLANES-1:0]       quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (!i_rst_n || flush[p]) begin
+        unread_r[p] <= '0;
+        offset_r[p] <= '0;
+      end else begin
+        unread_r[p] <= unread_r[p] + 32'(push_plane[p]) - 32'(release_words[p]);
+        if (push_plane[p]) begin
+          offset_r[p] <= (offset_r[p] + 1 == ring_end_r[p] - ring_first_r[p]) ? '0 :
+              offset_r[p] + 1;
+        end
+      end
+      if (!i_rst_n || flush[p]) begin
+        quiet_r[p] <= 1'b1;
+      end else if (push_plane[p]) begin
+        quiet_r[p] <= 1'b0;
+      end
+    end
+  end
+
+  // Every accepted beat lands at the next word of its plane's ring
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_next_word
+    beat_at_next_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push_plane[p] |-> 32'(write_addr[p]) == ring_first_r[p] + offset_r[p]);
+  end
+
+  // A beat of a flushed plane, dropped with its burst's epoch, is never
+  // written: the plane writes nothing until it accepts a new beat
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_quiet_check
+    flushed_plane_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_live[c] |-> !quiet_r[cmd_wplane_r[c]]);
+  end
+
+  // Follow one accepted beat at a time, known by its plane and address,
+  // until its plane is flushed or the write bound has passed
+  logic                     track_r;
+  logic                     track_written_r;
+  logic [      PLANE_W-1:0] track_plane_r;
+  logic [ PBUF_WORD_AW-1:0] track_addr_r;
+  logic [   AXI_DATA_W-1:0] track_data_r;
+  logic                     track_publish_r;
+  logic [              2:0] track_burst_r;
+  logic [             31:0] track_unread_r;
+  logic [             31:0] track_age_r;
+  logic [      COLUMNS-1:0] track_write;
+
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_track_write
+    assign track_write[c] = track_r && write_live[c] && cmd_wplane_r[c] == track_plane_r &&
+        {cmd_row_r[c], 1'(c)} == track_addr_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r <= 1'b0;
+    end else if (track_r) begin
+      if (flush[track_plane_r] || track_age_r == WRITE_BOUND) begin
+        track_r <= 1'b0;
+      end
+      if (track_write != '0) begin
+        track_written_r <= 1'b1;
+      end
+      track_unread_r <= track_unread_r - 32'(release_words[track_plane_r]);
+      track_age_r <= track_age_r + 1;
+    end else if (stage_push) begin
+      track_r <= 1'b1;
+      track_written_r <= 1'b0;
+      track_plane_r <= i_beat_plane;
+      track_addr_r <= write_addr[i_beat_plane];
+      track_data_r <= i_beat_data;
+      track_publish_r <= i_beat_publish;
+      track_burst_r <= i_beat_burst;
+      track_unread_r <= unread_r[i_beat_plane] - 32'(release_words[i_beat_plane]);
+      track_age_r <= 1;
+    end
+  end
+
+  // It is written once, within the bound unless its plane is flushed
+  tracked_written_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_r && track_written_r |-> track_write == '0);
+
+  tracked_written_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_r && track_age_r == WRITE_BOUND && !flush[track_plane_r] |->
+      track_written_r || track_write != '0);
+
+  // with its data and burst fields, and with fewer than a ring of its plane's
+  // earlier words unread, so the word it lands on has been read (no overrun)
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_track_check
+    tracked_write_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        track_write[c] |-> cmd_wdata_r[c] == track_data_r &&
+        cmd_wpublish_r[c] == track_publish_r && cmd_wburst_r[c] == track_burst_r);
+
+    tracked_not_overrun :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        track_write[c] |-> $signed(track_unread_r) <
+        $signed(ring_end_r[track_plane_r] - ring_first_r[track_plane_r]));
   end
 `endif
 

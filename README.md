@@ -41,7 +41,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Monitor: CRC-32 over a region per frame or field, expected-value check, frozen-frame detection | built, unit and top-level tests |
 | Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping) and on `mdp_scale` alone |
-| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 24 tasks (see Measured results) |
+| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 42 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
 | `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; only `mdp_layer` has been taken through routing (see Known issues) |
 
@@ -115,6 +115,7 @@ testbench. A whole `bash .ci/run` held to two processors (see Measured results) 
 | Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes | proved by induction, 84 to 86 s per generator task, 103 s for the tracker; the full-width task does not finish (known issue) | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret` |
 | Proofs of the held-word crossing and the port writer | proved, 16 to 18 s per task, 2 s | `make formal PROOF=word_sync`, `make formal PROOF=vp_writer` |
 | Write-back AXI master proofs with early B responses | both tasks proved, 96 s and 181 s | `make formal PROOF=wb_axi` |
+| Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words) with a 4-beat staging queue | 15 tasks proved by induction and 5 cover points reached, 238 s and 220 s on a loaded machine | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished | 22,953 cells and 2 macros in 9,739 um2 at 40.7% utilization; setup at WC +239.1 ps; hold at BC -15.3 ps (48 endpoints, TNS -441.6 ps, a listed miss); 0 DRC, slew, capacitance and fanout violations; 99 minutes, 8.2 GB | `make pnr TOP=mdp_layer` |
 | Synthesis of the whole design mapped for area, slow corner, before placement (RTL before the reset bridge and write-back response fixes) | 2,336,955 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
@@ -160,7 +161,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
 | CI time | CI runs every test on coverage builds. On two processors of a shared machine the suite of 407 entries took 66.4 minutes, inside the 90 minutes it must stay under. The monitor mutants run on the monitor's unit testbench, and only the long top-level seeds (`top_errors_*`, `top_random_*`, `top_background`) take more than a few minutes each. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
-| Formal proofs | `mdp_pbuf` as a whole is not proved, only its ring and staging queue, and its write side rests on those proofs, the assertion `write_in_own_ring` and simulation. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. The full-width task `fetch_agen_facts:wide` does not finish within the 400 s limit since the row offset fix (`formal_fetch_agen_facts_wide`, listed known failure). |
+| Formal proofs | The write side of `mdp_pbuf` as a whole (rings, staging queue and RAM slots) is proved with a staging queue of 4 beats instead of 8; its read side (grants, read pipeline and push ports) is checked in simulation only. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. The full-width task `fetch_agen_facts:wide` does not finish within the 400 s limit since the row offset fix (`formal_fetch_agen_facts_wide`, listed known failure). |
 | Commit point of a disabled output | While an output's active bank is disabled, its commit point follows the port's running level as the core sees it through a synchronizer (after a core reset and after a disabling commit), so a GO whose verdict turns ready within the crossing span of a change of that level may meet either kind of commit point, as the interface specification, section Commit point, allows. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. The memory testbench checks the monitor's flag in every cycle against the prefill rule, and `memory_starve_low_commit` shows that a commit changing `LOW` takes effect at the next frame start. |
 | Use case 2 over the whole design | The 200 error seeds run write-back with write errors, read errors on its source and its own rejected programs, but capture a blender only when its output's commit line lies below the active area, scale blender captures down only, and plan read errors on one layer of a captured frame at a time. Each domain's reset runs alone in mid-traffic with both video layers scaling, write-back writing and both monitors checking (`top_reset_core_full`, `top_reset_port0_full`, `top_reset_port1_full` and four variants), on progressive outputs only, and resets are not mixed into the error seeds. A port is reset while its own blender is captured only before the blender can have composed the whole frame. A version of the error seeds with domain resets in one seed in ten, commit lines at `VACT` and scaled-up blender captures failed 13 of the 200 seeds against the present write-back and commit rules (write-back status and reject timing, a first frame after a commit line on `VACT`, frame starts around a port restart), so it is not in the suite. |
