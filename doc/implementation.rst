@@ -431,9 +431,19 @@ after detailed routing or place a register stage next to the macro's data pins.
 The speed-mapped synthesis of the unit gives 24,087 cells (22,370 in the area-mapped synthesis of the
 whole design).
 
+The port unit ``mdp_vp`` was started with ``make pnr TOP=mdp_vp`` on the same configuration, with both
+clocks, the async FIFO, the four line-buffer macros (``fakeram7_2048x39``) and the held-word crossings. Its
+speed-mapped synthesis gives 35,141 cells. Placement used 18,821 um\ :sup:`2` at 41 % utilization. The
+clock-tree step found 1,434 endpoints below the 40 ps hold margin and inserted 1,062 hold buffers, and the
+repair after global routing found no setup violation, a worst setup slack of +450.5 ps at WC, and 2 hold
+endpoints below the margin, which it buffered. The run was stopped in detailed routing for lack of machine
+time. On a machine that also ran a second layout, the gate-level simulation and the top-level tests, pin
+access alone took 52 minutes of global routing. So ``mdp_vp`` has no figures after detailed routing, and
+the figures above are the flow's estimates before it.
+
 These units were not laid out for lack of time, with their cell counts from the synthesis of the whole
-design: ``mdp_pbuf`` (40,249 cells, 12 macros), ``mdp_fetch`` (46,369), ``mdp_blend_stage`` (not yet
-counted on its own, inside ``mdp_blend`` of 127,409 cells) and ``mdp_vp`` (35,481 cells, 4 macros). The
+design: ``mdp_pbuf`` (40,249 cells, 12 macros), ``mdp_fetch`` (46,369) and ``mdp_blend_stage`` (not yet
+counted on its own, inside ``mdp_blend`` of 127,409 cells). The
 other units are past what the flow handles in one run and must first be split into sub-units:
 ``mdp_regs`` (93,050 cells), the video layers (about 548,000 cells each), ``mdp_blend`` (127,409),
 ``mdp_post`` (62,123) and ``mdp_wb`` (552,404). ``mdp_mon`` (5,094) and ``mdp_mon_starve`` (767) are small

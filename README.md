@@ -147,7 +147,7 @@ implementation guide has every instance):
 | `mdp_top`, whole | 2,336,955 | 227 | +348 | +2,065 |
 
 The per-unit synthesis figures, the constraints and the plan for layout (unit by unit, from one
-configuration and one set of constraints) are in the implementation guide. No layout has been run.
+configuration and one set of constraints) are in the implementation guide, with the layouts run so far.
 
 ## Known issues
 
@@ -158,7 +158,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 |---|---|
 | Lead of a commit line | The interface specification, section Frame start, gives the lead that a commit line needs as an exact inequality in core cycles, with the memory's latency and rate as parameters of the system. It is a rule for software, and the checker does not test it, since the hardware does not know the memory's latency. The harness computes it at every frame start and accepts underflow only in the first frame after a commit that breaks it. It is sufficient but not tight for the testbench's memory: in `top_lead_rule_short`'s scene no run less than 1,000 cycles short of it showed underflow. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
-| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Layout has been run on `mdp_layer` only (see the implementation guide, section Layout): setup at WC is met (+239.1 ps) with no DRC, slew, capacitance or fanout violation, but hold at BC misses by 15.3 ps on 48 endpoints (TNS -441.6 ps) after detailed routing, on paths into the CLUT macro's data pins; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells), `mdp_blend_stage` and `mdp_vp` (35,481 cells, 4 macros) have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the synthesized netlist of the present `mdp_vp` passes all 29 of its unit tests and the reset check from an unknown state (`make gls`). |
+| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Layout has been run on `mdp_layer` only (see the implementation guide, section Layout): setup at WC is met (+239.1 ps) with no DRC, slew, capacitance or fanout violation, but hold at BC misses by 15.3 ps on 48 endpoints (TNS -441.6 ps) after detailed routing, on paths into the CLUT macro's data pins; `mdp_vp` (35,141 cells, 4 macros) was placed and globally routed with no setup violation (+450.5 ps at WC, the flow's estimate) but stopped in detailed routing for lack of machine time, so it has no routed figures; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells) and `mdp_blend_stage` have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the synthesized netlist of the present `mdp_vp` passes all 29 of its unit tests and the reset check from an unknown state (`make gls`). |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
 | CI time | CI runs every test on coverage builds. On two processors of a shared machine the suite of 407 entries took 66.4 minutes, inside the 90 minutes it must stay under. The monitor mutants run on the monitor's unit testbench, and only the long top-level seeds (`top_errors_*`, `top_random_*`, `top_background`) take more than a few minutes each. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
