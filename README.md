@@ -127,7 +127,7 @@ testbench. A whole `bash .ci/run` held to two processors (see Measured results) 
 | RTL coverage over the whole suite, with 10 exclusions of 151 points (target 90% of lines and of branches) | 100.0% of lines (3,653 of 3,654), 99.7% of branches (1,145 of 1,148), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried other builds, on the suite of 407 entries | 406 passed, 0 failed, 1 known failure, 66.4 minutes (3,982 s) of wall time (68.8 minutes for the earlier suite of 365 entries); the coverage check failed on the moved exclusion described in the next row | `bash .ci/run` |
 | CI on coverage builds, in a clean clone with an empty HOME, held to 6 processors of the same machine (`taskset -c 0-5`), on the suite of 407 entries | 406 passed, 0 failed, 1 known failure, 33.4 minutes (2,003 s) of wall time; the coverage check of that run failed on an exclusion whose lines had moved, and passed on the same data once the exclusion followed them | `bash .ci/run` |
-| Test suite | 407 entries, 1 listed as a known failure | `make test` |
+| Test suite | 444 entries, 2 listed as known failures (`formal_fetch_agen_facts_wide`, `top_errors_265`) | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
 implementation guide has every instance):
@@ -160,7 +160,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
 | Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Layout has been run on `mdp_layer` only (see the implementation guide, section Layout): setup at WC is met (+239.1 ps) with no DRC, slew, capacitance or fanout violation, but hold at BC misses by 15.3 ps on 48 endpoints (TNS -441.6 ps) after detailed routing, on paths into the CLUT macro's data pins; `mdp_vp` (35,141 cells, 4 macros) was placed and globally routed with no setup violation (+450.5 ps at WC, the flow's estimate) but stopped in detailed routing for lack of machine time, so it has no routed figures; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells) and `mdp_blend_stage` have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the synthesized netlist of the present `mdp_vp` passes all 29 of its unit tests and the reset check from an unknown state (`make gls`). |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
-| CI time | CI runs every test on coverage builds. On two processors of a shared machine the suite of 407 entries took 66.4 minutes, inside the 90 minutes it must stay under. The monitor mutants run on the monitor's unit testbench, and only the long top-level seeds (`top_errors_*`, `top_random_*`, `top_background`) take more than a few minutes each. |
+| CI time | CI runs every test on coverage builds. On two processors of a shared machine the suite of 407 entries took 66.4 minutes, inside the 90 minutes it must stay under. The present suite of 444 entries has not been timed on two processors: it adds 16 proof tasks of the pixel buffer (20 to 290 s each), the restored full-traffic reset tests, the lead-rule and reset-during-copy tests, two write-back unit tests and ten entries that repeat error seeds of the ranges, so it will take longer. The monitor mutants run on the monitor's unit testbench, and only the long top-level seeds (`top_errors_*`, `top_random_*`, `top_background`) take more than a few minutes each. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
 | Formal proofs | The write side of `mdp_pbuf` as a whole (rings, staging queue and RAM slots) is proved with a staging queue of 4 beats instead of 8; its read side (grants, read pipeline and push ports) is checked in simulation only. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. The full-width task `fetch_agen_facts:wide` does not finish within the 400 s limit since the row offset fix (`formal_fetch_agen_facts_wide`, listed known failure). |
 | Commit point of a disabled output | While an output's active bank is disabled, its commit point follows the port's running level as the core sees it through a synchronizer (after a core reset and after a disabling commit), so a GO whose verdict turns ready within the crossing span of a change of that level may meet either kind of commit point, as the interface specification, section Commit point, allows. |
