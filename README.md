@@ -97,6 +97,7 @@ testbench. A whole `bash .ci/run` held to two processors (see Measured results) 
 | Use case 4: a 7680-wide surface downscaled to 3840 through write-back in four strips | the assembled 3840x8 result equals the model's whole-frame result (0 of 122,880 bytes differ) | `make test TESTS=top_wb_uc4` |
 | DR-7: 3840-wide NV12 downscaled by 1/2 on a 4K60 line | 0 underflow pixels, 6 frames bit-exact, 960 of 3,333 cycles of line work | `make test TESTS=top_dr7_downscale_half` |
 | First frame after a commit on a short line (598x4 output, 324-pair lines, five lines of lead, V0 becoming ARGB8888 921x3 scaled to 622x5, 800 ns memory latency) | 0 underflow pixels in the first frame and the three after it; underflow first appears at 1,600 ns latency | `make test TESTS=top_video_commit_lead` |
+| Lead rule of the commit line (the interface specification, section Frame start) | a commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after it; one 1,245 cycles short of it shows 598 underflow pixels in its first frame only, then exact frames | `make test TESTS=top_lead_rule_` |
 | DR-18: 3840-wide NV12 downscaled by 1/4 | runs at `LINE_BUDGET` 1,920 with 0 underflow pixels (8 frames bit-exact), rejected at 1,919 | `make test TESTS=top_dr18_quarter_budget` |
 | DR-17: full-size 4K RGB565 captures through 4 us write stalls | 3 captures bit-exact, no overflow | `make test TESTS=top_wb_dr17` |
 | Use case 3, scaler against a double-precision model, all 64 phases, ratios 1/4 to 16 (target 1 LSB at 12 bits) | 0.535 LSB with scaling filters, 0.619 LSB with random normalized taps | `make test TESTS=uc3_scale` |
