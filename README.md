@@ -119,7 +119,7 @@ testbench. A whole `bash .ci/run` held to two processors (see Measured results) 
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words) with a 4-beat staging queue | 15 tasks proved by induction and 5 cover points reached, 238 s and 220 s on a loaded machine | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Gate-level simulation of `mdp_vp` (speed-mapped netlist with the held-word crossing, 35,141 cells, ASAP7 cell models) | 29 of 29 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset | `make gls` |
-| Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished | 22,953 cells and 2 macros in 9,739 um2 at 40.7% utilization; setup at WC +239.1 ps; hold at BC -15.3 ps (48 endpoints, TNS -441.6 ps, a listed miss); 0 DRC, slew, capacitance and fanout violations; 99 minutes, 8.2 GB | `make pnr TOP=mdp_layer` |
+| Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished, with the hold repair asked for 40 ps of slack | 24,256 cells and 2 macros in 9,739 um2 at 41.7% utilization; setup at WC +239.3 ps; hold at BC +18.8 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 272 minutes on a machine shared with other layout and simulation work, 8.5 GB | `make pnr TOP=mdp_layer` |
 | Synthesis of the whole design mapped for area, slow corner, before placement (RTL before the reset bridge and write-back response fixes) | 2,336,955 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
@@ -159,7 +159,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 |---|---|
 | Lead of a commit line | The interface specification, section Frame start, gives the lead that a commit line needs as an exact inequality in core cycles, with the memory's latency and rate as parameters of the system. It is a rule for software, and the checker does not test it, since the hardware does not know the memory's latency. The harness computes it at every frame start and accepts underflow only in the first frame after a commit that breaks it. It is sufficient but not tight for the testbench's memory: in `top_lead_rule_short`'s scene no run less than 1,000 cycles short of it showed underflow. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
-| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Layout has been run on `mdp_layer` only (see the implementation guide, section Layout): setup at WC is met (+239.1 ps) with no DRC, slew, capacitance or fanout violation, but hold at BC misses by 15.3 ps on 48 endpoints (TNS -441.6 ps) after detailed routing, on paths into the CLUT macro's data pins; `mdp_vp` (35,141 cells, 4 macros) was placed and globally routed with no setup violation (+450.5 ps at WC, the flow's estimate) but stopped in detailed routing for lack of machine time, so it has no routed figures; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells) and `mdp_blend_stage` have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the synthesized netlist of the present `mdp_vp` passes all 29 of its unit tests and the reset check from an unknown state (`make gls`). |
+| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Only `mdp_layer` has been laid out to the end (see the implementation guide, section Layout): with the hold repair asked for 40 ps of slack it meets setup at WC (+239.3 ps) and hold at BC (+18.8 ps) with no DRC, slew, capacitance or fanout violation; `mdp_vp` (35,141 cells, 4 macros) was placed and globally routed with no setup violation (+450.5 ps at WC, the flow's estimate) but stopped in detailed routing for lack of machine time, so it has no routed figures; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells) and `mdp_blend_stage` have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the synthesized netlist of the present `mdp_vp` passes all 29 of its unit tests and the reset check from an unknown state (`make gls`). |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
 | CI time | CI runs every test on coverage builds. On two processors of a shared machine the suite of 407 entries took 66.4 minutes, inside the 90 minutes it must stay under. The present suite of 444 entries has not been timed on two processors: it adds 16 proof tasks of the pixel buffer (20 to 290 s each), the restored full-traffic reset tests, the lead-rule and reset-during-copy tests, two write-back unit tests and ten entries that repeat error seeds of the ranges, so it will take longer. The monitor mutants run on the monitor's unit testbench, and only the long top-level seeds (`top_errors_*`, `top_random_*`, `top_background`) take more than a few minutes each. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
