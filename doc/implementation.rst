@@ -391,13 +391,14 @@ when a report or a section of one is missing or a line cannot be read. You can r
 Results
 -------
 
-Only ``mdp_layer`` (graphics layer G0) has been laid out, with ``make pnr TOP=mdp_layer``, on a machine
-shared with other work, so run times are long. Its first run failed in the clock-tree step: the hold
-repair met 2,638 input paths that missed hold by up to 293 ps against the bare port edge, and stopped at
-its buffer limit after 4,824 buffers. With the core-side port delays referred to the unit's own tree
-(``MDP_LAYOUT``), the clock-tree step repaired hold with 33 buffers, and the run below went through
-routing and finish. The figures are those of ``syn/pnr_report.py`` on the finished layout, with the
-parasitics extracted from it.
+Only ``mdp_layer`` (graphics layer G0) has been laid out to the end, with ``make pnr TOP=mdp_layer``. In
+its first two runs hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
+15.3 ps on 48 endpoints, into the data pins of the CLUT macro (whose hold time is 50 ps), because the wires
+of detailed routing took the little slack that the repair steps had left and the flow repairs no hold after
+detailed routing. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 40 ps, so that the repair steps
+of the clock tree and of global routing aim at 40 ps of hold slack. The clock-tree step then inserted 1,292
+hold buffers and the global-routing step 44 more. The figures are those of ``syn/pnr_report.py`` on the
+finished layout, with the parasitics extracted from it.
 
 .. list-table::
    :header-rows: 1
@@ -405,31 +406,26 @@ parasitics extracted from it.
    * - Figure
      - ``mdp_layer``
    * - Cells without tap cells
-     - 22,953
+     - 24,256
    * - Macros
      - 2 (``fakeram7_256x32``, the CLUT)
    * - Core area and utilization
-     - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 40.7 %
+     - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 41.7 %
    * - Setup at WC, ``core_clk``
-     - WNS +239.1 ps, TNS 0, no failing endpoint
+     - WNS +239.3 ps, TNS 0, no failing endpoint
    * - Hold at BC, ``core_clk``
-     - WNS -15.3 ps, TNS -441.6 ps, 48 failing endpoints
+     - WNS +18.8 ps, TNS 0, no failing endpoint
    * - Detailed-route DRC violations
      - 0
    * - Slew, capacitance and fanout violations
      - 0, 0, 0
    * - Run time and peak memory
-     - synthesis 1.6 min, floorplan 2.6 min, placement 8.7 min, clock tree 2.3 min, routing 81 min, finish
-       2.0 min, 99 minutes in all, peak 8.2 GB (routing)
-
-The worst of the 48 hold failures at BC runs from a CLUT write register in the unpacker into a data pin of
-the CLUT macro, whose hold time is 50 ps. In the earlier run of the same unit, hold was met after global
-routing (+1.7 ps), so the failures come from the wires of detailed routing, after which the flow repairs no
-hold. This is listed as a miss with its best figure, after the two runs above. A fix would repair hold
-after detailed routing or place a register stage next to the macro's data pins.
+     - synthesis 1.1 min, floorplan 1.6 min, placement 7.5 min, clock tree 2.7 min, routing 252 min, finish
+       6.6 min, 272 minutes in all on a machine that also ran a second layout, the gate-level simulation
+       and the top-level tests, peak 8.5 GB (routing)
 
 The speed-mapped synthesis of the unit gives 24,087 cells (22,370 in the area-mapped synthesis of the
-whole design).
+whole design), and the hold buffers bring the layout to 24,256.
 
 The port unit ``mdp_vp`` was started with ``make pnr TOP=mdp_vp`` on the same configuration, with both
 clocks, the async FIFO, the four line-buffer macros (``fakeram7_2048x39``) and the held-word crossings. Its
