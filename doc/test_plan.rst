@@ -405,7 +405,11 @@ one of them now passes, both in its range and in its own entry.
        start, and never read ``WB_STATUS`` to settle the capture that the restart cut.
      - gap in the specification, harness bug
      - As for seed 235. A capture now counts as taken at the restart only if its frame start surely
-       follows the release, so the test reads ``WB_STATUS`` until write-back is idle.
+       follows the release, so the test reads ``WB_STATUS`` until write-back is idle. That idle read
+       settles the capture only after its frame start has surely come, and the harness bounded a frame
+       start after a commit by its 1,300-cycle estimate, so the read came too early and the capture stayed
+       open. Write-back now bounds that frame start by the cycle after the output's table copies end, as
+       the interface specification states in section Table copies.
    * - 287, 331
      - write-back still busy after the frame end that the harness predicts, then bursts with no frame of
        the harness running

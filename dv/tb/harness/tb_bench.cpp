@@ -801,8 +801,13 @@ void Bench::sink_event(int port, bool commit_line, int parity, uint64_t time_ps)
   merge_start(port, cycle_ + kCommitLatency);
   if (commit_line) commit_point(port, cycle_ + kCommitLatency, true);
   committed_at_event_[port] = commits_seen_ != commits;
+  // The frame start after a commit comes in the cycle after the output's
+  // table copies end (Table copies), which write-back needs to know to tell
+  // an idle read after a port restart
+  uint64_t wb_slack = kEventSlack;
+  if (committed_at_event_[port]) wb_slack = std::min(kFrameStartSlack, copy_end_[size_t(port)] + 1 - cycle_);
   frame_start(port, parity, cycle_, committed_at_event_[port] ? kFrameStartSlack : kEventSlack, true,
-              int64_t(cycle_ + kCommitLatency));
+              int64_t(cycle_ + kCommitLatency), wb_slack);
   if (on_event) on_event(port, commit_line, parity);
 }
 
@@ -1051,7 +1056,8 @@ void Bench::restart_frames(int port, uint64_t serial, uint64_t event_cycle) {
   }
 }
 
-void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain, int64_t event) {
+void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain, int64_t event,
+                        uint64_t wb_slack) {
   auto expect = std::make_shared<FrameExpect>();
   expect->serial = ++frame_serial_[port];
   expect->parity = parity;
@@ -1111,7 +1117,7 @@ void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bo
   }
 
   // Write-back takes a blender's frame at its start with parity 0
-  if (certain && parity == 0) wb_source_start(port, cycle, slack);
+  if (certain && parity == 0) wb_source_start(port, cycle, std::min(slack, wb_slack));
 }
 
 // Memory side of the lead rule from the AXI model: its longest latency, the
