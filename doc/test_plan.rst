@@ -374,9 +374,7 @@ A seed that fails is kept in the suite as an entry of its own (``top_errors_<see
 known failure, and ``+except=`` leaves it out of its range, so that the range still reports every other
 seed. The table below gives the seeds that failed when the domain resets, the commit lines at ``VACT``,
 the scaled-up captures and the read errors on two layers were added, with their causes and fixes. Every
-one of them passed with its own fix. Seed 265 fails again with both settlements of the harness in place
-(a frame start of the captured blender comes before the harness has settled the previous capture's end),
-so it is listed as a known failure and left out of ``top_errors_b``.
+one of them now passes, both in its range and in its own entry.
 
 .. list-table::
    :header-rows: 1

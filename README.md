@@ -128,7 +128,7 @@ testbench. A whole `bash .ci/run` held to two processors (see Measured results) 
 | RTL coverage over the whole suite, with 10 exclusions of 151 points (target 90% of lines and of branches) | 100.0% of lines (3,653 of 3,654), 99.7% of branches (1,145 of 1,148), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried other builds, on the suite of 407 entries | 406 passed, 0 failed, 1 known failure, 66.4 minutes (3,982 s) of wall time (68.8 minutes for the earlier suite of 365 entries); the coverage check failed on the moved exclusion described in the next row | `bash .ci/run` |
 | CI on coverage builds, in a clean clone with an empty HOME, held to 6 processors of the same machine (`taskset -c 0-5`), on the suite of 407 entries | 406 passed, 0 failed, 1 known failure, 33.4 minutes (2,003 s) of wall time; the coverage check of that run failed on an exclusion whose lines had moved, and passed on the same data once the exclusion followed them | `bash .ci/run` |
-| Test suite | 444 entries, 2 listed as known failures (`formal_fetch_agen_facts_wide`, `top_errors_265`) | `make test` |
+| Test suite | 444 entries, 1 listed as a known failure (`formal_fetch_agen_facts_wide`) | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
 implementation guide has every instance):
@@ -166,7 +166,7 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 | Formal proofs | The write side of `mdp_pbuf` as a whole (rings, staging queue and RAM slots) is proved with a staging queue of 4 beats instead of 8; its read side (grants, read pipeline and push ports) is checked in simulation only. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. The full-width task `fetch_agen_facts:wide` does not finish within the 400 s limit since the row offset fix (`formal_fetch_agen_facts_wide`, listed known failure). |
 | Commit point of a disabled output | While an output's active bank is disabled, its commit point follows the port's running level as the core sees it through a synchronizer (after a core reset and after a disabling commit), so a GO whose verdict turns ready within the crossing span of a change of that level may meet either kind of commit point, as the interface specification, section Commit point, allows. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. The memory testbench checks the monitor's flag in every cycle against the prefill rule, and `memory_starve_low_commit` shows that a commit changing `LOW` takes effect at the next frame start. |
-| Use case 2 over the whole design | The 200 error seeds mix in domain resets (core, port 0 and port 1 in turn, in one seed in ten, mid-burst on R and on W, during table copies and during a capture), commit lines at `VACT` in 30% of the outputs with blender captures at any commit line, scaled-up blender captures that may overflow, and read errors on two layers of a captured frame. Every seed passes but 265, a listed known failure: it passes with the harness's settlement of port restarts or with its settlement of write-back frame starts alone, and fails with both, where a frame start of the captured blender comes before the harness has settled the previous capture's end. Ten seeds failed when this stimulus was added; the test plan gives each one's cause (two gaps of the specification, now closed, and faults of the harness), and each still runs as an entry of its own. Write-back took a frame start in the cycle of its done event, in which it still reads busy; that one-cycle departure, found on the way, is fixed in the RTL (`wb_start_at_done`). Some cases are kept out of the random stimulus because the harness cannot place them: a port restart whose first commit-line event may reach the core within a few cycles of the end of the table copies that a frame start waits for (the directed test `top_reset_port0_copy` covers the sharing of that frame start), and about half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. The interlaced and late own-capture full-traffic reset tests run as well. |
+| Use case 2 over the whole design | The 200 error seeds mix in domain resets (core, port 0 and port 1 in turn, in one seed in ten, mid-burst on R and on W, during table copies and during a capture), commit lines at `VACT` in 30% of the outputs with blender captures at any commit line, scaled-up blender captures that may overflow, and read errors on two layers of a captured frame. Every seed passes. Ten seeds failed when this stimulus was added; the test plan gives each one's cause (two gaps of the specification, now closed, and faults of the harness), and each still runs as an entry of its own. Write-back took a frame start in the cycle of its done event, in which it still reads busy; that one-cycle departure, found on the way, is fixed in the RTL (`wb_start_at_done`). Some cases are kept out of the random stimulus because the harness cannot place them: a port restart whose first commit-line event may reach the core within a few cycles of the end of the table copies that a frame start waits for (the directed test `top_reset_port0_copy` covers the sharing of that frame start), and about half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. The interlaced and late own-capture full-traffic reset tests run as well. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
