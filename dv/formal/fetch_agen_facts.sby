@@ -1,62 +1,52 @@
-# mdp_fetch_agen: the facts of the pitch product that the proof fetch_agen
-# uses, and the walk at full widths, with the harness of fetch_agen
+# mdp_fetch_agen: the facts of the pitch product that the proofs of the walk
+# use, at reduced size and at full widths, and the generator's row offset
 
 [tasks]
 arith
-wide
+sums: full yices
+steps: full yices
+ordered: full
+exact: full yices
+follows: full yices
+range: full
+offset: yices
 
 [options]
 mode prove
 arith: depth 1
-wide: depth 10
+full: depth 1
+offset: depth 3
 
 [engines]
-smtbmc bitwuzla
+yices: smtbmc yices
+~yices: smtbmc bitwuzla
 
 [script]
-arith: read_slang --ignore-assertions mdp_pkg.sv mdp_fetch_agen.sv --top mdp_fetch_agen -G CHROMA=0
+read_slang --ignore-assertions mdp_pkg.sv mdp_fetch_agen.sv --top mdp_fetch_agen -G CHROMA=0
 arith: read_slang mdp_pkg.sv formal_fetch_agen.sv --top formal_fetch_agen -G CHROMA=0 -G PITCH_LIMIT=1024 -G ROW_LIMIT=16 -G ARITH=1
-wide: read_slang --ignore-assertions mdp_pkg.sv mdp_fetch_agen.sv --top mdp_fetch_agen -G CHROMA=0
-wide: read_slang mdp_pkg.sv formal_fetch_agen.sv --top formal_fetch_agen -G CHROMA=0
+full: read_slang mdp_pkg.sv formal_fetch_agen.sv --top formal_fetch_agen -G CHROMA=0 -G ARITH=1
+offset: read_slang mdp_pkg.sv formal_fetch_agen.sv --top formal_fetch_agen -G CHROMA=0 -G OFFSET=1
 prep -flatten -top formal_fetch_agen
 # Case tables become ROMs, whose contents induction would leave free
 memory_map -rom-only
-# Tie the state inputs to the generator's registers. Rows of the crop are
-# not latched for a luma plane, nor the parity for a chroma plane, so those
-# are tied to the reference's own copies.
-wide: delete -port w:i_state_*
-wide: connect -set i_state_step u_agen.step_r
-wide: connect -set i_state_next_row u_agen.next_row_r
-wide: connect -set i_state_row_left u_agen.row_left_r
-wide: connect -set i_state_rows_left u_agen.rows_left_r
-wide: connect -set i_state_row_beats u_agen.row_beats_r
-wide: connect -set i_state_x_end u_agen.x_end_r
-wide: connect -set i_state_x_last u_agen.x_last_r
-wide: connect -set i_state_crop_x_last u_agen.crop_x_last_r
-wide: connect -set i_state_unit_first u_agen.unit_first_r
-wide: connect -set i_state_unit_last u_agen.unit_last_r
-wide: connect -set i_state_row_first u_agen.row_first_r
-wide: connect -set i_state_byte_first u_agen.byte_first_r
-wide: connect -set i_state_byte_last u_agen.byte_last_r
-wide: connect -set i_state_rows u_agen.rows_r
-wide: connect -set i_state_first_beat u_agen.first_beat_r
-wide: connect -set i_state_row_offset u_agen.row_offset_r
-wide: connect -set i_state_step_beats u_agen.step_beats_r
-wide: connect -set i_state_row_beat u_agen.row_beat_r
-wide: connect -set i_state_src_x u_agen.src_x_r
-wide: connect -set i_state_src_y u_agen.src_y_r
-wide: connect -set i_state_src_w u_agen.src_w_r
-wide: connect -set i_state_src_h u_agen.src_h_r
-wide: connect -set i_state_crop_x u_agen.crop_x_r
-wide: connect -set i_state_crop_y crop_y_r
-wide: connect -set i_state_crop_w u_agen.crop_w_r
-wide: connect -set i_state_crop_h crop_h_r
-wide: connect -set i_state_base_beat u_agen.base_beat_r
-wide: connect -set i_state_pitch u_agen.pitch_r
-wide: connect -set i_state_unit_bytes u_agen.unit_bytes_r
-wide: connect -set i_state_by_sample u_agen.by_sample_r
-wide: connect -set i_state_field_fetch u_agen.field_fetch_r
-wide: connect -set i_state_parity u_agen.parity_r
+# The walk at reduced size uses four of the facts, and each task at full
+# widths proves one. The order of two products follows from their sum and
+# range, which the tasks sums and range prove, so the task ordered takes them
+# as given and leaves the products free.
+arith: chformal -remove */follows_hold */range_hold
+sums: chformal -remove */steps_hold */ordered_hold */exact_hold */follows_hold */range_hold
+steps: chformal -remove */sums_hold */ordered_hold */exact_hold */follows_hold */range_hold
+ordered: chformal -assert2assume */sums_hold */range_hold
+ordered: chformal -remove */steps_hold */exact_hold */follows_hold
+ordered: cutpoint t:$mul
+exact: chformal -remove */sums_hold */steps_hold */ordered_hold */follows_hold */range_hold
+follows: chformal -remove */sums_hold */steps_hold */ordered_hold */exact_hold */range_hold
+range: chformal -remove */sums_hold */steps_hold */ordered_hold */exact_hold */follows_hold
+# The row offset against the generator's own first row and pitch
+offset: delete -port w:i_state_*
+offset: connect -set i_state_row_first u_agen.row_first_r
+offset: connect -set i_state_pitch u_agen.pitch_r
+offset: connect -set i_state_row_offset u_agen.row_offset_r
 
 [files]
 ../../rtl/mdp_pkg.sv

@@ -11,6 +11,11 @@ module formal_fetch_agen
     parameter  bit          LEMMAS       = 1'b0,
     // Prove only those facts, on free values
     parameter  bit          ARITH        = 1'b0,
+    // Also give the facts that relate each product to its value one cycle
+    // earlier and to another term's, and its range
+    parameter  bit          LINKS        = 1'b0,
+    // Prove only the generator's row offset against the product
+    parameter  bit          OFFSET       = 1'b0,
     localparam int unsigned BEAT_SHIFT   = $clog2(AXI_BEAT_BYTES),
     localparam int unsigned BEAT_ADDR_W  = AXI_ADDR_W - BEAT_SHIFT,
     localparam int unsigned POS_W        = COORD_W + 1,
@@ -29,6 +34,7 @@ module formal_fetch_agen
     input logic                          i_take,
     // Generator state, tied to the generator's own registers by the proof
     // script so that induction can relate it to the reference
+    input logic       [             1:0] i_state_state,
     input logic       [             2:0] i_state_step,
     input logic       [ BEAT_ADDR_W-1:0] i_state_next_row,
     input logic       [ ROW_BEATS_W-1:0] i_state_row_left,
@@ -105,7 +111,7 @@ module formal_fetch_agen
     started_r <= 1'b1;
   end
 
-  assign check_walk = i_rst_n && started_r && !ARITH;
+  assign check_walk = i_rst_n && started_r && !ARITH && !OFFSET;
 
   // Plane layout of a format, as the section Pixel formats gives it: bytes
   // per unit, and whether a unit is a chroma sample (pixel pair) or a pixel
@@ -129,8 +135,10 @@ module formal_fetch_agen
     return fmt == FMT_NV12 || fmt == FMT_NV21 || fmt == FMT_P010;
   endfunction
 
-  // Scale by bytes per unit, by rows and by the pitch. The operands of the
-  // pitch product are cut to the reduced size, which the frame respects.
+  // Scale by bytes per unit, by rows and by the pitch. At reduced size the
+  // operands of the pitch product are cut to it, which the frame respects. At
+  // full size the product keeps the harness width, so that the solver of the
+  // facts can rearrange it as a polynomial.
   function automatic logic [WIDE_W-1:0] times_unit(input logic [WIDE_W-1:0] value,
                                                    input logic [2:0] bytes);
     unique case (bytes)
@@ -148,6 +156,9 @@ module formal_fetch_agen
 
   function automatic logic [WIDE_W-1:0] times_pitch(input logic [WIDE_W-1:0] rows,
                                                     input logic [PITCH_W-1:0] pitch);
+    if (ROW_BITS + PITCH_BITS >= WIDE_W) begin
+      return rows * WIDE_W'(pitch);
+    end
     return WIDE_W'(ROW_BITS'(rows) * PITCH_BITS'(pitch));
   endfunction
 
@@ -398,14 +409,15 @@ module formal_fetch_agen
   end
 
   // Facts of the pitch product, each true for every value within its bounds.
-  // The task arith proves them for free values; the walk tasks give them to
-  // the solver at the terms where induction needs them.
+  // The task arith and the full-width fact tasks prove them for free values;
+  // the walk tasks give them to the solver at the terms where induction needs
+  // them.
   function automatic logic in_rows(input logic [WIDE_W-1:0] rows);
     return (rows >> ROW_BITS) == '0;
   endfunction
 
   function automatic logic in_pitch(input logic [PITCH_W-1:0] pitch);
-    return 32'(pitch) < (1 << PITCH_BITS);
+    return 32'(pitch) < (1 << PITCH_BITS) && pitch[BEAT_SHIFT-1:0] == '0;
   endfunction
 
   function automatic logic product_sums(input logic [WIDE_W-1:0] rows,
@@ -424,7 +436,20 @@ module formal_fetch_agen
 
   function automatic logic product_ordered(
       input logic [WIDE_W-1:0] low, input logic [WIDE_W-1:0] high, input logic [PITCH_W-1:0] pitch);
-    return !in_rows(high) || low > high || times_pitch(low, pitch) <= times_pitch(high, pitch);
+    return high >= WIDE_W'(ROW_LIMIT) || low > high ||
+        times_pitch(low, pitch) <= times_pitch(high, pitch);
+  endfunction
+
+  // A product is whole beats, and below the row limit times the pitch limit
+  function automatic logic product_range(input logic [WIDE_W-1:0] rows,
+                                         input logic [PITCH_W-1:0] pitch);
+    logic whole_beats;
+    logic below_limit;
+    whole_beats = pitch[BEAT_SHIFT-1:0] != '0 ||
+        (times_pitch(rows, pitch) & WIDE_W'(AXI_BEAT_BYTES - 1)) == '0;
+    below_limit = rows >= WIDE_W'(ROW_LIMIT) || 32'(pitch) >= (1 << PITCH_BITS) ||
+        times_pitch(rows, pitch) < WIDE_W'(ROW_LIMIT) << PITCH_BITS;
+    return whole_beats && below_limit;
   endfunction
 
   // The generator forms its row offset from a byte product at the address
@@ -432,20 +457,94 @@ module formal_fetch_agen
   function automatic logic offset_exact(input logic [POS_W-1:0] rows,
                                         input logic [PITCH_W-1:0] pitch);
     return !in_rows(WIDE_W'(rows)) || !in_pitch(pitch) ||
-        BEAT_ADDR_W'((AXI_ADDR_W'(rows) * AXI_ADDR_W'(pitch)) >> BEAT_SHIFT)
-        == BEAT_ADDR_W'(AXI_ADDR_W'(times_pitch(WIDE_W'(rows), pitch)) >> BEAT_SHIFT);
+        BEAT_ADDR_W'((AXI_ADDR_W'(rows) * AXI_ADDR_W'(pitch)) >> BEAT_SHIFT) ==
+        BEAT_ADDR_W'(AXI_ADDR_W'(times_pitch(WIDE_W'(rows), pitch)) >> BEAT_SHIFT);
   endfunction
 
-  facts_hold :
-  assert property (@(posedge i_clk) !ARITH || (product_sums(
-      i_fact_rows, i_fact_part, i_fact_pitch
-  ) && product_steps(
+  // Two products of one pitch are equal when their rows are, and differ by
+  // the row step when their rows differ by one step
+  function automatic logic product_follows(
+      input logic [WIDE_W-1:0] rows, input logic [WIDE_W-1:0] last_rows,
+      input logic [PITCH_W-1:0] pitch, input logic [PITCH_W-1:0] last_pitch,
+      input logic field_fetch, input logic [WIDE_W-1:0] product,
+      input logic [WIDE_W-1:0] last_product);
+    return pitch != last_pitch || !in_pitch(pitch) ||
+        ((rows != last_rows || product == last_product) &&
+         (rows != last_rows + times_step(WIDE_W'(1), field_fetch) ||
+          product == last_product + times_step(WIDE_W'(pitch), field_fetch)));
+  endfunction
+
+  sums_hold :
+  assert property (@(posedge i_clk) !ARITH || product_sums(i_fact_rows, i_fact_part, i_fact_pitch));
+
+  steps_hold :
+  assert property (@(posedge i_clk) !ARITH || product_steps(
       i_fact_rows, i_fact_field, i_fact_pitch
-  ) && product_ordered(
+  ));
+
+  ordered_hold :
+  assert property (@(posedge i_clk) !ARITH || product_ordered(
       i_fact_part, i_fact_rows, i_fact_pitch
-  ) && offset_exact(
-      i_fact_offset_rows, i_fact_pitch
+  ));
+
+  exact_hold :
+  assert property (@(posedge i_clk) !ARITH || offset_exact(i_fact_offset_rows, i_fact_pitch));
+
+  // The fact holds trivially for two pitches, and for rows neither equal nor
+  // one step apart, so it is proved on equal rows and on rows one step apart
+  follows_hold :
+  assert property (@(posedge i_clk) !ARITH || (product_follows(
+      i_fact_part,
+      i_fact_part,
+      i_fact_pitch,
+      i_fact_pitch,
+      i_fact_field,
+      times_pitch(
+          i_fact_part, i_fact_pitch
+      ),
+      times_pitch(
+          i_fact_part, i_fact_pitch)
+  ) && product_follows(
+      i_fact_part + times_step(
+          WIDE_W'(1), i_fact_field
+      ),
+      i_fact_part,
+      i_fact_pitch,
+      i_fact_pitch,
+      i_fact_field,
+      times_pitch(
+          i_fact_part + times_step(WIDE_W'(1), i_fact_field), i_fact_pitch
+      ),
+      times_pitch(
+          i_fact_part, i_fact_pitch)
   )));
+
+  range_hold :
+  assert property (@(posedge i_clk) !ARITH || (product_range(
+      i_fact_part, i_fact_pitch
+  ) && product_range(
+      i_fact_rows - i_fact_part, i_fact_pitch
+  )));
+
+  // Operands and values of the products one cycle back
+  logic [PITCH_W-1:0] last_pitch_r;
+  logic [4:0][WIDE_W-1:0] last_rows_r;
+  logic [4:0][WIDE_W-1:0] last_product_r;
+  logic [4:0][WIDE_W-1:0] product_rows;
+
+  assign product_rows[0] = window_first;
+  assign product_rows[1] = window_last - window_first;
+  assign product_rows[2] = row_first;
+  assign product_rows[3] = row_first - window_first;
+  assign product_rows[4] = row - window_first;
+
+  always_ff @(posedge i_clk) begin
+    last_pitch_r <= pitch_r;
+    for (int term = 0; term < 5; term++) begin
+      last_rows_r[term] <= product_rows[term];
+      last_product_r[term] <= times_pitch(product_rows[term], pitch_r);
+    end
+  end
 
   always_comb begin
     if (LEMMAS) begin
@@ -454,7 +553,70 @@ module formal_fetch_agen
       assume (product_ordered(row - window_first, window_last - window_first, pitch_r));
       assume (offset_exact(i_state_row_first, i_state_pitch));
     end
+
+    // Each product against its own value one cycle back, the products of two
+    // terms whose rows can be equal, and the range of each
+    if (LINKS) begin
+      for (int term = 0; term < 5; term++) begin
+        if (started_r) begin
+          assume (product_follows(
+              product_rows[term],
+              last_rows_r[term],
+              pitch_r,
+              last_pitch_r,
+              field_fetch_r,
+              times_pitch(
+                  product_rows[term], pitch_r
+              ),
+              last_product_r[term]
+          ));
+        end
+        assume (product_range(product_rows[term], pitch_r));
+      end
+      assume (product_follows(
+          WIDE_W'(i_state_row_first),
+          row_first,
+          i_state_pitch,
+          pitch_r,
+          field_fetch_r,
+          times_pitch(
+              WIDE_W'(i_state_row_first), i_state_pitch
+          ),
+          times_pitch(
+              row_first, pitch_r)
+      ));
+      assume (product_follows(
+          row - window_first,
+          row_first - window_first,
+          pitch_r,
+          pitch_r,
+          field_fetch_r,
+          times_pitch(
+              row - window_first, pitch_r
+          ),
+          times_pitch(
+              row_first - window_first, pitch_r)
+      ));
+      assume (product_range(WIDE_W'(i_state_row_first), i_state_pitch));
+    end
   end
+
+  // The generator's row offset is the beats of the product of the first row
+  // and the pitch it held one cycle earlier
+  logic [  POS_W-1:0] last_state_row_first_r;
+  logic [PITCH_W-1:0] last_state_pitch_r;
+
+  always_ff @(posedge i_clk) begin
+    last_state_row_first_r <= i_state_row_first;
+    last_state_pitch_r <= i_state_pitch;
+  end
+
+  offset_follows :
+  assert property (@(posedge i_clk) !OFFSET || !started_r || !in_pitch(
+      last_state_pitch_r
+  ) || {i_state_row_offset, BEAT_SHIFT'(0)} == AXI_ADDR_W'(times_pitch(
+      WIDE_W'(last_state_row_first_r), last_state_pitch_r
+  )));
 
   // Burst in bytes
   logic [AXI_ADDR_W-1:0] burst_addr;
@@ -478,18 +640,35 @@ module formal_fetch_agen
   // Active exactly while the reference walks
   active_follows :
   assert property (@(posedge i_clk) !check_walk ||
-      (o_active == active_r && (!running_r || o_valid)));
+      (o_active == active_r && (!running_r || o_valid) && 32'(i_state_state) < 3));
 
   // The walk issues the beats of each row in order, row after row
   burst_follows :
   assert property (@(posedge i_clk) !check_walk || !o_valid ||
-      (o_beat_addr == BEAT_ADDR_W'(row_addr >> BEAT_SHIFT) + BEAT_ADDR_W'(first_beat + beat) &&
-       beat + WIDE_W'(o_beats) <= row_beats && row <= window_last && row >= window_first &&
+      (row_addr[BEAT_SHIFT-1:0] == '0 &&
+       burst_addr == row_addr + AXI_ADDR_W'((first_beat + beat) << BEAT_SHIFT) &&
+       beat < row_beats && beat + WIDE_W'(o_beats) <= row_beats && row <= window_last &&
+       row >= window_first &&
        row_offset == times_pitch(
       row - window_first, pitch_r
   ) && AXI_ADDR_W'(row_offset) + window_start == row_addr && rows_left != '0 && row + times_step(
       rows_left - 1'b1, field_fetch_r
   ) <= window_last));
+
+  // The burst measured from the window start without the address wrap: its
+  // offset, the needed bytes of its row and its end
+  burst_offset_follows :
+  assert property (@(posedge i_clk) !check_walk || !o_valid ||
+      burst_offset == AXI_ADDR_W'(row_offset + ((first_beat + beat) << BEAT_SHIFT)));
+
+  row_in_crop :
+  assert property (@(posedge i_clk) !check_walk || !o_valid ||
+      (first_beat + row_beats) << BEAT_SHIFT <=
+      ((crop_end + WIDE_W'(AXI_BEAT_BYTES - 1)) & ~WIDE_W'(AXI_BEAT_BYTES - 1)));
+
+  burst_in_rows :
+  assert property (@(posedge i_clk) !check_walk || !o_valid ||
+      row_offset + ((first_beat + beat + WIDE_W'(o_beats)) << BEAT_SHIFT) <= window_bytes);
 
   // The frame walked is one that the checker accepts
   frame_accepted :
@@ -544,17 +723,17 @@ module formal_fetch_agen
        (step < 3'd4 || (WIDE_W'(i_state_first_beat) == first_beat &&
         WIDE_W'(i_state_row_beats) == row_beats &&
         WIDE_W'(i_state_step_beats) == step_bytes >> BEAT_SHIFT &&
-        i_state_row_offset == BEAT_ADDR_W'(AXI_ADDR_W'(times_pitch(row_first, pitch_r)) >>
-                                          BEAT_SHIFT))) &&
-       (step < 3'd5 || i_state_row_beat == BEAT_ADDR_W'(first_row_addr >> BEAT_SHIFT)) &&
-       (step < 3'd6 || o_valid ||
-        o_beat_addr == BEAT_ADDR_W'(first_row_addr >> BEAT_SHIFT) + BEAT_ADDR_W'(first_beat))));
+        {i_state_row_offset, BEAT_SHIFT'(0)} == AXI_ADDR_W'(times_pitch(
+      row_first, pitch_r
+  )))) && (step < 3'd5 || {i_state_row_beat, BEAT_SHIFT'(0)} == first_row_addr) &&
+      (step < 3'd6 || o_valid ||
+       burst_addr == first_row_addr + AXI_ADDR_W'(first_beat << BEAT_SHIFT))));
 
   walk_follows :
   assert property (@(posedge i_clk) !check_walk || !o_valid ||
       (WIDE_W'(i_state_row_left) == row_beats - beat && WIDE_W'(i_state_rows_left) == rows_left &&
        WIDE_W'(i_state_row_beats) == row_beats &&
-       i_state_next_row == BEAT_ADDR_W'((row_addr + AXI_ADDR_W'(step_bytes)) >> BEAT_SHIFT) +
-       BEAT_ADDR_W'(first_beat)));
+       {i_state_next_row, BEAT_SHIFT'(0)} ==
+       row_addr + AXI_ADDR_W'(step_bytes) + AXI_ADDR_W'(first_beat << BEAT_SHIFT)));
 
 endmodule
