@@ -1439,7 +1439,8 @@ start that write-back does not accept has no effect, unless it comes while write
 
 Write-back commits only while it is idle (see Commit). A frame start in the cycle of a write-back commit
 uses the bank from before the commit. A frame start after a write-back commit and before its table
-copy has ended (``COMMIT_WB``) is not accepted.
+copy has ended is not accepted. The copy has ended from cycle d of section Table copies, one cycle before
+``COMMIT_WB`` is raised, so a frame start in that cycle is accepted.
 
 The written size W x H is ``OUT_W`` x ``OUT_H`` with ``SCALE_EN``. Without it, W = min(``OUT_W``,
 source width) and H = min(``OUT_H``, source height): source columns and rows beyond are dropped. The

@@ -16,8 +16,7 @@ constexpr uint64_t kCommitLatency = 8;      // port event to the core's commit p
 constexpr uint64_t kGuard = 48;             // cycles around an uncertain commit point kept free of accesses
 constexpr uint64_t kUnsure = 16;            // a verdict turning ready this close to a commit point cannot be told
 constexpr uint64_t kResetAck = 160;         // core cycles after a core reset in which port events may be lost
-constexpr uint64_t kFrameStartSlack = 1300; // commit-line event with a commit to the core's frame start, at most
-constexpr uint64_t kEventSlack = 0;         // the same without a commit: reads of the new frame follow its start
+constexpr uint64_t kEventSlack = 0;         // event without a commit to its frame start, as reads follow it
 constexpr uint64_t kStopSlack = 48;         // reads already on their way when a layer is hit
 constexpr uint64_t kIrqLatency = 64;
 constexpr uint64_t kCommitIrqLatency = 1300;
@@ -801,13 +800,11 @@ void Bench::sink_event(int port, bool commit_line, int parity, uint64_t time_ps)
   merge_start(port, cycle_ + kCommitLatency);
   if (commit_line) commit_point(port, cycle_ + kCommitLatency, true);
   committed_at_event_[port] = commits_seen_ != commits;
-  // The frame start after a commit comes in the cycle after the output's
-  // table copies end (Table copies), which write-back needs to know to tell
-  // an idle read after a port restart
-  uint64_t wb_slack = kEventSlack;
-  if (committed_at_event_[port]) wb_slack = std::min(kFrameStartSlack, copy_end_[size_t(port)] + 1 - cycle_);
-  frame_start(port, parity, cycle_, committed_at_event_[port] ? kFrameStartSlack : kEventSlack, true,
-              int64_t(cycle_ + kCommitLatency), wb_slack);
+  // The frame start after a commit comes by the cycle after the output's
+  // table copies end, and that bound holds for every consumer of the start
+  uint64_t slack = kEventSlack;
+  if (committed_at_event_[port]) slack = std::max(copy_end_[size_t(port)], cycle_) + 1 - cycle_;
+  frame_start(port, parity, cycle_, slack, true, int64_t(cycle_ + kCommitLatency));
   if (on_event) on_event(port, commit_line, parity);
 }
 
@@ -1056,8 +1053,7 @@ void Bench::restart_frames(int port, uint64_t serial, uint64_t event_cycle) {
   }
 }
 
-void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain, int64_t event,
-                        uint64_t wb_slack) {
+void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain, int64_t event) {
   auto expect = std::make_shared<FrameExpect>();
   expect->serial = ++frame_serial_[port];
   expect->parity = parity;
@@ -1117,7 +1113,7 @@ void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bo
   }
 
   // Write-back takes a blender's frame at its start with parity 0
-  if (certain && parity == 0) wb_source_start(port, cycle, std::min(slack, wb_slack));
+  if (certain && parity == 0) wb_source_start(port, cycle, slack);
 }
 
 // Memory side of the lead rule from the AXI model: its longest latency, the

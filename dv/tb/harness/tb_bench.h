@@ -383,9 +383,7 @@ class Bench : public SinkListener {
   void commit_point(int owner, uint64_t cycle, bool at_event);
   void after_commit(int owner, const mdp::Model& before, const mdp::Model& after, bool at_event);
   // event is the event's core cycle, when it differs from cycle
-  // wb_slack: a tighter bound of the frame start for write-back
-  void frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain = true, int64_t event = -1,
-                   uint64_t wb_slack = UINT64_MAX);
+  void frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bool certain = true, int64_t event = -1);
   void lead_check(int port, FrameExpect& expect, uint64_t event);
   void merge_start(int port, uint64_t event);
   void arm_start(int port, const mdp::PortCfg& cfg, uint64_t port_clocks, uint64_t core_clocks);

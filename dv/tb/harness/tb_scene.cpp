@@ -546,6 +546,50 @@ void bring_up_v0(Bench& bench, const OutputSetup& out, const LayerSetup& v0) {
   bench.bring_up(MDP_GO_OUT(0));
 }
 
+LayerSetup bring_up_lead_scene(Bench& bench, const OutputSetup& out, int g1_ring_size) {
+  // Graphics layers and the unscaled V0
+  fill_surface(bench, 0x10000000, pitch_for(MDP_FMT_ARGB1555, 400), 400 * 2, 4, 2, 0);
+  fill_surface(bench, 0x11000000, pitch_for(MDP_FMT_BGRA8888, 420), 420 * 4, 3, 4, 0);
+  LayerSetup g0 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB1555, 0x10000000, 400, 4, 11, 0, ring_of(9, 2));
+  g0.crop_x = 11;
+  g0.crop_w = 374;
+  g0.win_w = 374;
+  g0.alpha_mode = MDP_ALPHA_COMBINED;
+  g0.global_alpha = 69;
+  LayerSetup g1 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_BGRA8888, 0x11000000, 420, 3, 36, 0, ring_of(20, g1_ring_size));
+  g1.zorder = 1;
+  g1.crop_x = 10;
+  g1.crop_w = 408;
+  g1.win_w = 408;
+  g1.alpha_mode = MDP_ALPHA_COMBINED;
+  VideoSurface small = video_surface(bench, MDP_FMT_NV21, 560, 4, Pattern::kNoise);
+  LayerSetup before = video_layer(MDP_OWNER_OUT0, small, 5, 1, 533, 2, 30, 1, 533, 2, ring_of(24, 6), ring_of(30, 2));
+  before.zorder = 2;
+
+  // Bring up
+  bench.program_output(0, out);
+  bench.program_layer(0, g0);
+  bench.program_layer(1, g1);
+  bench.program_layer(2, before);
+  bench.bring_up(MDP_GO_OUT(0));
+  bench.run_frames(0, 2);
+
+  // Scaled V0
+  VideoSurface argb = video_surface(bench, MDP_FMT_ARGB8888, 960, 3, Pattern::kNoise);
+  LayerSetup v0 = video_layer(MDP_OWNER_OUT0, argb, 22, 0, 921, 3, 0, 0, 622, 5, ring_of(24, 11));
+  v0.zorder = 2;
+  v0.hstep = 0x3835A;
+  v0.vstep = 0x0B29A;
+  v0.hphase = 115092;
+  v0.vphase = 123418;
+  v0.chroma_interp = true;
+  v0.csc_en = true;
+  for (int i = 0; i < 9; ++i) v0.csc.coef[i] = int16_t(i % 4 == 0 ? 0x0E00 : 0x0100);
+  v0.alpha_mode = MDP_ALPHA_COMBINED;
+  v0.global_alpha = 154;
+  return v0;
+}
+
 void expect_no_underflow(Bench& bench, const char* what) {
   for (int port = 0; port < 2; ++port) {
     uint32_t count = bench.read(MDP_UNDERFLOW_COUNT(port));

@@ -89,6 +89,10 @@ void bring_up_both(Bench& bench, const OutputSetup& out0, const OutputSetup& out
                    const std::vector<std::pair<int, LayerSetup>>& layers);
 // Output 0 with V0 alone, scaled through the Lanczos table, brought up
 void bring_up_v0(Bench& bench, const OutputSetup& out, const LayerSetup& v0);
+// Output 0 of a 598x4 timing with two graphics layers that stay and an
+// unscaled NV21 V0, brought up and run two frames, and the V0 program that
+// follows, scaled from every row of a three-row ARGB8888 crop
+LayerSetup bring_up_lead_scene(Bench& bench, const OutputSetup& out, int g1_ring_size);
 // Underflow counters of both ports against the target of zero
 void expect_no_underflow(Bench& bench, const char* what);
 // The status check, the underflow target and the verdict of a test

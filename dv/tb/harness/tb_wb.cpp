@@ -138,8 +138,10 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
     }
     // A frame written in full while its port was held may have received its
     // last pixel unseen and ended, so this start may be taken. The next AW or
-    // WB_STATUS read tells which.
-    if (busy && !layer_start && !run.ended && run.source_held && run.writes_done && !run.source_done) {
+    // WB_STATUS read tells which. A start placed late that surely came by the
+    // last B met the held frame still being written.
+    bool written = run.writes_done && (!run.source_held || run.writes_done_cycle < cycle + slack);
+    if (busy && !layer_start && !run.ended && run.source_held && written && !run.source_done) {
       if (wb_candidate_valid_) {
         end_unknown(run);
         return;
@@ -162,7 +164,7 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
       ++wb_skip_count_;
       wb_status_event(4, cycle, slack + kWbIrqLatency, true);
       bool receiving = layer_start ? run.issued_all() < run.bursts() : !run.source_done;
-      if (receiving && !run.writes_done) {
+      if (receiving && !written) {
         run.may_cut = true;
         log().info("write-back: source frame start meets frame %" PRIu64 " while it may still receive pixels: skip, "
                    "and the frame may be cut",
@@ -304,6 +306,13 @@ void Bench::wb_settle_candidate(bool taken, uint64_t cycle) {
     wb_frames_.push_back(std::move(wb_candidate_));
     if (wb_frames_.back().may_overflow) wb_expect_overflow();
     wb_settle_candidate(true, cycle);
+  } else if (wb_candidate_.start_lo <= held.writes_done_cycle + kWbEndMargin) {
+    // Busy may not yet have fallen at the start, so the frame was cut or ends done
+    log().info("write-back: the frame start at cycles %" PRIu64 " to %" PRIu64 " was not taken and may have met "
+               "frame %" PRIu64 " busy after its last B at cycle %" PRIu64 ": the frame was cut or ends done",
+               wb_candidate_.start_lo, start, held.serial, held.writes_done_cycle);
+    ++wb_skip_count_;
+    held.may_cut = true;
   } else {
     log().info("write-back: the frame start at cycle %" PRIu64 " was not taken, so it cut frame %" PRIu64, start,
                held.serial);
@@ -313,9 +322,9 @@ void Bench::wb_settle_candidate(bool taken, uint64_t cycle) {
     bool interlaced = false;
     if (!held.cfg.scale_en && held.model->wb_source_size(&width, &height, &interlaced) && !interlaced &&
         width == held.want.width && height == held.want.height)
-      log().error("write-back frame %" PRIu64 " of its whole source was written in full, yet the frame start at cycle %"
-                  PRIu64 " cut it",
-                  held.serial, start);
+      log().error("write-back frame %" PRIu64 " of its whole source was written in full at cycle %" PRIu64
+                  ", yet the frame start at cycles %" PRIu64 " to %" PRIu64 " cut it",
+                  held.serial, held.writes_done_cycle, wb_candidate_.start_lo, start);
     ++wb_skip_count_;
     wb_end(held, start, cycle, false);
   }

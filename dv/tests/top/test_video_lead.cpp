@@ -29,44 +29,8 @@ TOP_TEST(video_commit_lead) {
   out.underflow_color = MDP_COLOR(1023, 0, 1023);
   log().info("output 0: %s, line budget %d", describe(out).c_str(), out.line_budget);
 
-  // Two graphics layers that stay, and an unscaled V0 before the change
-  fill_surface(bench, 0x10000000, pitch_for(MDP_FMT_ARGB1555, 400), 400 * 2, 4, 2, 0);
-  fill_surface(bench, 0x11000000, pitch_for(MDP_FMT_BGRA8888, 420), 420 * 4, 3, 4, 0);
-  LayerSetup g0 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_ARGB1555, 0x10000000, 400, 4, 11, 0, ring_of(9, 2));
-  g0.crop_x = 11;
-  g0.crop_w = 374;
-  g0.win_w = 374;
-  g0.alpha_mode = MDP_ALPHA_COMBINED;
-  g0.global_alpha = 69;
-  LayerSetup g1 = packed_layer(MDP_OWNER_OUT0, MDP_FMT_BGRA8888, 0x11000000, 420, 3, 36, 0, ring_of(20, 2));
-  g1.zorder = 1;
-  g1.crop_x = 10;
-  g1.crop_w = 408;
-  g1.win_w = 408;
-  g1.alpha_mode = MDP_ALPHA_COMBINED;
-  VideoSurface small = video_surface(bench, MDP_FMT_NV21, 560, 4, Pattern::kNoise);
-  LayerSetup before = video_layer(MDP_OWNER_OUT0, small, 5, 1, 533, 2, 30, 1, 533, 2, ring_of(24, 6), ring_of(30, 2));
-  before.zorder = 2;
-  bench.program_output(0, out);
-  bench.program_layer(0, g0);
-  bench.program_layer(1, g1);
-  bench.program_layer(2, before);
-  bench.bring_up(MDP_GO_OUT(0));
-  bench.run_frames(0, 2);
-
-  // V0 scaled from every row of a three-row ARGB8888 crop
-  VideoSurface argb = video_surface(bench, MDP_FMT_ARGB8888, 960, 3, Pattern::kNoise);
-  LayerSetup v0 = video_layer(MDP_OWNER_OUT0, argb, 22, 0, 921, 3, 0, 0, 622, 5, ring_of(24, 11));
-  v0.zorder = 2;
-  v0.hstep = 0x3835A;
-  v0.vstep = 0x0B29A;
-  v0.hphase = 115092;
-  v0.vphase = 123418;
-  v0.chroma_interp = true;
-  v0.csc_en = true;
-  for (int i = 0; i < 9; ++i) v0.csc.coef[i] = int16_t(i % 4 == 0 ? 0x0E00 : 0x0100);
-  v0.alpha_mode = MDP_ALPHA_COMBINED;
-  v0.global_alpha = 154;
+  // Two graphics layers that stay and an unscaled V0, then the scaled V0
+  LayerSetup v0 = bring_up_lead_scene(bench, out, 2);
   log().info("V0: %s", describe_video(v0).c_str());
   write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
   bench.program_layer(2, v0);
