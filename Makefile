@@ -64,7 +64,8 @@ formal:
 harness:
 	@HARNESS_JOBS=$(or $(JOBS),$(shell nproc)) dv/tests/top/run.sh --build-only
 
-test: harness
+# Tests of the list, with the top-level testbench built as the first job
+test:
 	@python3 dv/scripts/run_tests.py $(RUNNER_ARGS)
 
 # Every test of CI runs on coverage builds, so the figures come without a second run

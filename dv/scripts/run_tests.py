@@ -14,6 +14,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TAIL_LINES = 25
+TOP_RUNNER = "dv/tests/top/run.sh"
+HARNESS_BUILD = "harness_build"
 
 
 def read_table(path):
@@ -33,7 +35,7 @@ def read_table(path):
 
 
 def run_one(name, command, log_path, timeout):
-    """Run one test command, return (status, seconds)."""
+    """Run one test command, return (status, seconds, CPU seconds)."""
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write(f"$ {command}\n")
@@ -47,15 +49,27 @@ def run_one(name, command, log_path, timeout):
             start_new_session=True,
             env={**os.environ, "MDP_TEST_NAME": name},
         )
-        try:
-            code = proc.wait(timeout=timeout)
-            status = "PASS" if code == 0 else "FAIL"
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+
+        # Reap the test here, so that its own CPU time and that of every
+        # process it waited for are known
+        timed_out = False
+        while True:
+            pid, code, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                pid, code, usage = os.wait4(proc.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.1)
+        proc.returncode = os.waitstatus_to_exitcode(code)
+        if timed_out:
             log.write(f"\nTIME-OUT after {timeout} s\n")
             status = "FAIL"
-    return status, time.monotonic() - start
+        else:
+            status = "PASS" if proc.returncode == 0 else "FAIL"
+    return status, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
 
 def main():
@@ -72,6 +86,8 @@ def main():
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
         sys.exit(f"duplicate test names: {' '.join(duplicates)}")
+    if HARNESS_BUILD in names:
+        sys.exit(f"{HARNESS_BUILD} is the name of the testbench build")
     for name in known:
         if name not in names:
             print(f"note: known issue {name} names no test")
@@ -95,22 +111,40 @@ def main():
     logs.mkdir(parents=True, exist_ok=True)
     print(f"running {len(tests)} tests, {args.jobs} at a time", flush=True)
 
+    # Build the top-level testbench as the first job, so that the other tests
+    # use the cores that its compile leaves idle. A top-level test that starts
+    # before the build ends waits for it on the build's lock.
+    builds = []
+    if any(TOP_RUNNER in command for _, command in tests):
+        builds.append((HARNESS_BUILD, f"HARNESS_JOBS={max(args.jobs, 1)} {TOP_RUNNER} --build-only"))
+
     results = {}
+    build_failed = []
+    cpu_total = 0.0
     lock = threading.Lock()
     with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         futures = {
             pool.submit(run_one, name, command, logs / f"{name}.log", args.timeout): name
-            for name, command in tests
+            for name, command in builds + tests
         }
         for future in as_completed(futures):
             name = futures[future]
-            status, seconds = future.result()
+            status, seconds, cpu = future.result()
+            cpu_total += cpu
+            if name == HARNESS_BUILD:
+                with lock:
+                    print(f"{status:5} {name:32} {seconds:7.1f} s {cpu:7.1f} s CPU (build, not a test)", flush=True)
+                    if status != "PASS":
+                        build_failed.append(name)
+                        for line in (logs / f"{name}.log").read_text(errors="replace").splitlines()[-TAIL_LINES:]:
+                            print(f"    | {line}")
+                continue
             if status == "FAIL" and name in known:
                 status = "KNOWN"
             results[name] = status
             note = " (listed as a known issue, now passes)" if status == "PASS" and name in known else ""
             with lock:
-                print(f"{status:5} {name:32} {seconds:7.1f} s{note}", flush=True)
+                print(f"{status:5} {name:32} {seconds:7.1f} s {cpu:7.1f} s CPU{note}", flush=True)
                 if status != "PASS":
                     tail = (logs / f"{name}.log").read_text(errors="replace").splitlines()[-TAIL_LINES:]
                     for line in tail:
@@ -124,14 +158,17 @@ def main():
     known_failed = [n for n, _ in tests if results[n] == "KNOWN"]
     fixed = [n for n in passed if n in known]
     print()
+    if build_failed:
+        print(f"failed build: {' '.join(build_failed)}")
     if failed:
         print(f"failed: {' '.join(failed)}")
     if fixed:
         print(f"known issues that now pass: {' '.join(fixed)}")
     if known_failed:
         print(f"known failures ({len(known_failed)}): {' '.join(known_failed)}")
+    print(f"CPU time of the tests: {cpu_total / 60:.1f} minutes")
     print(f"{len(passed)} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    return 1 if failed or build_failed else 0
 
 
 if __name__ == "__main__":

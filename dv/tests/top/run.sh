@@ -18,6 +18,15 @@ filelist=${HARNESS_FILELIST:-rtl/mdp_top.f}
 rtl_files=$(grep -v '^\s*#' "$filelist" | sed '/^\s*$/d')
 # Cover points of the test plan, bound into the design
 [ -z "$coverage_suffix" ] || rtl_files="$rtl_files $(ls dv/coverage/*.sv)"
+
+# Count lines and branches of these files alone in the coverage build
+# The first three are only built into this testbench, and the unit tests reach
+# every line and branch of the files not listed on their own. Counting every
+# file made the top-level tests about 1.7 times slower.
+top_counted="rtl/mdp_top.sv rtl/mdp_layer.sv rtl/mdp_layer_gearbox.sv"
+top_counted+=" rtl/mdp_pulse_sync.sv rtl/mdp_wb_ctrl.sv rtl/mdp_fetch_ret.sv"
+coverage_config=()
+[ -z "$coverage_suffix" ] || coverage_config=("$build/coverage_off.vlt")
 cpp_files="dv/tb/model/mdp_model.cpp dv/tb/model/mdp_pixel.cpp dv/tb/model/mdp_port.cpp
   $(ls dv/tb/harness/*.cpp) $(ls dv/tests/top/*.cpp)"
 
@@ -31,6 +40,8 @@ if [ -n "$coverage_suffix" ]; then
 fi
 
 # Rebuild under a lock when any source is newer than the binary
+# Each generated file is compiled on its own (--output-groups 0), since the
+# default grouping left one group compiling alone for most of the build.
 (
   flock 9
   stale=1
@@ -41,13 +52,24 @@ fi
   fi
   if [ "$stale" -eq 1 ]; then
     echo "harness: building mdp_top"
+    if [ -n "$coverage_suffix" ]; then
+      {
+        echo '`verilator_config'
+        for file in $rtl_files; do
+          case " $top_counted " in
+            *" $file "*) ;;
+            *) [[ $file != rtl/* ]] || echo "coverage_off -file \"*$file\"" ;;
+          esac
+        done
+      } >"$build/coverage_off.vlt"
+    fi
     # shellcheck disable=SC2086
     verilator "${coverage_build[@]}" --cc --exe --build --assert --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs "${HARNESS_JOBS:-2}" \
+      -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs "${HARNESS_JOBS:-2}" --output-groups 0 \
       -CFLAGS "$cxx_opt -std=c++17 -I$root/dv/tb/model -I$root/dv/tb/harness -I$root/sw/include" \
       -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=$slow_opt OPT_GLOBAL=-O2" \
       --top-module mdp_top --Mdir "$build/obj" -o Vmdp_top -y rtl \
-      $rtl_files $cpp_files >"$build/build.log" 2>&1 || {
+      "${coverage_config[@]}" $rtl_files $cpp_files >"$build/build.log" 2>&1 || {
       tail -n 60 "$build/build.log"
       echo "FAIL: the top-level testbench did not build"
       exit 2
