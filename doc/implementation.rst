@@ -391,8 +391,9 @@ when a report or a section of one is missing or a line cannot be read. You can r
 Results
 -------
 
-Only ``mdp_layer`` (graphics layer G0) has been laid out to the end, with ``make pnr TOP=mdp_layer``. In
-its first two runs hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
+Three units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
+TOP=mdp_layer``, the port unit, with ``make pnr TOP=mdp_vp``, and one blender stage, with ``make pnr
+TOP=mdp_blend_stage``. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
 15.3 ps on 48 endpoints, into the data pins of the CLUT macro (whose hold time is 50 ps), because the wires
 of detailed routing took the little slack that the repair steps had left and the flow repairs no hold after
 detailed routing. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 40 ps, so that the repair steps
@@ -405,41 +406,79 @@ finished layout, with the parasitics extracted from it.
 
    * - Figure
      - ``mdp_layer``
+     - ``mdp_vp``
+     - ``mdp_blend_stage``
    * - Cells without tap cells
      - 24,256
+     - 35,223
+     - 9,185
    * - Macros
      - 2 (``fakeram7_256x32``, the CLUT)
+     - 4 (``fakeram7_2048x39``, the line buffers)
+     - none
    * - Core area and utilization
      - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 41.7 %
+     - 214.9 x 214.7 um (46,133 um\ :sup:`2`), 40.6 %
+     - 52.2 x 52.1 um (2,721 um\ :sup:`2`), 42.5 %
    * - Setup at WC, ``core_clk``
      - WNS +239.3 ps, TNS 0, no failing endpoint
+     - WNS +505.5 ps, TNS 0, no failing endpoint
+     - WNS +133.9 ps, TNS 0, no failing endpoint
    * - Hold at BC, ``core_clk``
      - WNS +18.8 ps, TNS 0, no failing endpoint
+     - WNS +32.1 ps, TNS 0, no failing endpoint
+     - WNS +33.9 ps, TNS 0, no failing endpoint
+   * - Setup at WC, ``vp_clk0``
+     - no port clock
+     - WNS +1,472.8 ps, TNS 0, no failing endpoint
+     - no port clock
+   * - Hold at BC, ``vp_clk0``
+     - no port clock
+     - WNS +41.3 ps, TNS 0, no failing endpoint
+     - no port clock
    * - Detailed-route DRC violations
      - 0
+     - 0
+     - 0
    * - Slew, capacitance and fanout violations
+     - 0, 0, 0
+     - 0, 0, 0
      - 0, 0, 0
    * - Run time and peak memory
      - synthesis 1.1 min, floorplan 1.6 min, placement 7.5 min, clock tree 2.7 min, routing 252 min, finish
        6.6 min, 272 minutes in all on a machine that also ran a second layout, the gate-level simulation
        and the top-level tests, peak 8.5 GB (routing)
+     - synthesis 1.9 min, floorplan 3.7 min, placement 12.6 min, clock tree 3.4 min, routing 154 min,
+       finish 5.8 min, 181 minutes in all on a machine that also ran two other layouts and the tests,
+       peak 14.7 GB (routing)
+     - synthesis 1.7 min, floorplan 1.5 min, placement 3.7 min, clock tree 1.3 min, routing 35 min, finish
+       1.7 min, 45 minutes in all on a machine that also ran two other layouts and the tests, peak 3.4 GB
+       (routing)
 
 The speed-mapped synthesis of the unit gives 24,087 cells (22,370 in the area-mapped synthesis of the
 whole design), and the hold buffers bring the layout to 24,256.
 
-The port unit ``mdp_vp`` was started with ``make pnr TOP=mdp_vp`` on the same configuration, with both
-clocks, the async FIFO, the four line-buffer macros (``fakeram7_2048x39``) and the held-word crossings. Its
-speed-mapped synthesis gives 35,141 cells. Placement used 18,821 um\ :sup:`2` at 41 % utilization. The
-clock-tree step found 1,434 endpoints below the 40 ps hold margin and inserted 1,062 hold buffers, and the
-repair after global routing found no setup violation, a worst setup slack of +450.5 ps at WC, and 2 hold
-endpoints below the margin, which it buffered. The run was stopped in detailed routing for lack of machine
-time. On a machine that also ran a second layout, the gate-level simulation and the top-level tests, pin
-access alone took 52 minutes of global routing. So ``mdp_vp`` has no figures after detailed routing, and
-the figures above are the flow's estimates before it.
+``mdp_blend_stage`` is the datapath of one z-order slot of ``mdp_blend`` (two pixels per clock, keys and
+alpha, one clock and no reset), laid out as the blender's sample, since the whole blender is past what the
+flow handles in one run. Its speed-mapped synthesis gives 8,549 cells. The clock-tree step found 177
+endpoints below the 40 ps hold margin and inserted 516 hold buffers, which bring the layout to 9,185
+cells.
 
-These units were not laid out for lack of time, with their cell counts from the synthesis of the whole
-design: ``mdp_pbuf`` (40,249 cells, 12 macros), ``mdp_fetch`` (46,369) and ``mdp_blend_stage`` (not yet
-counted on its own, inside ``mdp_blend`` of 127,409 cells). The
+The port unit ``mdp_vp`` is laid out with both clocks, the async FIFO, the four line-buffer macros and the
+held-word crossings. Its speed-mapped synthesis gives 35,141 cells. The clock-tree step found 1,434
+endpoints below the 40 ps hold margin and inserted 1,062 hold buffers, and the repair after global routing
+found no setup violation and 2 hold endpoints below the margin, which it buffered. An earlier run of the
+same configuration was stopped in detailed routing for lack of machine time.
+
+The buffer unit ``mdp_pbuf`` (40,249 cells, 12 macros of 256 x 256 bits) was taken through placement and
+the clock tree (1,364 hold buffers) with ``make pnr TOP=mdp_pbuf``. Global routing needed 26 extra
+iterations, and 2 hours, to remove its overflow. The repair after global routing then found 704 slew
+violations and inserted 1,359 buffers, and detailed placement could not place 6 of them, on nets of one
+RAM macro tile (DPL-0036), so the run stopped. The next attempt needs more room around the macros, a
+larger halo or a lower utilization for this unit in ``syn/config.mk``. The fetch unit ``mdp_fetch``
+(37,582 cells in its speed-mapped synthesis, 46,369 in the area-mapped synthesis of the whole design) was
+placed, given its clock tree (1,953 hold buffers) and globally routed (18 more), and was stopped in
+detailed routing at the end of the machine time. Neither has figures after detailed routing. The
 other units are past what the flow handles in one run and must first be split into sub-units:
 ``mdp_regs`` (93,050 cells), the video layers (about 548,000 cells each), ``mdp_blend`` (127,409),
 ``mdp_post`` (62,123) and ``mdp_wb`` (552,404). ``mdp_mon`` (5,094) and ``mdp_mon_starve`` (767) are small

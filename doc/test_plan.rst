@@ -408,8 +408,9 @@ one of them now passes, both in its range and in its own entry.
        follows the release, so the test reads ``WB_STATUS`` until write-back is idle. That idle read
        settles the capture only after its frame start has surely come, and the harness bounded a frame
        start after a commit by its 1,300-cycle estimate, so the read came too early and the capture stayed
-       open. Write-back now bounds that frame start by the cycle after the output's table copies end, as
-       the interface specification states in section Table copies.
+       open. The harness now bounds every frame start after a commit at the commit line by the cycle after
+       the output's table copies end, as the interface specification states in section Table copies, for
+       write-back and for the fetch and read-error checks alike.
    * - 287, 331
      - write-back still busy after the frame end that the harness predicts, then bursts with no frame of
        the harness running
@@ -445,11 +446,24 @@ one of them now passes, both in its range and in its own entry.
        then requires one of the frame's possible outcomes in ``WB_STATUS``.
    * - 355
      - frame starts of the captured blender while the end of the previous capture is unknown to the
-       harness, a capture that differs from the model, a write-back GO that never decides
+       harness, a capture that differs from the model, a write-back GO that never decides, then a cut of
+       a capture of the whole source that was written in full
      - The reset of seed 235, 264 cycles after the commit. The other errors followed from the capture that
-       the harness then kept running.
-     - gap in the specification
-     - As for seed 235.
+       the harness then kept running. Once frame starts after a commit were bounded by the end of the
+       copies, the faults moved and a second fault showed. Port 0 was reset for one cycle inside the last
+       bursts of an unscaled capture of blender 0, and the restarted port's first frame start came by
+       cycle 78,545, 43 cycles before the capture's last B response. Write-back was busy, skipped the start
+       and ended the capture done (``WB_STATUS`` 0x12). The harness placed that start only when the port's
+       commit line reached its pins, about 400 cycles later, found the capture written in full by then
+       and took the skip for a cut.
+     - gap in the specification, harness bug
+     - As for seed 235. The harness compares the cycle of the capture's last B response with the bounds of
+       the frame start. A start that surely came by that response meets the capture still being written.
+       It is skipped, and the capture is cut or done as the idle read of ``WB_STATUS`` tells. A start
+       whose earliest bound is no more than 64 cycles after that response is taken if write-back is idle
+       by then, and otherwise skipped with the same two outcomes. Only a start that surely came later and
+       was not taken cuts the capture, and such a cut of an unscaled capture of the whole source is an
+       error.
    * - 372, 374
      - ``REJECT_CAUSE_WB`` reads 0 where the model expects a broken rule, bursts after an overflow
      - The overflow bit of ``WB_STATUS`` stays set until it is written with 1 (the interface
@@ -830,23 +844,44 @@ way, so that induction can relate them to its reference.
        window and inside one 128-byte block
      - smtbmc bitwuzla, k-induction of 3 steps
      - full
-     - 84 s (``luma``), 86 s (``chroma``)
+     - 192 s (``luma``), 118 s (``chroma``)
      - proved
    * - ``fetch_agen_facts``, task ``arith``
-     - the facts of the pitch product that the tasks above give the solver, on free values
+     - the facts of the pitch product that the tasks above give the solver, on free values within
+       their bounds
      - a product of a row count and the pitch sums, steps and grows with the rows, and the
        generator's row offset equals the byte product's beats within the address space
      - smtbmc bitwuzla
      - full
-     - 63 s
+     - 67 s
      - proved
-   * - ``fetch_agen_facts``, task ``wide``
-     - ``mdp_fetch_agen``, CHROMA 0, full widths
-     - as ``luma``
-     - smtbmc bitwuzla, k-induction of 10 steps
+   * - ``fetch_agen_wide``
+     - ``mdp_fetch_agen``, CHROMA 0, full widths: any 32-bit base and 16-bit pitch, any crop and
+       source rectangle the checker accepts
+     - as ``luma``, with every pitch product a free value bound by the facts of the tasks below
+     - smtbmc bitwuzla, k-induction of 3 steps
      - full
-     - see the run times below
-     - proved after the fix below
+     - 244 s
+     - proved
+   * - ``fetch_agen_facts``, tasks ``sums``, ``steps``, ``ordered``, ``exact``, ``follows`` and
+       ``range``
+     - the facts that ``fetch_agen_wide`` gives the solver, one per task, on free values at full
+       widths
+     - those of ``arith``, that two products of one pitch are equal for equal rows and differ by the
+       row step for rows one step apart, and that a product is whole beats and below 2^33 for rows
+       below 2^17
+     - smtbmc yices (bitwuzla for ``ordered`` and ``range``)
+     - full
+     - under 1 s each
+     - proved
+   * - ``fetch_agen_facts``, task ``offset``
+     - ``mdp_fetch_agen``, CHROMA 0, full widths
+     - the row offset register holds the beats of the byte product of the first row and the pitch
+       that the generator held one cycle earlier
+     - smtbmc yices, k-induction of 3 steps
+     - full
+     - under 1 s
+     - proved
    * - ``fetch_ret``, tasks ``legal_slave`` and ``any_slave``
      - ``mdp_fetch_ret``, MAX_READS 2, LOST_CYCLES 8
      - never more than MAX_READS bursts in flight, counted at the unit and, with a legal slave, at
@@ -962,8 +997,13 @@ written as ``bank_output_at_commit``, ``bank_wb_at_commit`` and ``bank_layer_at_
 Every task is proved. The run times above are the wall times of one ``make formal`` run on two cores of
 a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks of
 ``regs_commit`` and ``vp_timing`` were timed one at a time on the same machine, and the fetch proofs with
-one ``make formal PROOF=name`` run each, two of them at once: 171 s for ``fetch_agen``, 81 s for
-``fetch_agen_facts`` and 103 s for ``fetch_ret``. The tasks
+one ``make formal PROOF=name`` run each, two of them at once. ``fetch_ret`` took 103 s. On the present
+address generator harness, with a load average of about 15 on the machine's 8 cores, ``fetch_agen`` took
+312 s and ``fetch_agen_wide`` 244 s, run together, and ``fetch_agen_facts`` took 91 s. A later run of the
+four, all at once with a load average of 10 to 12, took 133 s (``fetch_agen:luma``), 96 s
+(``fetch_agen:chroma``), 180 s (``fetch_agen_wide``) and 78 s (``fetch_agen_facts``, all tasks). The tasks of a
+proof run one after another, so the table gives the wall time of each ``fetch_agen`` task and the solver
+time of each ``fetch_agen_facts`` task. The tasks
 ``reset_sync:hold_shared``, ``afifo:any_reset``, ``pulse_sync:any_reset`` and ``wb_axi:stray_response``
 first failed on the RTL. Resets of one domain a few cycles apart could hold one side of the reset bridge
 again after it was released while the other side ran on, which let an async FIFO read a discarded word
@@ -987,8 +1027,32 @@ Induction reads the generator's latched settings, setup pipeline and walk regist
 script ties to harness inputs. Because the solver cannot follow products of the pitch through
 induction, the walk tasks are given four facts of the product at the terms where they are needed, and
 the task ``arith`` of ``fetch_agen_facts``, which reads the same harness, proves those facts for every
-value within the bounds. The tasks are split over two proofs so that each proof runs within the time
+value within the bounds. The tasks are split over three proofs so that each proof runs within the time
 limit of ``make formal``.
+
+The proof ``fetch_agen_wide`` walks the same harness at full widths, for a luma plane. There the solver
+cannot work through the multipliers at all, so once the state inputs are tied, the proof script merges
+the harness's copy of the generator's row offset product into the generator's own and replaces every
+multiplier by a free value (``cutpoint``). The free values are bound only by facts that hold for real
+products: the four facts above, that a product is whole beats and below 2^33 for rows below 2^17, and
+that two products of one pitch are equal for equal rows and differ by the row step for rows one step
+apart. The last fact relates each product to the product of equal rows in another term and to its own
+value one cycle earlier, which the harness keeps in registers, since a free value has no tie to its own
+earlier value. The tasks ``sums``, ``steps``, ``ordered``, ``exact``, ``follows`` and ``range`` of
+``fetch_agen_facts`` prove one fact each for free values at full widths with the real multipliers.
+``ordered`` takes the sum and the range as given from their own tasks and leaves its products free as
+well. Whatever the walk proves for every value the facts allow therefore holds for the real products. A
+generator that formed its row offset in another way would not be merged with the copy, so its product
+would be left free and the walk would fail. The task ``offset`` checks the generator's own row offset
+register at full widths, without the copy, against the byte product of the first row and the pitch that
+it held one cycle earlier.
+
+The walk states each burst's address in bytes from its row's start and ties the generator's state
+register, which must hold one of the three states. Three further assertions measure the burst from the
+window start without the address wrap: its offset (``burst_offset_follows``), the needed bytes of its row
+(``row_in_crop``) and its end (``burst_in_rows``). ``burst_in_window`` follows from them directly.
+Without them the full-width induction does not finish within the limit. They hold at reduced size as
+well, so ``luma`` and ``chroma`` prove them too.
 
 The read return proof assumes that the fetch issues only below the read limit, for a layer that is
 neither hit, draining nor starting, with one to four beats, and a chroma plane only on a video layer,
@@ -997,14 +1061,17 @@ is forgotten. In ``legal_slave`` the slave also returns beats only for IDs with 
 interface. Forgetting quiet bursts is therefore not proved. Data are checked on one free bit, since the
 unit never looks at the data.
 
-The task ``fetch_agen_facts:wide`` first failed on the RTL. The generator formed the row offset of a
-frame's first row as ``(row_first_r * pitch_r) >> 5`` in a 27-bit context, so the product was cut to 27
+The full-width walk, then a task of ``fetch_agen_facts`` with 10 steps of induction, first failed on the
+RTL. The generator formed the row offset of a frame's first row as ``(row_first_r * pitch_r) >> 5`` in a
+27-bit context, so the product was cut to 27
 bits before the shift, and a first row at 2^27 bytes or more past the base (for example row 14769 of a
 52032-byte pitch, 0x2DCDC740 bytes) was fetched from an address a multiple of 2^27 bytes too low (here
 0x28000000), outside the surface window. The generator now forms the product at the full address width
 before the shift, which is exact within the address space. The memory test
 ``memory_cex_far_rows`` repeats the case in simulation, where the assertion ``burst_in_window`` of
-``mdp_fetch_agen`` checks every burst.
+``mdp_fetch_agen`` checks every burst. With the cut product put back on a copy of the generator, the task
+``fetch_agen_facts:offset`` fails in 6 s, a first row of 65536 at a pitch of 32768 bytes (2^31 bytes past
+the base) giving a row offset of 0, and ``fetch_agen_wide`` fails its induction in 14 s.
 
 The write side of ``mdp_pbuf`` is proved as a whole, with its rings, staging queue and RAM slots,
 and the guarantees that it needs of its neighbours become assumptions of the harness, each stated with
@@ -1056,11 +1123,17 @@ Coverage
 ========
 
 Line and branch coverage are measured on the RTL of the shipped file list with Verilator's own
-instrumentation, over every unit and top-level simulation of the test list. The cover points of this plan
-are SVA ``cover property`` statements in the testbench module ``tb_cover_plan``, which is bound into
-``mdp_top`` in the coverage build of the top-level testbench. The points of write-back's checker rules are
-also in ``tb_regs_cover``, bound into ``mdp_regs_commit`` in the coverage build of the register file's
-testbench. A point counts as hit when it is hit at either level.
+instrumentation, over every unit and top-level simulation of the test list. The coverage build of the
+top-level testbench counts the lines and branches of six files only: ``mdp_top``, ``mdp_layer`` and
+``mdp_layer_gearbox``, which no other testbench builds, ``mdp_wb_ctrl`` and ``mdp_fetch_ret``, whose last
+points only the top-level tests reach, and ``mdp_pulse_sync``, which the other tests leave one branch
+short of. In the suite of 451 entries, the data of every test but the top-level ones reached every line
+and branch of the other files that the whole suite reached. Counting every file made the top-level tests
+about 1.7 times slower than on the plain build. The cover points of this plan are SVA ``cover property``
+statements in the testbench module ``tb_cover_plan``, which is bound into ``mdp_top`` in the coverage
+build of the top-level testbench. The points of write-back's checker rules are also in ``tb_regs_cover``,
+bound into ``mdp_regs_commit`` in the coverage build of the register file's testbench. A point counts as
+hit when it is hit at either level.
 
 Running
 -------
@@ -1072,7 +1145,9 @@ Running
      - What it does
    * - ``MDP_COVERAGE=1 make test``
      - builds every testbench with ``--coverage-line --coverage-user`` in a folder of its own (name
-       ending in ``_coverage``) and writes each run's points to ``build/coverage/TEST.PID_N.dat``
+       ending in ``_coverage``), the top-level one with the lines of all but the six files above
+       switched off by a ``coverage_off`` configuration, and writes each run's points to
+       ``build/coverage/TEST.PID_N.dat``
    * - ``make coverage``
      - merges the data with ``verilator_coverage``, prints the figures of each file and of the whole RTL
        and the hits of every cover point, writes annotated sources to ``build/coverage_report/annotated``,

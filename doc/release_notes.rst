@@ -1,0 +1,367 @@
+============================
+Murree-DPU 1.0 release notes
+============================
+
+Murree-DPU 1.0 reads pixel surfaces over a 256-bit AXI4 master, composes two graphics layers and two
+video layers into two outputs, and drives two parallel pixel ports of up to 3840x2160 at 60 Hz at two
+pixels per clock. You program it over an APB4 slave through shadow banks that commit at a programmed
+commit line. The core runs at 450 MHz and each port on its own pixel clock (297 MHz target). The
+interface specification defines everything that software and the ports see, and the C register header
+``sw/include/mdp_regs.h`` is its software view. In this release ``VERSION`` reads major 1, minor 0 (the
+interface specification, section Global registers).
+
+Contents
+========
+
+Every unit is built and runs in ``mdp_top``, from APB and AXI to the two ports and the AXI write
+channels. The table gives each unit as far as it has been built, tested, proved and laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 46 38
+
+   * - Unit
+     - Features
+     - State
+   * - ``mdp_regs``
+     - APB register file, shadow and active banks, GO, commit at the commit line, checker with derived
+       values, table copies, interrupts and counters
+     - Built, with unit and top-level tests. The commit of the shadow banks is proved, not the tables'
+       active copies.
+   * - ``mdp_fetch``
+     - Six planes, 128-byte bursts, one ID per layer, 128 bursts in flight, QoS, error containment per
+       layer
+     - Built, with unit and top-level tests. The address generator and the read return tracker are
+       proved at reduced sizes, and the generator's walk of a luma plane also at full widths. Its layout
+       was stopped in detailed routing.
+   * - ``mdp_pbuf``
+     - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
+       per layer
+     - Built, with unit and top-level tests. The write side is proved with a staging queue of 4 beats,
+       and the read side is checked in simulation only. Its first layout stopped in detailed placement
+       after global routing.
+   * - ``mdp_unpack``
+     - Every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling
+     - Built, with unit and top-level tests.
+   * - ``mdp_layer``, graphics
+     - G0 and G1, with fill on error
+     - Built, with unit and top-level tests. G0 is laid out at 450 MHz, routed and finished.
+   * - ``mdp_layer``, video
+     - V0 and V1, with a 4-tap vertical and 6-tap horizontal polyphase scaler (ratios 1/4 to 16), range
+       mapping and matrix after the scaler, fill on error
+     - Built, with unit and top-level tests. ``mdp_scale`` is synthesized alone.
+   * - ``mdp_blend``
+     - Z-order, keys, global, per-pixel and combined alpha, straight and premultiplied color
+     - Built, with unit and top-level tests. One blender stage (``mdp_blend_stage``) is laid out at
+       450 MHz, routed and finished.
+   * - ``mdp_post``
+     - Matrix, gamma, dither to 6, 8 or 10 bits
+     - Built, with unit and top-level tests.
+   * - ``mdp_vp``
+     - Progressive and interlaced timing, underflow fill and per-line recovery, settings handshake,
+       resets of each domain
+     - Built, with unit and top-level tests. The port writer, the held-word crossing and the port
+       timing's independence from memory are proved. The unit is synthesized alone, its netlist passes
+       its unit tests at gate level, and it is laid out at 450 MHz core and 297 MHz port, routed and
+       finished.
+   * - ``mdp_mon``
+     - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
+     - Built, with unit and top-level tests.
+   * - ``mdp_wb``
+     - Blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0
+       downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter
+     - Built, with unit and top-level tests, with the known issues below. The AXI master is proved with
+       early B responses.
+
+The whole design has been synthesized on ASAP7 with area mapping only, before placement. The proofs of
+the FIFOs, the clock crossings and the buffer's ring and staging queue are set up in ``make formal``, and
+every property of the proofs also runs as a simulation assertion. ``make ci`` runs the test list on
+coverage builds and then ``make coverage``. The README, section Measured results, gives every figure of
+this release with the target that measured it. Three of them are copied here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Result
+     - Figure
+     - Measured by
+   * - Use case 1, display (port 0 at 3840 wide with two full-width ARGB8888 layers and NV12 upscaled 2x,
+       port 1 at 1920 wide with V1, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines)
+     - 0 underflow pixels, 10 frames of port 0 and 5 of port 1 bit-exact to the model
+     - ``make test TESTS=top_uc1_video``
+   * - RTL coverage over the whole suite, with 10 exclusions of 151 points (target 90% of lines and of
+       branches)
+     - 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162), 66 of 66 cover points hit
+     - ``make ci`` (coverage builds of ``make test``, then ``make coverage``)
+   * - Test suite
+     - 451 entries, none listed as a known failure
+     - ``make test``
+
+Rules for driver writers
+========================
+
+The checker rejects a set that breaks one of its rules, and the interface specification, section Checker
+rules, lists them all. The table gives the rules that the hardware does not check, the checker rules that
+depend on the format and the scaling, and the table and reset rules. The last column names the section of
+the interface specification that gives each rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 32 16
+
+   * - Rule
+     - What you must do
+     - What happens otherwise
+     - Section
+   * - Lead of the commit line
+     - Make the lead, (``VTOTAL0`` - ``COMMIT_LINE``) x ``LINE_BUDGET`` core cycles, or (``VTOTAL0`` +
+       ``VTOTAL1`` - ``COMMIT_LINE``) x ``LINE_BUDGET`` when interlaced, at least T_event + T_copy +
+       T_mem + max over L of (T_data(L) + T_first(L)) + T_compose, for every frame and field. Use the
+       committed values, count a commit line that changes ``HTOTAL`` at the old length, and keep
+       ``LINE_BUDGET`` no more than the core cycles of one line (``HTOTAL``/2 port clocks). Take L_mem,
+       with any stall that can fall within the lead, and B_mem from your memory system.
+     - The checker does not test this rule, because the hardware does not know the memory's latency.
+       The frame that the event starts can show underflow pixels, counted in ``UNDERFLOW_COUNTk``. Where
+       only T_copy breaks the rule, the frames after the first still meet it.
+     - Frame start, subsection Lead of the commit line
+   * - Urgent level
+     - Set ``URGENT`` so that B_p <= ``URGENT`` x 512 for every used plane p of the output, where B_p is
+       32 x the beats of the rows that the output's first line needs from that plane.
+     - No lead is sufficient. The plane stops being urgent early and then waits while any plane of any
+       owner is urgent.
+     - Frame start, subsection Lead of the commit line
+   * - Line work
+     - Set the output's ``LINE_BUDGET`` to at least ``HACT``/2 and to at least the line work of every
+       layer that the output owns: ceil(``src_w`` / 2) for a graphics layer, and max(ceil(``src_w`` / G)
+       x R, ceil(``vis_w`` / 2)) for a video layer, with R = ceil(``VSTEP`` / 2^16) with scaling and 1
+       without. Write-back's layers are not counted.
+     - The checker rejects the commit (``REJECT_CAUSEk`` bit 7, or bit 0 for ``HACT``/2). GO clears,
+       ``REJECTk`` is raised and the active banks stay as they were.
+     - Checker rules
+   * - Read rate per format
+     - Count a video layer's input at G = 4 pixels per core cycle for the ARGB8888 orders, RGB888 and
+       ARGB2101010, and at G = 8 for the other formats, since the buffer delivers at most 64 bytes per
+       four cycles to one plane. Use the same G in the line work and in T_rows of the lead. A graphics
+       layer takes two pixels per cycle.
+     - The checker counts the line work at these rates, so a set sized for eight pixels per cycle in a
+       format of three or four bytes per pixel can be rejected by rule 7.
+     - Checker rules, Scaler throughput
+   * - Fetch budget
+     - Set ``FETCH_BUDGET`` to at least 32 x (W0 x R0 + W1 x R1) bytes, where Wn is the largest number
+       of beats of a row of plane n and Rn its source rows per output line (1 without scaling,
+       ceil(``VSTEP`` / 2^16) with it, ceil(R0 / 2) for a 4:2:0 chroma plane).
+     - The checker rejects the commit (``REJECT_CAUSEk`` bit 6).
+     - Fetch, Checker rules
+   * - Moving a layer between owners
+     - Commit the old owner with the layer's ``OWNER`` set to none (or to the new owner, which releases
+       it), then commit the new owner.
+     - The checker rejects the new owner's commit (rule 9).
+     - Outcome when requests meet
+   * - Write-back overflow
+     - For a capture of a blender, make sure memory keeps up with the source. An unscaled capture
+       overflows only when memory falls behind for longer than the write FIFO of at least 8,192 bytes
+       covers, and at most 64 bursts (8 KB) are outstanding, enough for 5.4 GB/s at 1.5 us of write
+       latency. A scaled capture of a blender also overflows when the scaler cannot take the source as
+       fast as the blender delivers it, which depends on the source and output sizes. A capture of a
+       layer never overflows.
+     - ``WB_OVERFLOW`` is raised in the cycle of the blender beat that finds write-back's input full,
+       and ``WB_STATUS`` bit 2 is set. The frame is abandoned. The bursts already presented on AW are
+       completed and answered, the rest of the frame is dropped, and memory holds a prefix of each
+       plane's bursts in order.
+     - Write-back, subsections Write traffic and Events
+   * - Table write strobes
+     - Write every table entry with ``PSTRB`` = 4'b1111.
+     - The write completes with ``PSLVERR`` and writes nothing.
+     - Register map
+   * - Table contents
+     - Write every table entry that a frame can use before the commit that copies it.
+     - An entry is undefined from power-up until it is written. No reset changes table contents.
+     - Banks
+   * - Table commit
+     - Write the staging copy and then GO for the table's owner. The commit copies every table of its
+       set written since its last copy started, including a write that completes in the commit's cycle,
+       and every table not copied since the end of a core reset. Table writes do not restart the checker.
+     - The datapath uses the active copy only. A write after the commit reaches it at the owner's next
+       commit.
+     - Tables, Table copies, The configuration checker
+   * - Access during a copy
+     - Allow for a staging table access to be held (``PREADY`` low) while that table's copy runs, which
+       takes 256 core cycles for a CLUT, 641 for a scaler table and 1,024 for a gamma table. Commit the
+       owner again to copy a held write.
+     - A held write completes when the copy ends, is not part of that copy and is copied at the owner's
+       next commit.
+     - Table copies
+   * - Copy time
+     - Allow for the copies of a commit. ``COMMITk`` and the output's next frame start wait until the
+       owner's copies have ended. Write-back's scaler is copied at every write-back commit, so a capture
+       can start only once that copy has ended.
+     - The frame start comes when the copies have ended, and the lead must cover that time (T_copy). A
+       write-back frame start while its copy runs is not accepted. The copy has ended one cycle before
+       ``COMMIT_WB`` is raised, so a frame start in that cycle is accepted.
+     - Table copies, Write-back, subsection Sources and frames
+   * - Core reset
+     - Program every register again and write GO for every owner that you use. A core reset returns every
+       register to its reset value, disables every active bank and clears GO. Tables keep their contents
+       and are copied again at each owner's first commit.
+     - A port that still runs keeps its timing on its kept settings and drives ``UNDERFLOW_COLOR`` on
+       every active pixel until its output commits. That commit takes place at the port's kept commit
+       line.
+     - Core reset, Commit point, Table copies
+   * - Port reset
+     - Reprogram nothing. When port k leaves reset, the core resends the output's active settings if its
+       active bank is enabled, the port starts at ``COMMIT_LINE``, and a pending GO commits at the first
+       commit line after the restart at the earliest. Do not rely on a commit-line event sent fewer than
+       16 port clocks plus 16 core clocks before the reset, nor on a capture of blender k that runs
+       across it.
+     - Such an event may or may not reach the core, so it may or may not start a frame or commit a
+       pending GO. Such a capture may be cut, raising ``WB_SKIP``. While the port is held it is idle, and
+       the core discards the output's pixels.
+     - Clocks and resets, Port reset
+
+While an output's active ``ENABLE`` is 0, after a core reset while its port runs on kept settings or after
+a disabling commit until the port is idle, its commit point follows the port's running level as the core
+sees it (``COMMIT_STATUS`` [13:12]). A GO whose verdict turns ready within 16 port clocks plus 16 core
+clocks of a change of that level may meet either kind of commit point (the interface specification,
+section Commit point). While the active ``ENABLE`` is 1, a port start or a port reset never moves the
+commit point.
+
+Known issues
+============
+
+Each row is a feature, target or check that is missing or weak in this release. A figure is given with
+the target that measured it, or the README, section Known issues, has the details. A test that fails
+stays in the test list and is listed as a known failure, so it runs in CI without failing it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Item
+     - Figure
+     - Reason
+   * - Lead of a commit line
+     - A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after
+       it; one 1,245 cycles short of it shows 598 underflow pixels in its first frame only, then exact
+       frames (``make test TESTS=top_lead_rule_``)
+     - The checker does not test the lead rule, because the hardware does not know the memory's latency.
+       The rule is sufficient but not tight for the testbench's memory.
+   * - Video line work
+     - None
+     - Video formats of three or four bytes per pixel are read at four pixels per clock, because the
+       buffer delivers at most 64 bytes per four cycles to one plane. Rule 7 counts them so.
+   * - Timing
+     - Whole design: worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks
+       (``ABC_AREA=1 make synth``). ``mdp_layer``: setup at WC +239.3 ps, hold at BC +18.8 ps
+       (``make pnr TOP=mdp_layer``). ``mdp_vp``: setup at WC +505.5 ps (core) and +1,472.8 ps (port),
+       hold at BC +32.1 ps (core) and +41.3 ps (port) (``make pnr TOP=mdp_vp``).
+       ``mdp_blend_stage``: setup at WC +133.9 ps, hold at BC +33.9 ps
+       (``make pnr TOP=mdp_blend_stage``)
+     - The whole design was synthesized with area mapping only, on the RTL before the reset bridge and
+       write-back response fixes, and its speed mapping did not finish within a few hours. Hold and the
+       fast corner were not timed for it, and high-fanout nets in ``mdp_regs`` and the scaler have slew
+       violations that only layout's repair would fix. ``mdp_layer``, ``mdp_vp`` and
+       ``mdp_blend_stage`` have been laid out to the end with no DRC, slew, capacitance or fanout
+       violation. The first layout of ``mdp_pbuf`` stopped after global routing, when detailed placement
+       could not place 6 of the buffers that the repair had added on nets of a RAM macro tile, and the
+       layout of ``mdp_fetch`` was stopped in detailed routing for lack of machine time.
+       Unit layout refers the core-side port delays to the unit's own clock tree, because at the top
+       both ends of those paths hang on the same tree.
+   * - Coverage
+     - 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162) (``make ci``)
+     - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
+       assignments, expressions, toggles and state machines are not measured. The unit tests count the
+       lines and branches of every file. The coverage build of the top-level testbench counts them in
+       six files only (see the test plan, section Coverage), because counting every file made the
+       top-level tests about 1.7 times slower. Four points of ``mdp_pulse_sync``, ``mdp_vp_output`` and
+       ``mdp_vp_writer`` are not reached.
+   * - CI time
+     - 88.2 minutes on two processors of a machine that carried layout runs, for the suite of 451
+       entries (``bash .ci/run``)
+     - CI runs every test on coverage builds and must stay inside the 120 minutes it is allowed, with
+       90 minutes as the aim. The coverage check of the measured run failed on three files that the
+       top-level build no longer counted, which are counted since, and the whole run was not repeated on
+       two processors after that change. The top-level tests, the mutants and the proofs take most of
+       the time.
+   * - Write-back
+     - Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow
+       (``make test TESTS=top_wb_dr17``)
+     - A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than
+       the FIFO drains, as the specification allows. Under a read error the harness finds the first fill
+       pixel from the written bytes, since the specification leaves it to how far the layer had got, and
+       checks the rest of the capture exactly. Early B responses are tested (``top_wb_early_b``), but the
+       random and error seeds send none.
+   * - Formal proofs
+     - Fetch address generator and read return tracker: proved by induction, 118 to 192 s per reduced
+       generator task, 103 s for the tracker, 244 s for the full-width walk and 91 s for the facts it
+       rests on (``make formal PROOF=fetch_agen``, ``make formal PROOF=fetch_ret``,
+       ``make formal PROOF=fetch_agen_wide``, ``make formal PROOF=fetch_agen_facts``)
+     - The proofs run at reduced sizes and model no metastability. The buffer's write side uses a
+       staging queue of 4 beats instead of 8, and its read side is checked in simulation only. The
+       address generator is proved with pitches below 1 KB and crops within 16 surface rows. A luma
+       plane is also proved at full widths (``fetch_agen_wide``), with every pitch product left free and
+       bound by facts proved of real products. That proof binds the generator's product through a copy
+       in the harness, which must follow any change to how the generator forms its row offset, and it
+       covers no chroma plane. The port timing proof does not cover ``mdp_vp``'s event queue or
+       crossing, and the commit proof does not cover the tables' active copies. The reset bridge's
+       margin of one tick for a late-resolving synchronizer is argued, not proved.
+   * - Commit point of a disabled output
+     - None
+     - A GO whose verdict turns ready within the crossing span of a change of the port's running level
+       may meet either kind of commit point, as the interface specification, section Commit point,
+       allows.
+   * - Starvation counts
+     - None
+     - They depend on memory timing, so only ``top_starve`` checks them at the top level, within ranges.
+       The memory testbench checks the starvation flag in every cycle against the prefill rule, and
+       ``memory_starve_low_commit`` shows that a commit changing ``LOW`` takes effect at the next frame
+       start.
+   * - Use case 2 over the whole design
+     - None
+     - The error seeds mix domain resets, commit lines at ``VACT``, scaled-up blender captures that may
+       overflow and read errors on two layers of a captured frame, and every seed passes. The ten seeds
+       that failed when this stimulus was added run as entries of their own, and the test plan, section
+       Use case 2 at the top level, gives each cause. Some cases are kept out of the random stimulus
+       because the harness cannot place them. A port restart whose first commit-line event reaches the
+       core within a few cycles of the end of the table copies is covered by ``top_reset_port0_copy``
+       alone. About half of the first frames after a commit break the lead rule through a random
+       ``URGENT`` level, so the zero-underflow check of the first frame covers the other half.
+   * - Random and error seeds
+     - None
+     - Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep
+       the run time of the suite.
+   * - Use case 3 against ffmpeg
+     - 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits
+       (``make test TESTS=uc3_ffmpeg``)
+     - The margin is thin. One NV21 pixel sits exactly at the limit.
+   * - Port line count with the frame-start event
+     - None
+     - Ignoring the count carried with the commit-line event passes every test, since in RTL simulation
+       the gray-coded count always lands before the event. It is kept for real synchronizers.
+   * - Top-level harness
+     - Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores
+       (``make probes``)
+     - The harness places a commit-line event exactly only when a test enables the frame interrupt
+       alone. Otherwise it places the event within the crossing latency and reports a GO whose outcome
+       would differ inside that range. The port-reset window is stepped ten cycles at a time. The check
+       that a layer reads its first frame only after the port's first commit line has not been shown to
+       fire. The top-level probes run outside CI, because each builds its own testbench. The harness
+       expects a commit-line event in the core within 64 cycles of its estimate, narrower than the 16
+       port clocks plus 16 core clocks that the specification allows, and it bounds the first frame
+       start after a port start or restart by the end of the copies without the one or two cycles that
+       the specification adds. A design that is slower but within the specification could therefore
+       fail it, though no test shows such a case. For a capture whose port was reset before its source
+       frame ended, no test has reached a last write response inside the frame start's bounds. The
+       harness ends an open capture by an idle read of ``WB_STATUS`` and calls a capture written in full
+       done, which a cropped or scaled capture of a blender cut after its last write could contradict.
+       No test reaches that case either.
+   * - RAM wrapper assertion
+     - None
+     - The address assertion of ``mdp_ram_1p`` fires at the first clock edge from a random initial state,
+       so the testbenches turn assertions on after the first reset.
+   * - Reference model
+     - None
+     - The model reports a frame as using an unwritten table entry when any CLUT index of the source
+       rectangle or any scaler phase of the window was never written, even where the pixel is hidden, so
+       the tests write whole tables. A layer with an undefined format code is given no plane, so it
+       passes rules 6 and 7 and the plane rules.

@@ -41,9 +41,9 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Monitor: CRC-32 over a region per frame or field, expected-value check, frozen-frame detection | built, unit and top-level tests |
 | Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping) and on `mdp_scale` alone |
-| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 42 tasks (see Measured results) |
+| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 49 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; only `mdp_layer` has been taken through routing (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp` and `mdp_blend_stage` have been taken through routing (see Known issues) |
 
 ## Layout
 
@@ -66,7 +66,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make mutants` | every row of the mutant table against its test |
 | `make formal`, `make formal PROOF=afifo:first_reset` | every SymbiYosys proof of `dv/formal`, or one proof or task, two at a time (see the test plan, section Formal proofs) |
 | `make probes` | every deliberate test bug of the probe table against its test, which must fail with the message of the check the probe was written for (outside CI, see Known issues) |
-| `make harness` | builds the top-level testbench on every core (`make test` does this first) |
+| `make harness` | builds the top-level testbench on every core (`make test` starts this build as its first job when it runs a top-level test) |
 | `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
 | `make pnr TOP=mdp_layer` | placement, clock tree, routing and finish of one unit from the same configuration and constraints, then setup at WC and hold at BC per clock (outside CI, see the implementation guide, section Layout) |
 | `make gls` | the synthesized netlist of `mdp_vp` on its unit tests with the ASAP7 cell models, and a reset check from unknown state in Icarus (outside CI) |
@@ -78,15 +78,13 @@ color converters, both blenders, both post units, both video ports, write-back a
 `make ci`. The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and g++.
 
 CI runs every test once, on coverage builds, rather than running the suite and then a coverage subset
-again. A coverage build of the top-level testbench compiles in about the same time as the plain one (9
-minutes of CPU, with its one-time code compiled without optimization), and it slows the top-level
-simulations about twofold (`top_random_a` from 161 to 306 s of CPU, `top_uc1` from 22 to 48 s). The unit
-tests slow down by at most a third (`memory_random_1` from 15.0 to 18.9 s, `regs_random` unchanged). A
-separate coverage run would need a second build of the top-level testbench and most of the random and
-error seeds again to hit the same cover points, which costs more than the slowdown. The mutants run on
-plain builds of mutated copies and write no coverage. On two jobs of the shared machine, every test but
-the mutants took 56 minutes on coverage builds, including the 11-minute build of the top-level
-testbench. A whole `bash .ci/run` held to two processors (see Measured results) took 66 minutes.
+again. The unit tests count the lines and branches of every file they build. The coverage build of the
+top-level testbench counts them only in six files (see the test plan, section Coverage) and counts the
+cover points of the test plan, since counting every file made the top-level tests about 1.7 times slower
+than the plain build (112 against 67 minutes of CPU for the 103 top-level entries). The mutants run on
+plain builds of mutated copies and write no coverage. `make test` builds the top-level testbench as its
+first job, with each generated file compiled on its own, so that the other tests use the processors that
+the compile leaves idle. It prints each test's CPU time and the total.
 
 ## Measured results
 
@@ -113,22 +111,25 @@ testbench. A whole `bash .ci/run` held to two processors (see Measured results) 
 | GO across a port start, a port reset and the end of table copies | every outcome predicted exactly by the model from the specification | `make test TESTS=top_start_`, `make test TESTS=regs_go_windows` |
 | Monitor unit tests against the testbench's own model | 13 tests pass; 16 of 16 deliberate faults on copies caught | `make test TESTS=mon_` (with the top-level monitor tests), `python3 dv/unit/mon/faults.py` |
 | Proofs of the commit of the shadow banks and of the port timing against memory (two copies, different FIFO contents) | proved by induction, 13 to 30 s per task | `make formal PROOF=regs_commit`, `make formal PROOF=vp_timing` |
-| Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes | proved by induction, 84 to 86 s per generator task, 103 s for the tracker; the full-width task does not finish (known issue) | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret` |
+| Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes, and of the generator's luma walk at full widths | proved by induction, 118 to 192 s per reduced generator task, 103 s for the tracker, 244 s for the full-width walk and 91 s for the facts it rests on | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret`, `make formal PROOF=fetch_agen_wide`, `make formal PROOF=fetch_agen_facts` |
 | Proofs of the held-word crossing and the port writer | proved, 16 to 18 s per task, 2 s | `make formal PROOF=word_sync`, `make formal PROOF=vp_writer` |
 | Write-back AXI master proofs with early B responses | both tasks proved, 96 s and 181 s | `make formal PROOF=wb_axi` |
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words) with a 4-beat staging queue | 15 tasks proved by induction and 5 cover points reached, 238 s and 220 s on a loaded machine | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Gate-level simulation of `mdp_vp` (speed-mapped netlist with the held-word crossing, 35,141 cells, ASAP7 cell models) | 29 of 29 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset | `make gls` |
 | Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished, with the hold repair asked for 40 ps of slack | 24,256 cells and 2 macros in 9,739 um2 at 41.7% utilization; setup at WC +239.3 ps; hold at BC +18.8 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 272 minutes on a machine shared with other layout and simulation work, 8.5 GB | `make pnr TOP=mdp_layer` |
+| Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished | 35,223 cells and 4 macros in 46,133 um2 at 40.6% utilization; setup at WC +505.5 ps (core) and +1,472.8 ps (port); hold at BC +32.1 ps (core) and +41.3 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 181 minutes on a machine shared with two other layouts and the tests, 14.7 GB | `make pnr TOP=mdp_vp` |
+| Layout of one blender stage `mdp_blend_stage` (one z-order slot of `mdp_blend`, 2 pixels per clock) at 450 MHz, routed and finished | 9,185 cells, no macro, in 2,721 um2 at 42.5% utilization; setup at WC +133.9 ps; hold at BC +33.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 45 minutes on a machine shared with two other layouts and the tests, 3.4 GB | `make pnr TOP=mdp_blend_stage` |
 | Synthesis of the whole design mapped for area, slow corner, before placement (RTL before the reset bridge and write-back response fixes) | 2,336,955 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (30 rows: 29 of the first draw and one drawn again for a row whose line left the design) | 26 killed, 3 proved equivalent, 1 waived (m31, which changes a register that feeds only a simulation assertion) | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
-| RTL coverage over the whole suite, with 10 exclusions of 151 points (target 90% of lines and of branches) | 100.0% of lines (3,653 of 3,654), 99.7% of branches (1,145 of 1,148), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
-| CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried other builds, on the suite of 407 entries | 406 passed, 0 failed, 1 known failure, 66.4 minutes (3,982 s) of wall time (68.8 minutes for the earlier suite of 365 entries); the coverage check failed on the moved exclusion described in the next row | `bash .ci/run` |
-| CI on coverage builds, in a clean clone with an empty HOME, held to 6 processors of the same machine (`taskset -c 0-5`), on the suite of 407 entries | 406 passed, 0 failed, 1 known failure, 33.4 minutes (2,003 s) of wall time; the coverage check of that run failed on an exclusion whose lines had moved, and passed on the same data once the exclusion followed them | `bash .ci/run` |
-| Test suite | 444 entries, 1 listed as a known failure (`formal_fetch_agen_facts_wide`) | `make test` |
+| RTL coverage over the whole suite of 451 entries, with 10 exclusions of 153 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
+| CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried layout runs, on the suite of 451 entries, with the top-level testbench counting lines in three files and built alongside the tests | 451 passed, 0 failed, 88.2 minutes (5,293 s) of wall time, 170.7 minutes of test CPU; its coverage check failed, since `mdp_top`, `mdp_layer` and `mdp_layer_gearbox` had no data once the top-level build stopped counting them, and these three small files are counted since | `bash .ci/run` |
+| The same on the same suite before these two changes (every file counted in the top-level build, which was built before the tests) | 451 passed, 0 failed, coverage check passed, 133.8 minutes (8,030 s) of wall time, 218.1 minutes of test CPU, beyond the 120 minutes that CI allows | `bash .ci/run` |
+| CI on coverage builds, in a clean clone with an empty HOME, on all 8 processors of the same machine with nothing else running, on the suite of 451 entries with the top-level build counting six files | 451 passed, 0 failed, coverage check passed, 29.8 minutes of wall time | `bash .ci/run` |
+| Test suite | 451 entries, none listed as a known failure | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
 implementation guide has every instance):
@@ -159,17 +160,17 @@ kept in the suite and listed in `dv/known_issues.txt`, so it runs in CI without 
 |---|---|
 | Lead of a commit line | The interface specification, section Frame start, gives the lead that a commit line needs as an exact inequality in core cycles, with the memory's latency and rate as parameters of the system. It is a rule for software, and the checker does not test it, since the hardware does not know the memory's latency. The harness computes it at every frame start and accepts underflow only in the first frame after a commit that breaks it. It is sufficient but not tight for the testbench's memory: in `top_lead_rule_short`'s scene no run less than 1,000 cycles short of it showed underflow. |
 | Video line work | The buffer delivers at most 64 bytes per four cycles to one plane, so video formats of three or four bytes per pixel are read at four pixels per clock. The checker's line-work rule counts them so. |
-| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. Only `mdp_layer` has been laid out to the end (see the implementation guide, section Layout): with the hold repair asked for 40 ps of slack it meets setup at WC (+239.3 ps) and hold at BC (+18.8 ps) with no DRC, slew, capacitance or fanout violation; `mdp_vp` (35,141 cells, 4 macros) was placed and globally routed with no setup violation (+450.5 ps at WC, the flow's estimate) but stopped in detailed routing for lack of machine time, so it has no routed figures; `mdp_pbuf` (40,249 cells, 12 macros), `mdp_fetch` (46,369 cells) and `mdp_blend_stage` have not been laid out, for lack of machine time. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the synthesized netlist of the present `mdp_vp` passes all 29 of its unit tests and the reset check from an unknown state (`make gls`). |
-| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Three points of `mdp_vp_output`, `mdp_vp_writer` and `mdp_wb_ctrl` are not reached (see the test plan, section Coverage). Coverage builds make the top-level tests about twice as slow. |
-| CI time | CI runs every test on coverage builds. On two processors of a shared machine the suite of 407 entries took 66.4 minutes, inside the 90 minutes it must stay under. The present suite of 444 entries has not been timed on two processors: it adds 16 proof tasks of the pixel buffer (20 to 290 s each), the restored full-traffic reset tests, the lead-rule and reset-during-copy tests, two write-back unit tests and ten entries that repeat error seeds of the ranges, so it will take longer. The monitor mutants run on the monitor's unit testbench, and only the long top-level seeds (`top_errors_*`, `top_random_*`, `top_background`) take more than a few minutes each. |
+| Timing | The whole design was synthesized with area mapping only, on the RTL before the reset bridge and write-back response fixes. The speed mapping of the whole design did not finish within a few hours. Hold and the fast corner were not timed. High-fanout nets in `mdp_regs` and the scaler have slew violations that only layout's repair step would fix. `mdp_layer`, `mdp_vp` and `mdp_blend_stage` have been laid out to the end (see the implementation guide, section Layout). With the hold repair asked for 40 ps of slack, `mdp_layer` meets setup at WC (+239.3 ps) and hold at BC (+18.8 ps) with no DRC, slew, capacitance or fanout violation; `mdp_vp` meets setup at WC (+505.5 ps core, +1,472.8 ps port) and hold at BC (+32.1 ps core, +41.3 ps port) with no violation; `mdp_blend_stage` meets setup at WC (+133.9 ps) and hold at BC (+33.9 ps) with no violation; `mdp_pbuf` (40,249 cells, 12 macros) failed its first layout in global routing: the router removed its overflow in 26 extra iterations, the repair that follows found 704 slew violations and inserted 1,359 buffers, and detailed placement could not place 6 of them, on nets of a RAM macro tile (DPL-0036), so the unit has no routed figures and the next attempt needs more room around the macros; `mdp_fetch` (46,369 cells) was placed, given its clock tree and globally routed, and stopped in detailed routing at the end of the machine time, so it has no routed figures either. Unit layout refers the core-side port delays to the unit's own clock tree, since at the top both ends of those paths hang on the same tree; the synthesized netlist of the present `mdp_vp` passes all 29 of its unit tests and the reset check from an unknown state (`make gls`). |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points are not reached: a branch of `mdp_pulse_sync` (line 91), a line and a branch of `mdp_vp_output` (lines 134 and 135) and a branch of `mdp_vp_writer` (line 163); the test plan, section Coverage, describes those of the port. The coverage build of the top-level testbench counts lines and branches in six files only, so the figures of every other file come from the unit tests (see the test plan, section Coverage). |
+| CI time | CI runs every test on coverage builds. On two processors of a machine that carried layout runs, the suite of 451 entries took 88.2 minutes (`bash .ci/run`, 170.7 minutes of test CPU), inside the 120 minutes that CI allows and 1.8 minutes under the 90 minutes it is meant to stay under; that run's coverage check failed on three files that the top-level build no longer counted, which are counted since, and the whole run was not repeated on two processors after that change. Before the top-level build counted six files only and ran alongside the tests, the same suite took 133.8 minutes. In that run the top-level tests took 69.9 minutes of CPU (30.7 of them in the seven long seed ranges `top_errors_a` to `_d`, `top_random_a`, `_b` and `top_background`), the other tests 38.3, the mutants 28.6 (each building its own testbench), the proofs 23.6 and the build of the top-level testbench 10.2. In seed 31 of `top_background` about a quarter of the cycles go to writing gamma tables over APB, which is the next place to make leaner. |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. Under a read error the harness does not know the pixel from which the hit layer shows its fill, since the specification leaves it to how far the layer had got, so it finds that pixel from the written bytes and checks the rest of the capture exactly. A B response before its burst's last W beat is a bus error, and the outcome and `WB_STATUS` follow that rule (`top_wb_early_b`). The AXI model sends one only when a test asks for it, so the random and error seeds do not. |
-| Formal proofs | The write side of `mdp_pbuf` as a whole (rings, staging queue and RAM slots) is proved with a staging queue of 4 beats instead of 8; its read side (grants, read pipeline and push ports) is checked in simulation only. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. The full-width task `fetch_agen_facts:wide` does not finish within the 400 s limit since the row offset fix (`formal_fetch_agen_facts_wide`, listed known failure). |
+| Formal proofs | The write side of `mdp_pbuf` as a whole (rings, staging queue and RAM slots) is proved with a staging queue of 4 beats instead of 8; its read side (grants, read pipeline and push ports) is checked in simulation only. The fetch address generator is proved with pitches below 1 KB and crops within 16 surface rows, with four facts about the pitch product proved separately, and the read return tracker with 2 reads in flight and an 8-cycle quiet time, assuming no burst is forgotten. The port timing proof ties the timing generator's and output stage's registers to its harness by name and width, and it does not cover `mdp_vp`'s event queue or crossing. The commit proof covers the banks, not the tables' active copies. The proofs run at small sizes (FIFO depths 3 and 4, one data bit for the tagged word) and model no metastability, so the reset bridge's margin of one tick for a late-resolving synchronizer is argued, not proved. A luma plane is also proved at full widths (`fetch_agen_wide`), with every pitch product left free and bound by facts proved of real products. That proof binds the generator's product through a copy in the harness, which must follow any change to how the generator forms its row offset, and it covers no chroma plane. |
 | Commit point of a disabled output | While an output's active bank is disabled, its commit point follows the port's running level as the core sees it through a synchronizer (after a core reset and after a disabling commit), so a GO whose verdict turns ready within the crossing span of a change of that level may meet either kind of commit point, as the interface specification, section Commit point, allows. |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. The memory testbench checks the monitor's flag in every cycle against the prefill rule, and `memory_starve_low_commit` shows that a commit changing `LOW` takes effect at the next frame start. |
 | Use case 2 over the whole design | The 200 error seeds mix in domain resets (core, port 0 and port 1 in turn, in one seed in ten, mid-burst on R and on W, during table copies and during a capture), commit lines at `VACT` in 30% of the outputs with blender captures at any commit line, scaled-up blender captures that may overflow, and read errors on two layers of a captured frame. Every seed passes. Ten seeds failed when this stimulus was added; the test plan gives each one's cause (two gaps of the specification, now closed, and faults of the harness), and each still runs as an entry of its own. Write-back took a frame start in the cycle of its done event, in which it still reads busy; that one-cycle departure, found on the way, is fixed in the RTL (`wb_start_at_done`). Some cases are kept out of the random stimulus because the harness cannot place them: a port restart whose first commit-line event may reach the core within a few cycles of the end of the table copies that a frame start waits for (the directed test `top_reset_port0_copy` covers the sharing of that frame start), and about half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. The interlaced and late own-capture full-traffic reset tests run as well. |
 | Random and error seeds | With the video layers added, each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. |
 | Use case 3 against ffmpeg | The margin is thin: one NV21 pixel sits exactly at the 2 LSB limit. |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. |
-| Top-level harness | The harness places a commit-line event in the core exactly only when a test enables the frame interrupt alone; otherwise it places it within the crossing latency and reports a GO whose outcome would differ inside that range. The port-reset window is stepped ten cycles at a time. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. Each top-level probe of `make probes` builds its own top-level testbench (6 to 13 minutes on two cores), so these probes run outside CI, and only the unit-level probe runs in `make test`. |
+| Top-level harness | The harness places a commit-line event in the core exactly only when a test enables the frame interrupt alone; otherwise it places it within the crossing latency and reports a GO whose outcome would differ inside that range. The port-reset window is stepped ten cycles at a time. The check that a layer reads its first frame only after the port's first commit line has not been shown to fire, since no one-line fault reaches it. Each top-level probe of `make probes` builds its own top-level testbench (6 to 13 minutes on two cores), so these probes run outside CI, and only the unit-level probe runs in `make test`. The harness expects a commit-line event in the core within 64 cycles of its estimate, narrower than the 16 port clocks plus 16 core clocks that the specification allows (about 102 core cycles at the 12 ns port clocks of the random tests), and it bounds the first frame start after a port start or restart by the end of the copies without the one or two cycles that the specification adds, so a design slower within the specification could fail it; no test shows a case. For a capture whose port was reset before its source frame ended, the case in which the last write response falls inside the frame start's bounds has not been reached by any test, and the rule that ends an open capture by an idle read of `WB_STATUS` calls a capture written in full done, which a cropped or scaled capture of a blender cut after its last write could contradict; no test reaches that case either. |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from random initial state, so the testbenches turn assertions on after the first reset. |
 | Reference model | A frame is reported as using an unwritten table entry when any CLUT index of a layer's source rectangle, or any scaler phase of its window, was never written, even where a key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format code is given no plane, so it passes rules 6 and 7 as well as the plane rules. |
