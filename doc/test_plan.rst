@@ -704,7 +704,9 @@ The two-clock proofs run in the multiclock mode of SymbiYosys, where each clock 
 clock ratio and phase is covered. Their harnesses sample each domain at its rising edges on a global clock,
 and two of them read the crossing's own hold signals (``wr_xrst_n``, ``src_xrst_n`` and so on), which the
 proof script ties to harness inputs after flattening. The ring proof reads the ring's pointers in the same
-way, so that induction can relate them to its reference.
+way, so that induction can relate them to its reference. A synchronizer stage takes its input at the next
+edge, since the proofs model no metastability. The margin of one tick that the reset bridge keeps for a
+synchronizer that resolves late is therefore argued, not proved.
 
 .. list-table::
    :header-rows: 1
@@ -1046,6 +1048,13 @@ generator that formed its row offset in another way would not be merged with the
 would be left free and the walk would fail. The task ``offset`` checks the generator's own row offset
 register at full widths, without the copy, against the byte product of the first row and the pitch that
 it held one cycle earlier.
+
+``fetch_agen_wide`` replaces the former task ``wide`` of ``fetch_agen_facts``, which walked the same harness
+at full widths with the real multipliers and 10 steps of induction. After the row offset fix described
+below, neither its base case nor its induction decided within the 400 s limit of ``make formal``.
+``fetch_agen_wide`` decides the same properties at full widths by cutting the pitch products to free
+values bound by the facts proved of real products, and the test list runs it as
+``formal_fetch_agen_wide``. No chroma plane is proved at full widths.
 
 The walk states each burst's address in bytes from its row's start and ties the generator's state
 register, which must hold one of the three states. Three further assertions measure the burst from the
