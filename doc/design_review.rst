@@ -46,7 +46,7 @@ entry of the project's test list.
      - Serious
      - The port ignores settings while its copy of the core reset is active, crossings realign after either
        reset without a false request, and the core resends the settings when a port leaves reset.
-     - ``vp_core_reset``, ``vp_core_reset_slow_port_1``, ``vp_port_reset_1``, ``vp_first_cycle_1``, ``top_reset_core``, ``top_reset_core_commit``, ``top_reset_port0`` (known issue in the testbench)
+     - ``vp_core_reset``, ``vp_core_reset_slow_port_1``, ``vp_port_reset_1``, ``vp_first_cycle_1``, ``top_reset_core``, ``top_reset_core_commit``, ``top_reset_port0``
    * - DR-5
      - In interlaced output only one start per commit pulse was planned, so field 2 was never started.
      - Serious
@@ -59,7 +59,7 @@ entry of the project's test list.
      - Serious
      - A free-running count of active lines that steps by one and is never reset. The frame start carries
        its value, and the writer drops line L only when the count has moved past L.
-     - ``vp_prog_basic_1``, ``vp_drop_frames_1``, ``vp_drop_tall_1``, ``vp_underflow_short_blank``, ``top_uc1`` (known issue in the testbench)
+     - ``vp_prog_basic_1``, ``vp_drop_frames_1``, ``vp_drop_tall_1``, ``vp_underflow_short_blank``, ``top_uc1``
    * - DR-7
      - A displayed downscaled layer yields fewer pixels per clock than the port takes and empties the FIFO
        within a line.
@@ -85,7 +85,7 @@ entry of the project's test list.
        between the commit and the first active line.
      - Minor
      - The checker requires the commit line at least four lines before the first active line.
-     - ``regs_rules`` (commit-line rule at and past its limit), ``vp_late_start``
+     - ``regs_rules`` (commit-line rule at and past its limit), ``vp_late_start``, ``top_uc1``, ``top_uc1_video`` and ``top_wb_uc1`` (use case 1 with the 4 us stall on the commit line)
    * - DR-11
      - Interleaved read data of two IDs can put both beats of a write slot in one buffer column, which
        halves the write rate.
@@ -125,7 +125,7 @@ entry of the project's test list.
      - Each reset is latched in its own domain and held until the other domain has acknowledged it, and the
        crossing logic on both sides stays in reset until then. The acknowledgement counts toggles that the
        other side makes while it is held, so an echo from before a second close reset is never taken.
-     - ``lib_pulse_16to1``, ``lib_afifo_16to1``, ``lib_afifo_double_*``, ``lib_pulse_double_*``, ``vp_core_reset_slow_port_1``, ``vp_core_reset_slow_port_2``, ``top_reset_core_short`` (known issue in the testbench), ``formal_reset_sync``, ``formal_reset_sync_hold_shared``, ``formal_afifo_any_reset``, ``formal_pulse_sync_any_reset``
+     - ``lib_pulse_16to1``, ``lib_afifo_16to1``, ``lib_afifo_double_*``, ``lib_pulse_double_*``, ``vp_core_reset_slow_port_1``, ``vp_core_reset_slow_port_2``, ``top_reset_core_short``, ``formal_reset_sync``, ``formal_reset_sync_hold_shared``, ``formal_afifo_any_reset``, ``formal_pulse_sync_any_reset``
    * - DR-17
      - Write-back had no buffer to carry a capture through a 4 us memory stall, so it would abandon frames
        every eighth line in use case 1.
