@@ -101,56 +101,91 @@ data. Arrays of 4,096 bits or fewer stay in flops.
 
 A single-port array uses the ``fakeram`` macros, which are single-port with no write mask, and a
 one-read-one-write array uses the ``fakeregfile`` macros with the write mask tied high. The tiling
-assumes that a macro keeps its read data while it is not enabled, as the array model does.
+assumes that a macro keeps its read data while it is not enabled, as the array model does. The table
+gives every array of the design that is built from macros, 227 macros in all.
 
 .. list-table::
    :header-rows: 1
 
    * - Array (words x bits)
      - Where
-     - Count
+     - Arrays
      - Macro
      - Tiling (rows x columns)
+     - Macros
    * - 256 x 256
      - pixel buffer (``mdp_pbuf_ram``)
      - 12
      - ``fakeram7_256x256``
      - 1 x 1
+     - 12
    * - 1920 x 60
-     - port line buffers (``mdp_vp_writer``)
+     - port line buffers (``mdp_vp_writer``), two per port
      - 4
      - ``fakeram7_2048x39``
      - 1 x 2
+     - 8
    * - 1024 x 12
-     - gamma tables (``mdp_post_gamma``) and their staging (``mdp_regs_table``)
+     - gamma tables (``mdp_post_gamma``), one per channel and pixel of each output, and their staging
+       (``mdp_regs_table``), one per channel
      - 12 + 6
      - ``fakeram_512x8``
      - 2 x 2
+     - 72
    * - 640 x 10
-     - scaler coefficient staging (``mdp_regs_scoef``)
+     - scaler coefficient staging (``mdp_regs_scoef``), one per scaler
      - 3
      - ``fakeram_512x8``
      - 2 x 2
+     - 12
    * - 256 x 24
-     - CLUTs (``mdp_unpack``) and their staging (``mdp_regs_table``)
+     - CLUTs of the graphics layers (``mdp_unpack``), one per pixel, and their staging (``mdp_regs_table``)
      - 4 + 2
      - ``fakeram7_256x32``
      - 1 x 1
+     - 6
    * - 256 x 96
-     - no user in the current design
-     - 0
+     - chroma line store of the video layers (``mdp_csc_upsample``), two lines of two banks each
+     - 8
      - ``fakeram_256x128``
      - 1 x 1
+     - 8
    * - 480 x 384
-     - scaler line store (``mdp_scale_vert``)
+     - scaler line store (``mdp_scale_vert``), four per scaler
      - 12
      - ``fakeram_256x128``
      - 2 x 3
-   * - 480 x 448
-     - no user in the current design
-     - 0
+     - 72
+   * - 240 x 512
+     - scaler row buffer (``mdp_scale_horiz``), two banks of two halves per scaler
+     - 12
      - ``fakeram7_256x256``
-     - 2 x 2
+     - 1 x 2
+     - 24
+   * - 1920 x 26
+     - write-back chroma sums of an even row (``mdp_wb_down``)
+     - 1
+     - ``fakeram7_2048x39``
+     - 1 x 1
+     - 1
+   * - 256 x 289, one read and one write
+     - write-back FIFO words (``mdp_wb_fifo``)
+     - 1
+     - ``fakeregfile_128x64``
+     - 2 x 5
+     - 10
+   * - 256 x 29, one read and one write
+     - write-back FIFO bursts (``mdp_wb_fifo``)
+     - 1
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 2
+   * - Total
+     -
+     -
+     -
+     -
+     - 227
 
 The tests ``lib_ram_asap7_*`` build the wrappers with ``MDP_ASAP7`` and behavioural models of the macros
 written by ``syn/macro_models.py``, and check them against a reference array for every shape of the
@@ -350,6 +385,10 @@ outputs start unknown and are all known in every cycle after reset, and so are t
 end of the check. When both resets are left inactive instead, the same check reports every control output
 as unknown.
 
+No top-level test has been run on a synthesized netlist, and the whole design has not been started from
+an unknown state in Icarus. Both would run on the whole netlist of about 2.3 million cells, so only
+``mdp_vp`` is checked at gate level.
+
 Layout
 ======
 
@@ -455,31 +494,33 @@ finished layout, with the parasitics extracted from it.
        1.7 min, 45 minutes in all on a machine that also ran two other layouts and the tests, peak 3.4 GB
        (routing)
 
-The speed-mapped synthesis of the unit gives 24,087 cells (22,370 in the area-mapped synthesis of the
-whole design), and the hold buffers bring the layout to 24,256.
+The cell counts of the table are taken from the finished layout, after the finish step, so they are not
+the synthesized count plus the hold buffers. The speed-mapped synthesis of ``mdp_layer`` gives 24,087 cells
+(22,370 in the area-mapped synthesis of the whole design).
 
 ``mdp_blend_stage`` is the datapath of one z-order slot of ``mdp_blend`` (two pixels per clock, keys and
 alpha, one clock and no reset), laid out as the blender's sample, since the whole blender is past what the
 flow handles in one run. Its speed-mapped synthesis gives 8,549 cells. The clock-tree step found 177
-endpoints below the 40 ps hold margin and inserted 516 hold buffers, which bring the layout to 9,185
-cells.
+endpoints below the 40 ps hold margin and inserted 516 hold buffers. The finished layout has 9,185 cells.
 
 The port unit ``mdp_vp`` is laid out with both clocks, the async FIFO, the four line-buffer macros and the
 held-word crossings. Its speed-mapped synthesis gives 35,141 cells. The clock-tree step found 1,434
 endpoints below the 40 ps hold margin and inserted 1,062 hold buffers, and the repair after global routing
 found no setup violation and 2 hold endpoints below the margin, which it buffered. An earlier run of the
-same configuration was stopped in detailed routing for lack of machine time.
+same configuration was stopped in detailed routing before it finished.
 
 The buffer unit ``mdp_pbuf`` (40,249 cells, 12 macros of 256 x 256 bits) was taken through placement and
 the clock tree (1,364 hold buffers) with ``make pnr TOP=mdp_pbuf``. Global routing needed 26 extra
 iterations, and 2 hours, to remove its overflow. The repair after global routing then found 704 slew
-violations and inserted 1,359 buffers, and detailed placement could not place 6 of them, on nets of one
-RAM macro tile (DPL-0036), so the run stopped. The next attempt needs more room around the macros, a
-larger halo or a lower utilization for this unit in ``syn/config.mk``. The fetch unit ``mdp_fetch``
+violations and inserted 1,359 buffers. Detailed placement could not place 6 of them, on nets of one RAM
+macro tile, so the run stopped in detailed placement (DPL-0036) after global routing. The unit was laid
+out with the halo and utilization that ``syn/config.mk`` gives every unit. The fetch unit ``mdp_fetch``
 (37,582 cells in its speed-mapped synthesis, 46,369 in the area-mapped synthesis of the whole design) was
 placed, given its clock tree (1,953 hold buffers) and globally routed (18 more), and was stopped in
-detailed routing at the end of the machine time. Neither has figures after detailed routing. The
-other units are past what the flow handles in one run and must first be split into sub-units:
-``mdp_regs`` (93,050 cells), the video layers (about 548,000 cells each), ``mdp_blend`` (127,409),
-``mdp_post`` (62,123) and ``mdp_wb`` (552,404). ``mdp_mon`` (5,094) and ``mdp_mon_starve`` (767) are small
-enough but were not run.
+detailed routing before it finished. Neither has figures after detailed routing.
+
+The other units have not been laid out, whole or split, so their best figures are the slacks of the
+area-mapped synthesis of the whole design (see Results above). ``mdp_regs`` (93,050 cells), the video
+layers (about 548,000 cells each, with ``mdp_scale``), ``mdp_blend`` (127,409), ``mdp_post`` (62,123) and
+``mdp_wb`` (552,404) are past what the flow handles in one run and must first be split into sub-units.
+``mdp_mon`` (5,094) and ``mdp_mon_starve`` (767) are small enough for one run but were not run.
