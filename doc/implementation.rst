@@ -386,8 +386,8 @@ end of the check. When both resets are left inactive instead, the same check rep
 as unknown.
 
 No top-level test has been run on a synthesized netlist, and the whole design has not been started from
-an unknown state in Icarus. Both would run on the whole netlist of about 2.3 million cells, so only
-``mdp_vp`` is checked at gate level.
+an unknown state in Icarus, because of the size of its netlist (about 2.3 million cells). Only ``mdp_vp``
+is checked at gate level.
 
 Layout
 ======
