@@ -10,6 +10,28 @@ harness's rules for port starts and table contents, the probes that show the har
 use case 2 (containment), the resets, the formal proofs and the coverage that the suite reaches, and lists
 the cases that no test reaches yet.
 
+The unit testbenches of the scaler, the color converter and write-back take their expected values from
+the transaction-level reference model (``dv/tb/model``) itself. The testbenches of the blender, the post
+unit, the monitor, the unpacker and the register file use models of their own (``blend_model.h``,
+``post_model.h``, ``mon_model.h``, ``unpack_model.py`` and ``tb_regs_ref.sv`` in their folders of
+``dv/unit``). These are separate implementations of the same sections of the interface specification.
+They share no code with the reference model and are not compared with it. Each of these units also runs
+at the top level, where every frame and register read is checked against the reference model.
+
+Running the suite
+=================
+
+``make test`` runs every entry of the test list in parallel, and ``make ci`` runs them once on coverage
+builds and then ``make coverage``. The README, section Measured results, gives the time of ``make ci``. In
+the two-processor run in which the top-level testbench still counted every file and was built before the
+tests (133.8 minutes of wall time), the top-level tests took 69.9 minutes of CPU, 30.7 of them in the
+seven long seed ranges (``top_errors_a`` to ``top_errors_d``, ``top_random_a``, ``top_random_b`` and
+``top_background``). The other tests took 38.3 minutes, the mutants 28.6, since each builds its own
+testbench, the proofs 23.6 and the build of the top-level testbench 10.2. In seed 31 of
+``top_background`` about a quarter of the cycles go to writing gamma tables over APB. To keep the time
+down, each random seed runs 4 programs and each error seed 8 rounds, where 6 and 12 ran before the video
+layers were added.
+
 Video layers at the top level
 =============================
 
@@ -173,7 +195,18 @@ harness takes them as one. The earlier frame is never composed, its start counts
 Table entries are undefined from power-up until written. The model marks the entries written and
 carries the marks into the active copies at each commit. A frame or write-back result that needs an
 unwritten entry (a CLUT index in a layer's source rectangle, a scaler phase in use, a gamma entry) is
-reported by the harness as an error of the test, so every test writes the tables it uses.
+reported by the harness as an error of the test, so every test writes the tables it uses. The model
+counts every CLUT index of a layer's source rectangle and every scaler phase of its window, even where a
+key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format
+code is given no plane in the model, so it passes rules 6 and 7 as well as the plane rules.
+
+The harness is stricter than the specification in two bounds. It expects a commit-line event in the core
+within 64 cycles of its estimate, where the specification allows 16 port clocks plus 16 core clocks
+(about 102 core cycles at the 12 ns port clocks of the random tests). It also bounds the first frame start
+after a port start or restart by the end of the copies, without the one or two cycles that the
+specification adds. A design that is slower but within the specification could fail these checks, though
+no test shows such a case. ``top_start_reset_window`` places its GO ten cycles apart around the first
+commit-line event after the reset, not at every cycle.
 
 Harness checks shown by probes
 ==============================
@@ -1317,8 +1350,21 @@ Cases not reached yet
    * - A layer reading its first frame before the port's first commit-line event
      - the harness's early-read check fires (no probe reaches it, because the frame start waits for the
        commit's table copies, which end long after that event)
-   * - Full-traffic resets with an interlaced output, and resets of two domains that overlap
-     - as for the progressive outputs above
-   * - A capture that overflows, an upscaled blender capture and a reset of any domain while write-back
-       writes, mixed into the error seeds (``top_wb_overflow`` and ``top_wb_reset`` cover them alone)
-     - the outcome and the display frames stay as predicted
+   * - Resets of two domains that overlap
+     - as for the resets of one domain above (the crossings alone are proved with resets of either side
+       at any time, in the ``any_reset`` tasks of ``afifo``, ``pulse_sync`` and ``word_sync``)
+   * - In the error seeds, a port restart whose first commit-line event may reach the core within a few
+       cycles of the end of the table copies that a frame start waits for (``top_reset_port0_copy``
+       covers it alone)
+     - the frame start shared or not as the interface specification, section Port reset, gives it
+   * - In the error seeds, a capture of a blender whose output's commit line is ``VACT`` (``top_wb_dr9``
+       covers it alone)
+     - a write-back GO that waits for the capture's end, placed against the blender's next frame start
+   * - An early B response in the random and error seeds (``top_wb_early_b`` covers it alone)
+     - the bus-error outcome and ``WB_STATUS``
+   * - A capture whose port was reset before its source frame ended, with its last write response
+       inside the bounds of the restart's frame start
+     - the outcome of the capture and of that frame start
+   * - A cropped or scaled capture of a blender cut after its last write
+     - the outcome, which the harness's rule of ending an open capture by an idle read of ``WB_STATUS``
+       would call done
