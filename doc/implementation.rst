@@ -341,7 +341,7 @@ counts, and the constraints cut the wrapper's held word. The worst core path lie
 worst port-clock paths are the Gray-code pointers of the port FIFO, which are bounded by 2,222 ps. The
 three unconstrained endpoints that ``check_setup`` reports are ``o_bready`` and the input-enable flags of
 the port writers, whose only inputs are the core reset. The netlist still has slew and capacitance violations on nets of high
-fanout, which are left to the layout's repair step. Hold and the fast corner were not checked.
+fanout in ``mdp_regs`` and the scalers, which are left to the layout's repair step. Hold and the fast corner were not checked.
 
 The three scalers and their filter lanes make up most of the area. Because read_slang gives every instance
 its own module, ABC maps each of the 120 filter lanes and each macro tile separately. The synthesis step
