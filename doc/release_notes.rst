@@ -33,13 +33,13 @@ channels. The table gives each unit as far as it has been built, tested, proved 
        layer
      - Built, with unit and top-level tests. The address generator and the read return tracker are
        proved at reduced sizes, and the generator's walk of a luma plane also at full widths. Its layout
-       was stopped in detailed routing.
+       was stopped in detailed routing before it finished.
    * - ``mdp_pbuf``
      - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
        per layer
      - Built, with unit and top-level tests. The write side is proved with a staging queue of 4 beats,
        and the read side is checked in simulation only. Its first layout stopped in detailed placement
-       after global routing.
+       (DPL-0036) after global routing.
    * - ``mdp_unpack``
      - Every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling
      - Built, with unit and top-level tests.
@@ -73,9 +73,12 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Built, with unit and top-level tests, with the known issues below. The AXI master is proved with
        early B responses.
 
-The whole design has been synthesized on ASAP7 with area mapping only, before placement. The proofs of
-the FIFOs, the clock crossings and the buffer's ring and staging queue are set up in ``make formal``, and
-every property of the proofs also runs as a simulation assertion. ``make ci`` runs the test list on
+The whole design has been synthesized on ASAP7 with area mapping only, before placement. ``make formal``
+proves the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and
+staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker,
+the write-back AXI master, the commit of the shadow banks and the port timing's independence from
+memory. The test plan, section Formal proofs, gives the size and depth of each proof, and every property
+of the proofs also runs as a simulation assertion. ``make ci`` runs the test list on
 coverage builds and then ``make coverage``. The README, section Measured results, gives every figure of
 this release with the target that measured it. Three of them are copied here.
 
@@ -229,139 +232,157 @@ commit point.
 Known issues
 ============
 
-Each row is a feature, target or check that is missing or weak in this release. A figure is given with
-the target that measured it, or the README, section Known issues, has the details. A test that fails
-stays in the test list and is listed as a known failure, so it runs in CI without failing it.
+Each row is a feature, target or check that is missing or weak in this release, with its reason and the
+best figure that has been measured, named by the make target that measured it. A test that fails stays in
+the test list and is listed as a known failure, so it runs in CI without failing it. No test is listed as
+a known failure in this release.
+
+The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
+of constraints. ``mdp_layer`` (G0), ``mdp_vp`` and one blender stage (``mdp_blend_stage``) are routed and
+finished with no violation. The other blocks have not passed ``make pnr``, so this release does not yet
+meet the layout sign-off, and each of them has a row below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 50
+   :widths: 16 44 40
 
    * - Item
-     - Figure
      - Reason
-   * - Lead of a commit line
-     - A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after
-       it; one 1,245 cycles short of it shows 598 underflow pixels in its first frame only, then exact
-       frames (``make test TESTS=top_lead_rule_``)
-     - The checker does not test the lead rule, because the hardware does not know the memory's latency.
-       The rule is sufficient but not tight for the testbench's memory.
-   * - Video line work
-     - None
-     - Video formats of three or four bytes per pixel are read at four pixels per clock, because the
-       buffer delivers at most 64 bytes per four cycles to one plane. Rule 7 counts them so.
-   * - Timing
-     - Whole design: worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks
-       (``ABC_AREA=1 make synth``). ``mdp_layer``: setup at WC +239.3 ps, hold at BC +18.8 ps
-       (``make pnr TOP=mdp_layer``). ``mdp_vp``: setup at WC +505.5 ps (core) and +1,472.8 ps (port),
-       hold at BC +32.1 ps (core) and +41.3 ps (port) (``make pnr TOP=mdp_vp``).
-       ``mdp_blend_stage``: setup at WC +133.9 ps, hold at BC +33.9 ps
-       (``make pnr TOP=mdp_blend_stage``)
-     - The whole design was synthesized with area mapping only, on the RTL before the reset bridge and
-       write-back response fixes, and its speed mapping did not finish within a few hours. Hold and the
-       fast corner were not timed for it, and high-fanout nets in ``mdp_regs`` and the scaler have slew
-       violations that only layout's repair would fix. ``mdp_layer``, ``mdp_vp`` and
-       ``mdp_blend_stage`` have been laid out to the end with no DRC, slew, capacitance or fanout
-       violation. The first layout of ``mdp_pbuf`` stopped after global routing, when detailed placement
-       could not place 6 of the buffers that the repair had added on nets of a RAM macro tile, and the
-       layout of ``mdp_fetch`` was stopped in detailed routing for lack of machine time.
-       Unit layout refers the core-side port delays to the unit's own clock tree, because at the top
-       both ends of those paths hang on the same tree.
-   * - Coverage
-     - 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162) (``make ci``)
-     - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
-       assignments, expressions, toggles and state machines are not measured. The unit tests count the
-       lines and branches of every file. The coverage build of the top-level testbench counts them in
-       six files only (see the test plan, section Coverage), because counting every file made the
-       top-level tests about 1.7 times slower. Four points of ``mdp_pulse_sync``, ``mdp_vp_output`` and
-       ``mdp_vp_writer`` are not reached.
+     - Best figure (make target)
+   * - Synthesis of the whole design
+     - Only the area mapping has been run, on the RTL before the reset bridge and write-back response
+       fixes. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes,
+       and hold and the fast corner were not timed.
+     - Worst setup slack +348 ps (core) and +2,065 ps (ports) at the slow corner before placement
+       (``ABC_AREA=1 make synth``)
+   * - Layout of ``mdp_pbuf``
+     - The first layout stopped in detailed placement (DPL-0036) after global routing, because 6 buffers
+       that the repair had added on nets of a RAM macro tile could not be placed.
+     - No routed figure. 40,249 cells, worst setup slack +348 ps in synthesis (``ABC_AREA=1 make synth``)
+   * - Layout of ``mdp_fetch``
+     - The layout was placed, given its clock tree and globally routed, and was stopped in detailed
+       routing before it finished.
+     - No routed figure. 46,369 cells, worst setup slack +358 ps in synthesis (``ABC_AREA=1 make synth``)
+   * - Layout of ``mdp_regs``
+     - Not laid out. At 93,050 cells it is past what the flow handles in one run, and it has not been
+       split.
+     - Worst setup slack +741 ps in synthesis (``ABC_AREA=1 make synth``)
+   * - Layout of the video layers (``mdp_layer`` with ``IS_VIDEO``, with ``mdp_scale``)
+     - Not laid out. At 548,060 cells each they are past what the flow handles in one run, and they have
+       not been split.
+     - Worst setup slack +799 ps in synthesis (``ABC_AREA=1 make synth``), ``mdp_scale`` alone 398,315
+       cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``)
+   * - Layout of ``mdp_blend`` as a whole
+     - Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender
+       stage has been laid out.
+     - Worst setup slack +1,223 ps in synthesis (``ABC_AREA=1 make synth``), one stage +133.9 ps setup at
+       WC and +33.9 ps hold at BC (``make pnr TOP=mdp_blend_stage``)
+   * - Layout of ``mdp_post``
+     - Not laid out. At 62,123 cells it is past what the flow handles in one run, and it has not been
+       split.
+     - Worst setup slack +1,170 ps in synthesis (``ABC_AREA=1 make synth``)
+   * - Layout of ``mdp_wb``
+     - Not laid out. At 552,404 cells it is past what the flow handles in one run, and it has not been
+       split.
+     - Worst setup slack +1,095 ps in synthesis (``ABC_AREA=1 make synth``)
+   * - Layout of ``mdp_mon``
+     - Not laid out. At 5,094 cells it fits one run, which has not been made.
+     - Worst setup slack +1,858 ps (core) and +2,820 ps (port) in synthesis (``ABC_AREA=1 make synth``)
+   * - Layout of ``mdp_mon_starve``
+     - Not laid out. At 767 cells it fits one run, which has not been made.
+     - Worst setup slack +1,498 ps in synthesis (``ABC_AREA=1 make synth``)
+   * - Gate-level simulation of the whole design
+     - No top-level test runs on the synthesized netlist, and the whole design has not been started from
+       an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells).
+     - ``mdp_vp`` alone: 29 of 29 unit tests pass on its netlist, and every control output is known after
+       reset from an unknown state (``make gls``)
    * - CI time
-     - 88.2 minutes on two processors of a machine that carried layout runs, for the suite of 451
-       entries (``bash .ci/run``)
-     - CI runs every test on coverage builds and must stay inside the 120 minutes it is allowed, with
-       90 minutes as the aim. The coverage check of the measured run failed on three files that the
-       top-level build no longer counted, which are counted since, and the whole run was not repeated on
-       two processors after that change. The top-level tests, the mutants and the proofs take most of
-       the time.
-   * - Write-back
-     - Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow
-       (``make test TESTS=top_wb_dr17``)
-     - A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than
-       the FIFO drains, as the specification allows. Under a read error the harness finds the first fill
-       pixel from the written bytes, since the specification leaves it to how far the layer had got, and
-       checks the rest of the capture exactly. Early B responses are tested (``top_wb_early_b``), but the
-       random and error seeds send none.
-   * - Formal proofs
-     - Fetch address generator and read return tracker: proved by induction, 118 to 192 s per reduced
-       generator task, 103 s for the tracker, 244 s for the full-width walk and 91 s for the facts it
-       rests on (``make formal PROOF=fetch_agen``, ``make formal PROOF=fetch_ret``,
-       ``make formal PROOF=fetch_agen_wide``, ``make formal PROOF=fetch_agen_facts``)
-     - The proofs run at reduced sizes and model no metastability. The buffer's write side uses a
-       staging queue of 4 beats instead of 8, and its read side is checked in simulation only. The
-       address generator is proved with pitches below 1 KB and crops within 16 surface rows. A luma
-       plane is also proved at full widths (``fetch_agen_wide``), with every pitch product left free and
-       bound by facts proved of real products. That proof binds the generator's product through a copy
-       in the harness, which must follow any change to how the generator forms its row offset, and it
-       covers no chroma plane. The port timing proof does not cover ``mdp_vp``'s event queue or
-       crossing, and the commit proof does not cover the tables' active copies. The reset bridge's
-       margin of one tick for a late-resolving synchronizer is argued, not proved.
-   * - Commit point of a disabled output
-     - None
-     - A GO whose verdict turns ready within the crossing span of a change of the port's running level
-       may meet either kind of commit point, as the interface specification, section Commit point,
-       allows.
-   * - Starvation counts
-     - None
-     - They depend on memory timing, so only ``top_starve`` checks them at the top level, within ranges.
-       The memory testbench checks the starvation flag in every cycle against the prefill rule, and
-       ``memory_starve_low_commit`` shows that a commit changing ``LOW`` takes effect at the next frame
-       start.
-   * - Use case 2 over the whole design
-     - None
-     - The error seeds mix domain resets, commit lines at ``VACT``, scaled-up blender captures that may
-       overflow and read errors on two layers of a captured frame, and every seed passes. The ten seeds
-       that failed when this stimulus was added run as entries of their own, and the test plan, section
-       Use case 2 at the top level, gives each cause. Some cases are kept out of the random stimulus
-       because the harness cannot place them. A port restart whose first commit-line event reaches the
-       core within a few cycles of the end of the table copies is covered by ``top_reset_port0_copy``
-       alone. About half of the first frames after a commit break the lead rule through a random
-       ``URGENT`` level, so the zero-underflow check of the first frame covers the other half.
-   * - Random and error seeds
-     - None
-     - Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep
-       the run time of the suite.
-   * - Use case 3 against ffmpeg
+     - The target is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes.
+       The two-processor run misses the target. Its coverage check failed on three files that the
+       top-level build no longer counted, which are counted since, and the run has not been repeated on
+       two processors.
+     - 88.2 minutes on two processors (``taskset -c 6,7 make ci``), 29.8 minutes on eight (``make ci``)
+   * - Use case 2
+     - A few cases are kept out of the error seeds because the harness cannot place them (see the test
+       plan, section Cases not reached yet). About half of the first frames after a commit break the lead
+       rule through a random ``URGENT`` level, so the zero-underflow check of the first frame covers the
+       other half.
+     - 200 of 200 seeds pass, and so do the 10 seeds kept as entries of their own
+       (``make test TESTS=top_errors_``)
+   * - Use case 3, RGB and indexed formats against ffmpeg
+     - ``uc3_ffmpeg`` compares only the YUV formats. ARGB8888 in its four orders, RGB888, RGB565,
+       ARGB1555, ARGB4444, ARGB2101010 and the indexed format are not compared with ffmpeg.
+     - Not run
+   * - Use case 3 margin against ffmpeg
+     - The margin is thin, since one NV21 pixel sits exactly at the limit.
      - 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits
        (``make test TESTS=uc3_ffmpeg``)
-     - The margin is thin. One NV21 pixel sits exactly at the limit.
+   * - Resets of two domains that overlap
+     - The reset tests reset one domain at a time, and the error seeds reset the domains in turn.
+     - Not run at the top level. The crossings are proved with resets of either side at any time
+       (``make formal PROOF=afifo:any_reset``, also ``pulse_sync`` and ``word_sync``)
+   * - Lead of a commit line
+     - The checker does not test the lead rule of the interface specification, section Frame start,
+       because the hardware does not know the memory's latency. The rule is sufficient but not tight for
+       the testbench's memory.
+     - A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after
+       it, and one 1,245 cycles short of it shows 598 underflow pixels in its first frame only
+       (``make test TESTS=top_lead_rule_``)
+   * - Video line work
+     - Video formats of three or four bytes per pixel are read at four pixels per clock, because the
+       buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them
+       so.
+     - Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes
+       (``make test TESTS=regs_rules``)
+   * - Write-back
+     - A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than
+       the FIFO drains, as the specification allows. The random and error seeds send no B response before
+       a burst's last W beat.
+     - Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow
+       (``make test TESTS=top_wb_dr17``)
+   * - Formal proofs
+     - The proofs run at reduced sizes and model no metastability, and the read side of ``mdp_pbuf`` is
+       checked in simulation only. The test plan, section Formal proofs, gives each proof's sizes and
+       what it leaves out.
+     - Every task proved (``make formal``)
+   * - Coverage
+     - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
+       assignments, expressions, toggles and state machines are not measured. Four points are not
+       reached: a branch of ``mdp_pulse_sync`` (line 91), a line and a branch of ``mdp_vp_output`` (lines
+       134 and 135) and a branch of ``mdp_vp_writer`` (line 163).
+     - 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162), 66 of 66 cover points
+       (``make ci``)
+   * - Commit point of a disabled output
+     - While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span
+       of a change of the port's running level may meet either kind of commit point, as the interface
+       specification, section Commit point, allows.
+     - Every outcome of GO across a port start, a port reset and the end of table copies predicted
+       exactly by the model (``make test TESTS=top_start_``, ``make test TESTS=regs_go_windows``)
+   * - Starvation counts
+     - They depend on memory timing, so only ``top_starve`` checks them at the top level, within ranges.
+     - No event with ample bandwidth, and on the starved layer only between one event and one per
+       returned burst and frame start (``make test TESTS=top_starve``)
+   * - Random and error seeds
+     - Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep
+       the run time of the suite.
+     - Not run at 6 programs and 12 rounds since the video layers were added
    * - Port line count with the frame-start event
-     - None
      - Ignoring the count carried with the commit-line event passes every test, since in RTL simulation
        the gray-coded count always lands before the event. It is kept for real synchronizers.
+     - Not measurable in RTL simulation
    * - Top-level harness
+     - The harness is stricter than the specification in two bounds, and the check that a layer reads its
+       first frame only after the port's first commit line has not been shown to fire (see the test plan,
+       section Port starts and table contents). The top-level probes run outside CI, because each builds
+       its own testbench.
      - Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores
        (``make probes``)
-     - The harness places a commit-line event exactly only when a test enables the frame interrupt
-       alone. Otherwise it places the event within the crossing latency and reports a GO whose outcome
-       would differ inside that range. The port-reset window is stepped ten cycles at a time. The check
-       that a layer reads its first frame only after the port's first commit line has not been shown to
-       fire. The top-level probes run outside CI, because each builds its own testbench. The harness
-       expects a commit-line event in the core within 64 cycles of its estimate, narrower than the 16
-       port clocks plus 16 core clocks that the specification allows, and it bounds the first frame
-       start after a port start or restart by the end of the copies without the one or two cycles that
-       the specification adds. A design that is slower but within the specification could therefore
-       fail it, though no test shows such a case. For a capture whose port was reset before its source
-       frame ended, no test has reached a last write response inside the frame start's bounds. The
-       harness ends an open capture by an idle read of ``WB_STATUS`` and calls a capture written in full
-       done, which a cropped or scaled capture of a blender cut after its last write could contradict.
-       No test reaches that case either.
    * - RAM wrapper assertion
-     - None
      - The address assertion of ``mdp_ram_1p`` fires at the first clock edge from a random initial state,
        so the testbenches turn assertions on after the first reset.
+     - Not run before the first reset
    * - Reference model
-     - None
-     - The model reports a frame as using an unwritten table entry when any CLUT index of the source
-       rectangle or any scaler phase of the window was never written, even where the pixel is hidden, so
-       the tests write whole tables. A layer with an undefined format code is given no plane, so it
-       passes rules 6 and 7 and the plane rules.
+     - The model reports a frame as using an unwritten table entry even where the pixel is hidden, so
+       tests write whole tables. A layer with an undefined format code is given no plane, so it passes
+       rules 6 and 7 and the plane rules.
+     - No figure, a rule of the model rather than a target

@@ -179,7 +179,7 @@ guide, section Layout, gives the details.
 | Layout of `mdp_mon` | Not laid out. At 5,094 cells it fits one run, which has not been made. | Worst setup slack +1,858 ps (core) and +2,820 ps (port) in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_mon_starve` | Not laid out. At 767 cells it fits one run, which has not been made. | Worst setup slack +1,498 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). | `mdp_vp` alone: 29 of 29 unit tests pass on its netlist, and every control output is known after reset from an unknown state (`make gls`) |
-| CI time | The target is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. The two-processor run misses the target, and its coverage check failed on three files that the top-level build no longer counted, which are counted since, and it has not been repeated on two processors. | 88.2 minutes on two processors (`taskset -c 6,7 make ci`), 29.8 minutes on eight (`make ci`) |
+| CI time | The target is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. The two-processor run misses the target. Its coverage check failed on three files that the top-level build no longer counted, which are counted since, and the run has not been repeated on two processors. | 88.2 minutes on two processors (`taskset -c 6,7 make ci`), 29.8 minutes on eight (`make ci`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass, and so do the 10 seeds kept as entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, RGB and indexed formats against ffmpeg | `uc3_ffmpeg` compares only the YUV formats. ARGB8888 in its four orders, RGB888, RGB565, ARGB1555, ARGB4444, ARGB2101010 and the indexed format are not compared with ffmpeg. | Not run |
 | Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (`make test TESTS=uc3_ffmpeg`) |
