@@ -1029,8 +1029,8 @@ written as ``bank_output_at_commit``, ``bank_wb_at_commit`` and ``bank_layer_at_
 ``mdp_regs_bank``, and ``commit_needs_good_verdict``, ``reject_needs_bad_verdict`` and
 ``commit_at_point`` in ``mdp_regs_commit``.
 
-Every task is proved. The run times above are the wall times of one ``make formal`` run on two cores of
-a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks of
+Every task is proved. The run times above are the wall times of one ``make formal`` run on two cores
+while other jobs ran on the machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks of
 ``regs_commit`` and ``vp_timing`` were timed one at a time on the same machine, and the fetch proofs with
 one ``make formal PROOF=name`` run each, two of them at once. ``fetch_ret`` took 103 s. On the present
 address generator harness, with a load average of about 15 on the machine's 8 cores, ``fetch_agen`` took
