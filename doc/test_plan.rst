@@ -196,8 +196,8 @@ Table entries are undefined from power-up until written. The model marks the ent
 carries the marks into the active copies at each commit. A frame or write-back result that needs an
 unwritten entry (a CLUT index in a layer's source rectangle, a scaler phase in use, a gamma entry) is
 reported by the harness as an error of the test, so every test writes the tables it uses. The model
-counts every CLUT index of a layer's source rectangle and every scaler phase of its window, even where a
-key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format
+counts every CLUT index of a layer's source rectangle and every scaler phase of its window as used, even
+where a key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format
 code is given no plane in the model, so it passes rules 6 and 7 as well as the plane rules.
 
 The harness is stricter than the specification in two bounds. It expects a commit-line event in the core
@@ -737,9 +737,9 @@ The two-clock proofs run in the multiclock mode of SymbiYosys, where each clock 
 clock ratio and phase is covered. Their harnesses sample each domain at its rising edges on a global clock,
 and two of them read the crossing's own hold signals (``wr_xrst_n``, ``src_xrst_n`` and so on), which the
 proof script ties to harness inputs after flattening. The ring proof reads the ring's pointers in the same
-way, so that induction can relate them to its reference. A synchronizer stage takes its input at the next
-edge, since the proofs model no metastability. The margin of one tick that the reset bridge keeps for a
-synchronizer that resolves late is therefore argued, not proved.
+way, so that induction can relate them to its reference. The proofs model no metastability, so a
+synchronizer stage always takes its input at the next edge. The margin of one tick that the reset bridge
+keeps for a synchronizer that resolves late is therefore argued, not proved.
 
 .. list-table::
    :header-rows: 1
