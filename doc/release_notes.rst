@@ -318,7 +318,8 @@ meet the layout sign-off, and each of them has a row below.
      - 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits
        (``make test TESTS=uc3_ffmpeg``)
    * - Resets of two domains that overlap
-     - The reset tests reset one domain at a time, and the error seeds reset the domains in turn.
+     - The top-level reset tests reset one domain at a time, and the error seeds reset the domains in
+       turn.
      - Not run at the top level. The crossings are proved with resets of either side at any time
        (``make formal PROOF=afifo:any_reset``, also ``pulse_sync`` and ``word_sync``)
    * - Lead of a commit line

@@ -1350,7 +1350,7 @@ Cases not reached yet
    * - A layer reading its first frame before the port's first commit-line event
      - the harness's early-read check fires (no probe reaches it, because the frame start waits for the
        commit's table copies, which end long after that event)
-   * - Resets of two domains that overlap
+   * - Resets of two domains that overlap, at the top level
      - as for the resets of one domain above (the crossings alone are proved with resets of either side
        at any time, in the ``any_reset`` tasks of ``afifo``, ``pulse_sync`` and ``word_sync``)
    * - In the error seeds, a port restart whose first commit-line event may reach the core within a few

@@ -183,7 +183,7 @@ guide, section Layout, gives the details.
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass, and so do the 10 seeds kept as entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, RGB and indexed formats against ffmpeg | `uc3_ffmpeg` compares only the YUV formats. ARGB8888 in its four orders, RGB888, RGB565, ARGB1555, ARGB4444, ARGB2101010 and the indexed format are not compared with ffmpeg. | Not run |
 | Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (`make test TESTS=uc3_ffmpeg`) |
-| Resets of two domains that overlap | The reset tests reset one domain at a time, and the error seeds reset the domains in turn. | Not run at the top level. The crossings are proved with resets of either side at any time (`make formal PROOF=afifo:any_reset`, also `pulse_sync` and `word_sync`) |
+| Resets of two domains that overlap | The top-level reset tests reset one domain at a time, and the error seeds reset the domains in turn. | Not run at the top level. The crossings are proved with resets of either side at any time (`make formal PROOF=afifo:any_reset`, also `pulse_sync` and `word_sync`) |
 | Lead of a commit line | The checker does not test the lead rule of the interface specification, section Frame start, because the hardware does not know the memory's latency. The rule is sufficient but not tight for the testbench's memory. | A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after it, and one 1,245 cycles short of it shows 598 underflow pixels in its first frame only (`make test TESTS=top_lead_rule_`) |
 | Video line work | Video formats of three or four bytes per pixel are read at four pixels per clock, because the buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them so. | Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes (`make test TESTS=regs_rules`) |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The random and error seeds send no B response before a burst's last W beat. | Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow (`make test TESTS=top_wb_dr17`) |
