@@ -514,7 +514,7 @@ the clock tree (1,364 hold buffers) with ``make pnr TOP=mdp_pbuf``. Global routi
 iterations, and 2 hours, to remove its overflow. The repair after global routing then found 704 slew
 violations and inserted 1,359 buffers. Detailed placement could not place 6 of them, on nets of one RAM
 macro tile, so the run stopped in detailed placement (DPL-0036) after global routing. The unit was laid
-out with the halo and utilization that ``syn/config.mk`` gives every unit. The fetch unit ``mdp_fetch``
+out with the macro halo (2 um) and core utilization (40 %) that ``syn/config.mk`` gives every unit. The fetch unit ``mdp_fetch``
 (37,582 cells in its speed-mapped synthesis, 46,369 in the area-mapped synthesis of the whole design) was
 placed, given its clock tree (1,953 hold buffers) and globally routed (18 more), and was stopped in
 detailed routing before it finished. Neither has figures after detailed routing.
