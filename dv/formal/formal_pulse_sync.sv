@@ -2,7 +2,8 @@
 
 module formal_pulse_sync #(
     parameter int unsigned BOUND     = 3,
-    parameter bit          ANY_RESET = 1'b1
+    parameter bit          ANY_RESET = 1'b1,
+    parameter bit          TIMER     = 1'b0
 ) (
     input logic i_gclk,
     input logic i_src_clk,
@@ -12,7 +13,11 @@ module formal_pulse_sync #(
     input logic i_dst_rst_n,
     // Each side's hold, tied to the crossing's own by the proof script
     input logic i_src_live,
-    input logic i_dst_live
+    input logic i_dst_live,
+    // Delivery timer of the crossing's simulation checks, with the levels it reads
+    input logic [1:0] i_dst_wait,
+    input logic i_dst_seen,
+    input logic i_src_req
 );
 
   logic       o_src_busy;
@@ -43,6 +48,9 @@ module formal_pulse_sync #(
   logic       firm_r;
   logic       clean_r;
   logic [2:0] wait_r;
+  logic [1:0] dst_wait_r;
+  logic       dst_seen_r;
+  logic       src_req_r;
 
   mdp_pulse_sync u_pulse_sync (
       .i_src_clk  (i_src_clk),
@@ -65,6 +73,9 @@ module formal_pulse_sync #(
     dst_rst_n_r <= i_dst_rst_n;
     src_live_r  <= i_src_live;
     dst_live_r  <= i_dst_live;
+    dst_wait_r  <= i_dst_wait;
+    dst_seen_r  <= i_dst_seen;
+    src_req_r   <= i_src_req;
   end
 
   assign src_edge = i_src_clk && !src_clk_r;
@@ -144,6 +155,14 @@ module formal_pulse_sync #(
       pulse_was_sent : assert (!delivered || credit_r != '0);
       previous_delivered : assert (!sent || !clean_r);
       delivered_in_time : assert (!clean_r || 32'(wait_r) < BOUND);
+    end
+  end
+
+  // Never find the timer at 3 with the request still unseen
+  // That edge would take the timer's hold branch, which only a late delivery reaches.
+  always_comb begin
+    if (TIMER) begin
+      timer_short : assert (!(dst_edge && dst_live_r && !dst_seen_r && src_req_r && dst_wait_r == 2'd3));
     end
   end
 
