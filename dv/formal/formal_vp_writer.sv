@@ -2,7 +2,9 @@
 
 module formal_vp_writer
   import mdp_pkg::*;
-(
+#(
+    parameter bit LINES = 1'b0
+) (
     input logic                             i_clk,
     input logic                             i_rst_n,
     input logic                             i_link_ok,
@@ -23,7 +25,11 @@ module formal_vp_writer
     input logic       [    LINE_PAIR_W-1:0] i_rd_addr,
     input logic       [    LINE_PAIR_W-1:0] i_rd_len,
     input logic                             i_rd_dvalid,
-    input logic                             i_rd_hdr
+    input logic                             i_rd_hdr,
+    // Write state, tied to the writer's own by the line proof's script
+    input logic                             i_frame,
+    input logic                             i_store,
+    input logic       [    LINE_PAIR_W-1:0] i_wr_addr
 );
 
   logic                            o_ready;
@@ -34,6 +40,9 @@ module formal_vp_writer
   logic                            o_fifo_field;
   logic      [VP_LINE_COUNT_W-1:0] o_fifo_tag;
   logic                            started_r = 1'b0;
+  logic                            flush;
+  logic                            accept;
+  logic      [    LINE_PAIR_W:0]   line_beats_r;
 
   mdp_vp_writer u_writer (
       .i_clk         (i_clk),
@@ -72,10 +81,40 @@ module formal_vp_writer
 
   // Check the read state at every edge out of reset
   always_ff @(posedge i_clk) begin
-    if (started_r && i_rst_n) begin
+    if (started_r && i_rst_n && !LINES) begin
       read_idle : assert (i_rd_full || (i_rd_addr == '0 && !i_rd_dvalid && !i_rd_hdr));
       read_in_line : assert (!i_rd_full || i_rd_addr <= i_rd_len);
       push_reads_or_ends : assert (!i_data_push || i_rd_issue || i_rd_done);
+    end
+  end
+
+  // Count the beats taken since the last line end or frame start
+  assign flush  = i_frame_start || !i_port_running;
+  assign accept = i_valid && o_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || (accept && i_beat.eol)) begin
+      line_beats_r <= '0;
+    end else if (accept) begin
+      line_beats_r <= line_beats_r + 1'b1;
+    end
+  end
+
+  // Send lines of at most MAX_LINE_PAIRS beats
+  always_comb begin
+    if (LINES && accept && !i_beat.eol) begin
+      assume (32'(line_beats_r) < MAX_LINE_PAIRS - 1);
+    end
+  end
+
+  // Never store a beat other than the last at the line store's last word
+  // That beat would take the branch that holds the write address.
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n && LINES) begin
+      idle_address : assert (i_frame || i_wr_addr == '0);
+      address_behind : assert (32'(i_wr_addr) <= 32'(line_beats_r));
+      line_fits : assert (flush || !(accept && i_frame && !i_beat.eol && i_store &&
+                                     32'(i_wr_addr) == MAX_LINE_PAIRS - 1));
     end
   end
 
