@@ -1273,6 +1273,20 @@ bool make_scenario(const std::string& name, uint64_t seed, Scenario& sc) {
     stall_exempt(sc, c);
     sc.min_whole_lines = (name == "drop_tall" ? 3 : 8) * c.vact;
     sc.min_partial_lines = 10;
+  } else if (name == "stall_wrap") {
+    // One-pair lines in a tall frame, with a stall of more lines than half the port's line count
+    PortCfg c = progressive(2, 128, 40, 60, 600, 612, 602, 605, 603);
+    c.underflow_color = 0x0E0E0E0;
+    sc.commits.push_back({t0, c});
+    uint64_t frame = frame_time(sc, c), line = line_time(sc, c);
+    uint32_t frames = 5;
+    sc.duration = t0 + frames * frame;
+    sc.whole_after = t0 + frame + 200'000;
+    uint64_t at = t0 + 2 * frame + 100 * line;
+    sc.stalls.push_back({at, at + 200 * line});
+    stall_exempt(sc, c);
+    sc.min_whole_lines = 3 * c.vact;
+    sc.min_partial_lines = 10;
   } else if (name == "settings_change") {
     PortCfg b = progressive(200, 260, 210, 230, 30, 38, 31, 33, 32);
     b.underflow_color = 0x1234567;
