@@ -756,6 +756,14 @@ way, so that induction can relate them to its reference.
      - full
      - 15 s
      - proved
+   * - ``pulse_sync``, task ``timer``
+     - ``mdp_pulse_sync`` with its simulation checks, resets of either side at any time
+     - the delivery timer of the simulation checks never reaches 3 at a destination edge while the
+       request is still unseen, so the branch that holds it at 3 is never taken
+     - abc pdr
+     - full
+     - 17 s
+     - proved
    * - ``word_sync``, task ``first_reset``
      - ``mdp_word_sync``, WIDTH 4, reset of both sides at the start
      - a word delivered only for a word sent, at most once; a word taken only with none still able to
@@ -781,6 +789,14 @@ way, so that induction can relate them to its reference.
      - smtbmc yices, k-induction
      - full
      - 2 s
+     - proved
+   * - ``vp_writer_line``
+     - ``mdp_vp_writer``, package sizes, line RAMs with free read data, lines of at most 1,920 beats
+     - a beat that does not end its line is never stored at the last word of the line store, so the
+       branch that holds the write address is never taken
+     - smtbmc yices, k-induction
+     - full
+     - 3 s
      - proved
    * - ``reset_sync``, task ``reset_seen``
      - ``mdp_reset_sync``
@@ -958,7 +974,9 @@ assertions in simulation. The ring proof assumes that a ring is loaded only with
 that the checker accepts, that reservations fit the free space, that beats arrive only for reserved words
 and are published after they arrive, that grants stay within the data level and that each grant is
 released in the next cycle. The staging queue proof assumes that the buffer takes only a staged beat and
-pushes only into room and never into a plane flushed in the same cycle. The write-back proof assumes that
+pushes only into room and never into a plane flushed in the same cycle. The line proof of the port writer
+assumes that no line has more than 1,920 beats (``HACT`` of 3,840), counted from the frame start or from
+the last beat that ended a line. The write-back proof assumes that
 a word is held until it is taken, that a last word comes only for a burst past its AW handshake, and, in
 ``legal_slave``, that the slave responds only to bursts whose last beat has gone.
 
@@ -995,7 +1013,9 @@ written as ``bank_output_at_commit``, ``bank_wb_at_commit`` and ``bank_layer_at_
 ``commit_at_point`` in ``mdp_regs_commit``.
 
 Every task is proved. The run times above are the wall times of one ``make formal`` run on two cores of
-a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes. The tasks of
+a loaded machine, with the tasks of a proof run together, and the whole set took 4 minutes.
+``pulse_sync:timer`` and ``vp_writer_line`` were added later and timed alone with ``make formal
+PROOF=name`` on three shared cores of a machine with a load average of 19. The tasks of
 ``regs_commit`` and ``vp_timing`` were timed one at a time on the same machine, and the fetch proofs with
 one ``make formal PROOF=name`` run each, two of them at once. ``fetch_ret`` took 103 s. On the present
 address generator harness, with a load average of about 15 on the machine's 8 cores, ``fetch_agen`` took
@@ -1184,9 +1204,13 @@ excluded (``line``, ``branch``, ``branch:KIND`` with a kind such as ``else`` or 
 - the ``default`` item of a case that lists every value of its selector;
 - a case item of a function that ends in ``return``, whose line counter Verilator places after the
   return so that it never counts (the branch points inside such an item still count);
-- a constant function that is only evaluated at elaboration to build a ``localparam`` table.
+- a constant function that is only evaluated at elaboration to build a ``localparam`` table;
+- a branch that a proof of this plan shows is never taken while the unit's inputs keep their rules, with
+  the proof named in the reason.
 
 Reachable code that no test reaches is never excluded. It stays in the figures and is listed below.
+The proof of an excluded branch runs in the test list, so the exclusion holds only while that proof
+passes.
 
 Cover points
 ------------
@@ -1225,8 +1249,9 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` after every test of the list had run on coverage
-builds, with the ten exclusions of the list (112 points). The mutants run on mutated copies of the
-design and write no coverage.
+builds, with the ten exclusions of the list at that time (112 points). The mutants run on mutated copies
+of the design and write no coverage. The two exclusions of proved branches and the test ``vp_stall_wrap``
+came later, and the figures have not been measured again since.
 
 .. list-table::
    :header-rows: 1
@@ -1277,19 +1302,32 @@ from -8 to +8 that the clock crossing skipped. A line of its log names the step 
 event's cycle. ``top_corner_write_commit_line`` does the same with a shadow write. The figures above were
 measured before these tests changed.
 
-No test reaches these points, and they stay in the figures:
+The last whole-suite run of ``make ci`` left four points unreached. Two of them are now excluded, because a
+proof shows that their branch is never taken:
 
 .. list-table::
    :header-rows: 1
 
    * - Place
      - Point
-   * - ``mdp_vp_output``, line 134
-     - a line tag that arrives on time while the output skips and the pair is not the line's first
+     - Proof
+   * - ``mdp_pulse_sync``, line 91
+     - the delivery timer of the simulation checks held at 3 with the request still unseen, which only a
+       delivery later than the pulse crossing's bound would reach
+     - ``pulse_sync``, task ``timer``
    * - ``mdp_vp_writer``, line 163
-     - a beat that is not a line's last arriving when the line store is full
-   * - ``mdp_wb_ctrl``, line 172
-     - a capture accepted while its source is inside a frame (start to drain)
+     - the write address held at the last word of the line store, which only a line longer than
+       1,920 beats would reach
+     - ``vp_writer_line``
+
+The other two, the line and the branch of ``mdp_vp_output`` at line 134, drop an armed line when a
+header comes to the head of the FIFO before the line's first pair. Only ``vp_stall_wrap`` reaches them,
+and it is a known failure. Its output has one-pair lines (``HACT`` 2) in frames of 600 lines, and the
+core stalls for 200 lines. The writer stores the first beat of a line without its passed check when it
+follows the previous line's last beat in the next cycle, so lines the port has passed reach the FIFO as
+bare headers. Once the core is more than 128 lines behind, their 8-bit tags read as future lines at the
+port, which waits for each of them in turn and loses the lines the core delivered in time. No passing
+test reaches these points. No other point is known to be unreached.
 
 ``mdp_vp_writer`` no longer has a branch for a data push without a new read. A push with no read left is
 the line's last, and the end of the line clears the read state first, so that branch could never be taken.

@@ -129,7 +129,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried layout runs, on the suite of 451 entries, with the top-level testbench counting lines in three files and built alongside the tests | 451 passed, 0 failed, 88.2 minutes (5,293 s) of wall time, 170.7 minutes of test CPU; its coverage check failed, since `mdp_top`, `mdp_layer` and `mdp_layer_gearbox` had no data once the top-level build stopped counting them, and these three small files are counted since | `bash .ci/run` |
 | The same on the same suite before these two changes (every file counted in the top-level build, which was built before the tests) | 451 passed, 0 failed, coverage check passed, 133.8 minutes (8,030 s) of wall time, 218.1 minutes of test CPU, beyond the 120 minutes that CI allows | `bash .ci/run` |
 | CI on coverage builds, in a clean clone with an empty HOME, on all 8 processors of the same machine with nothing else running, on the suite of 451 entries with the top-level build counting six files | 451 passed, 0 failed, coverage check passed, 29.8 minutes of wall time | `bash .ci/run` |
-| Test suite | 451 entries, none listed as a known failure | `make test` |
+| Test suite | 454 entries, one listed as a known failure (`vp_stall_wrap`) | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
 implementation guide has every instance):
