@@ -72,6 +72,17 @@ def run_one(name, command, log_path, timeout):
     return status, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
 
+def report(name, status, seconds, cpu, log_path, note="", reason=None):
+    """Print one job's result, with the tail of its log when it did not pass."""
+    print(f"{status:5} {name:32} {seconds:7.1f} s {cpu:7.1f} s CPU{note}")
+    if status != "PASS":
+        for line in log_path.read_text(errors="replace").splitlines()[-TAIL_LINES:]:
+            print(f"    | {line}")
+        if reason:
+            print(f"    known issue: {reason}")
+    sys.stdout.flush()
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the tests of dv/tests.txt in parallel.")
     parser.add_argument("patterns", nargs="*", help="run only tests whose name matches (glob or substring)")
@@ -131,27 +142,20 @@ def main():
             name = futures[future]
             status, seconds, cpu = future.result()
             cpu_total += cpu
+            note = ""
             if name == HARNESS_BUILD:
-                with lock:
-                    print(f"{status:5} {name:32} {seconds:7.1f} s {cpu:7.1f} s CPU (build, not a test)", flush=True)
-                    if status != "PASS":
-                        build_failed.append(name)
-                        for line in (logs / f"{name}.log").read_text(errors="replace").splitlines()[-TAIL_LINES:]:
-                            print(f"    | {line}")
-                continue
-            if status == "FAIL" and name in known:
-                status = "KNOWN"
-            results[name] = status
-            note = " (listed as a known issue, now passes)" if status == "PASS" and name in known else ""
-            with lock:
-                print(f"{status:5} {name:32} {seconds:7.1f} s {cpu:7.1f} s CPU{note}", flush=True)
+                note = " (build, not a test)"
                 if status != "PASS":
-                    tail = (logs / f"{name}.log").read_text(errors="replace").splitlines()[-TAIL_LINES:]
-                    for line in tail:
-                        print(f"    | {line}")
-                    if status == "KNOWN":
-                        print(f"    known issue: {known[name]}")
-                    sys.stdout.flush()
+                    build_failed.append(name)
+            else:
+                if status == "FAIL" and name in known:
+                    status = "KNOWN"
+                elif status == "PASS" and name in known:
+                    note = " (listed as a known issue, now passes)"
+                results[name] = status
+            with lock:
+                report(name, status, seconds, cpu, logs / f"{name}.log", note,
+                       known[name] if status == "KNOWN" else None)
 
     passed = [n for n, _ in tests if results[n] == "PASS"]
     failed = [n for n, _ in tests if results[n] == "FAIL"]
