@@ -1149,9 +1149,10 @@ Running
        switched off by a ``coverage_off`` configuration, and writes each run's points to
        ``build/coverage/TEST.PID_N.dat``
    * - ``make coverage``
-     - merges the data with ``verilator_coverage``, prints the figures of each file and of the whole RTL
-       and the hits of every cover point, writes annotated sources to ``build/coverage_report/annotated``,
-       and fails when a rule below is broken
+     - merges the data with ``verilator_coverage``, prints the figures of each file and of the whole RTL,
+       then the lines and branches hit in each file with the builds that count it (top level, unit tests
+       or both), as the results below give them, and the hits of every cover point, writes annotated
+       sources to ``build/coverage_report/annotated``, and fails when a rule below is broken
    * - ``make coverage HOLES=1``
      - also lists every line and branch that no run reached
    * - ``make ci``

@@ -86,9 +86,11 @@ def read_lines(info):
 
 
 def read_points(merged):
-    """Return the branch points {file: {(line, column, kind): count}} and cover points {label: count}."""
+    """Return the branch points {file: {(line, column, kind): count}}, cover points {label: count}
+    and the builds whose line or branch points count each file {file: {build}}."""
     branches = {}
     covers = {}
+    builds = {}
     plans = {path.relative_to(ROOT).as_posix() for path in COVER_FILES}
     for number, text in enumerate(merged.read_text(errors="replace").splitlines(), 1):
         if text.startswith("#") or not text.strip():
@@ -101,6 +103,11 @@ def read_points(merged):
             fail(f"{merged.name}:{number}: point without file, line or type")
         name = relative(fields["f"])
         count = int(match.group(2))
+        if fields["t"] in ("line", "branch") and name:
+            if not fields.get("h"):
+                fail(f"{merged.name}:{number}: point without hierarchy")
+            top = fields["h"].split(".")[0]
+            builds.setdefault(name, set()).add("top level" if top == "mdp_top" else "unit tests")
         if fields["t"] == "branch" and name:
             key = (int(fields["l"]), int(fields.get("n", "0")), fields.get("o", ""))
             points = branches.setdefault(name, {})
@@ -108,7 +115,7 @@ def read_points(merged):
         elif fields["t"] == "user" and name in plans:
             label = fields.get("o", "")
             covers[label] = covers.get(label, 0) + count
-    return branches, covers
+    return branches, covers, builds
 
 
 def read_exclusions():
@@ -178,7 +185,7 @@ def main():
     listed = [line.strip() for line in FILELIST.read_text().splitlines()
               if line.strip() and not line.strip().startswith("#")]
     data = read_lines(info)
-    branch_data, points = read_points(merged)
+    branch_data, points, builds = read_points(merged)
     rows = read_exclusions()
     # A package without functions has no points, a module always has some
     missing = [name for name in listed
@@ -220,6 +227,18 @@ def main():
     branch_percent = percent(totals[2], totals[3])
     print(f"{'total':32} {totals[0]:7}/{totals[1]:<7} {line_percent:6.1f}% "
           f"{totals[2]:7}/{totals[3]:<7} {branch_percent:6.1f}%")
+
+    # Report each file as the test plan's results give it
+    # The top-level testbench is named mdp_top, and its coverage build counts
+    # only the files of its top_counted list.
+    print()
+    print(f"{'file':32} {'lines hit':>24} {'branches hit':>24}  counted by")
+    for name, line_hit, line_total, branch_hit, branch_total in table:
+        counted = " and ".join(sorted(builds.get(name, []))) or "no points"
+        print(f"{name:32} {f'{line_hit:,} of {line_total:,}':>24} {f'{branch_hit:,} of {branch_total:,}':>24}  {counted}")
+    print(f"{'total':32} {f'{totals[0]:,} of {totals[1]:,} ({line_percent:.1f}%)':>24} "
+          f"{f'{totals[2]:,} of {totals[3]:,} ({branch_percent:.1f}%)':>24}")
+    print()
     if args.holes:
         for hole in holes:
             print(f"  not hit: {hole}")
