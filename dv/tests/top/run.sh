@@ -39,30 +39,44 @@ if [ -n "$coverage_suffix" ]; then
   slow_opt=-O0
 fi
 
-# Rebuild under a lock when any source is newer than the binary
+# Rebuild under a lock when any source, this script or the coverage
+# configuration changed since the binary was built
 # Each generated file is compiled on its own (--output-groups 0), since the
 # default grouping left one group compiling alone for most of the build.
 (
   flock 9
-  stale=1
-  if [ -x "$binary" ]; then
-    newer=$(find rtl sw/include dv/tb dv/tests/top ${coverage_suffix:+dv/coverage} -newer "$binary" \
-      \( -name '*.sv' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' \) -not -path '*/test/*' | head -n1)
-    [ -z "$newer" ] && stale=0
+
+  # Write the coverage configuration aside to compare it with the built one
+  if [ -n "$coverage_suffix" ]; then
+    {
+      echo '`verilator_config'
+      for file in $rtl_files; do
+        case " $top_counted " in
+          *" $file "*) ;;
+          *) [[ $file != rtl/* ]] || echo "coverage_off -file \"*$file\"" ;;
+        esac
+      done
+    } >"$build/coverage_off.vlt.new"
   fi
+
+  # Check the binary against its inputs
+  stale=0
+  if [ ! -x "$binary" ]; then
+    stale=1
+  elif [ -n "$(find rtl sw/include dv/tb dv/tests/top ${coverage_suffix:+dv/coverage} -newer "$binary" \
+    \( -name '*.sv' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' \) -not -path '*/test/*' | head -n1)" ]; then
+    stale=1
+  elif [ dv/tests/top/run.sh -nt "$binary" ] || [ dv/scripts/coverage.sh -nt "$binary" ]; then
+    stale=1
+  elif [ -n "$coverage_suffix" ] && ! cmp -s "$build/coverage_off.vlt.new" "$build/coverage_off.vlt"; then
+    stale=1
+  elif [ -n "$coverage_suffix" ] && [ "$build/coverage_off.vlt" -nt "$binary" ]; then
+    stale=1
+  fi
+
   if [ "$stale" -eq 1 ]; then
     echo "harness: building mdp_top"
-    if [ -n "$coverage_suffix" ]; then
-      {
-        echo '`verilator_config'
-        for file in $rtl_files; do
-          case " $top_counted " in
-            *" $file "*) ;;
-            *) [[ $file != rtl/* ]] || echo "coverage_off -file \"*$file\"" ;;
-          esac
-        done
-      } >"$build/coverage_off.vlt"
-    fi
+    [ -z "$coverage_suffix" ] || mv -f "$build/coverage_off.vlt.new" "$build/coverage_off.vlt"
     # shellcheck disable=SC2086
     verilator "${coverage_build[@]}" --cc --exe --build --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs "${HARNESS_JOBS:-2}" --output-groups 0 \
@@ -74,7 +88,11 @@ fi
       echo "FAIL: the top-level testbench did not build"
       exit 2
     }
+    # Mark the binary as built from these inputs, since Verilator and make
+    # leave it untouched when only this script changed
+    touch "$binary"
   fi
+  rm -f "$build/coverage_off.vlt.new"
 ) 9>"$build/.lock"
 
 # Stop after the build when asked
