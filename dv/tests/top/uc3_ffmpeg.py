@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Use case 3: the video layer's unpacking and BT.709 conversion against ffmpeg."""
+"""Use case 3: the layers' unpacking and BT.709 conversion against ffmpeg."""
 
 import argparse
 import shutil
@@ -13,11 +13,42 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[3]
 LIMIT = 2  # LSB at 8 bits
 
-PIX_FMT = {"nv12": "nv12", "nv21": "nv21", "uyvy": "uyvy422", "yuy2": "yuyv422", "p010": "p010le"}
+YUV = ("nv12", "nv21", "uyvy", "yuy2", "p010")
+
+# Byte order and bit layout of each format as ffmpeg names it
+PIX_FMT = {
+    "nv12": "nv12",
+    "nv21": "nv21",
+    "uyvy": "uyvy422",
+    "yuy2": "yuyv422",
+    "p010": "p010le",
+    "argb8888": "bgra",
+    "abgr8888": "rgba",
+    "rgba8888": "abgr",
+    "bgra8888": "argb",
+    "rgb888": "bgr24",
+    "rgb565": "rgb565le",
+    "argb1555": "rgb555le",
+    "argb4444": "rgb444le",
+    "argb2101010": "x2rgb10le",
+    "index8": "pal8",
+}
 
 # Chroma sited on the even luma columns and rows, upsampled linearly
 SCALE = ("scale=w={w}:h={h}:in_color_matrix=bt709:in_range=tv:out_range=pc:"
          "in_h_chr_pos=0:in_v_chr_pos=0:flags=bilinear+accurate_rnd+full_chroma_int+full_chroma_inp")
+SCALE_RGB = "scale=w={w}:h={h}:flags=accurate_rnd+full_chroma_int+full_chroma_inp"
+
+
+def cases_of(formats):
+    """Capture names: YUV on V0, INDEX8 on G0, the RGB formats on both."""
+    cases = []
+    for name in formats:
+        if name != "index8":
+            cases.append(f"{name}_v0")
+        if name not in YUV:
+            cases.append(f"{name}_g0")
+    return cases
 
 
 def port_rgb8(path, width, height):
@@ -46,18 +77,19 @@ def pad_420(source, name, width, height, work):
         luma = np.vstack([luma, luma[-1:]])
     luma = np.vstack([luma, luma[-1:], luma[-1:]])
     chroma = np.vstack([chroma, chroma[-1:]])
-    padded = work / f"{name}.padded.yuv"
+    padded = work / f"{source.stem}.padded.raw"
     np.concatenate([luma.ravel(), chroma.ravel()]).tofile(padded)
     return padded, luma.shape[0]
 
 
 def ffmpeg_rgb8(ffmpeg, source, name, width, height, work):
-    out = work / f"{name}.rgb"
+    out = work / f"{source.stem}.rgb"
     rows = height
     if name in ("nv12", "nv21", "p010"):
         source, rows = pad_420(source, name, width, height, work)
+    scale = SCALE if name in YUV else SCALE_RGB
     command = [ffmpeg, "-v", "error", "-y", "-f", "rawvideo", "-pix_fmt", PIX_FMT[name], "-s", f"{width}x{rows}",
-               "-i", str(source), "-vf", SCALE.format(w=width, h=rows), "-f", "rawvideo", "-pix_fmt", "rgb24",
+               "-i", str(source), "-vf", scale.format(w=width, h=rows), "-f", "rawvideo", "-pix_fmt", "rgb24",
                str(out)]
     subprocess.run(command, check=True)
     data = np.fromfile(out, dtype=np.uint8)
@@ -69,8 +101,17 @@ def ffmpeg_rgb8(ffmpeg, source, name, width, height, work):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=41)
+    parser.add_argument("--formats", default=",".join(YUV),
+                        help="comma-separated formats, by default the YUV ones")
     parser.add_argument("--keep", help="keep the surfaces and frames in this folder")
     args = parser.parse_args()
+
+    formats = [name for name in args.formats.split(",") if name]
+    unknown = [name for name in formats if name not in PIX_FMT]
+    if unknown or not formats:
+        print(f"FAIL: unknown formats {', '.join(unknown) or '(none given)'}")
+        return 1
+    expected = cases_of(formats)
 
     ffmpeg = shutil.which("ffmpeg")
     if not ffmpeg:
@@ -80,7 +121,8 @@ def main():
     work = Path(args.keep) if args.keep else Path(tempfile.mkdtemp(prefix="uc3_"))
     work.mkdir(parents=True, exist_ok=True)
     print(f"uc3: capturing the surfaces and port frames in {work}", flush=True)
-    bench = subprocess.run(["dv/tests/top/run.sh", "uc3_capture", f"+seed={args.seed}", f"+dump={work}"], cwd=ROOT)
+    bench = subprocess.run(["dv/tests/top/run.sh", "uc3_capture", f"+seed={args.seed}", f"+dump={work}",
+                            f"+formats={','.join(formats)}"], cwd=ROOT)
     manifest = work / "manifest.txt"
     if not manifest.exists():
         print("FAIL: the capture wrote no manifest")
@@ -90,29 +132,30 @@ def main():
     if failed:
         print("uc3: the capture did not pass; its frames are compared all the same")
     worst = 0
-    cases = 0
+    compared = []
     for line in manifest.read_text().splitlines():
-        name, width, height = line.split()
+        case, name, width, height = line.split()
         width, height = int(width), int(height)
-        reference = ffmpeg_rgb8(ffmpeg, work / f"{name}.yuv", name, width, height, work)
-        port = port_rgb8(work / f"{name}.port", width, height)
-        model = port_rgb8(work / f"{name}.model", width, height)
+        reference = ffmpeg_rgb8(ffmpeg, work / f"{case}.raw", name, width, height, work)
+        port = port_rgb8(work / f"{case}.port", width, height)
+        model = port_rgb8(work / f"{case}.model", width, height)
         error = np.abs(port - reference)
         model_error = int(np.abs(model - reference).max())
         y, x, c = np.unravel_index(int(error.argmax()), error.shape)
-        print(f"uc3: {name} {width}x{height}: port against ffmpeg at most {int(error.max())} LSB "
+        print(f"uc3: {case} as {PIX_FMT[name]} {width}x{height}: port against ffmpeg at most {int(error.max())} LSB "
               f"(mean {error.mean():.3f}, worst at ({x}, {y}) component {c}: port {port[y, x, c]}, "
               f"ffmpeg {reference[y, x, c]}); model against ffmpeg at most {model_error} LSB", flush=True)
         worst = max(worst, int(error.max()))
-        cases += 1
+        compared.append(case)
         if error.max() > LIMIT:
+            print(f"uc3: {case} is over the limit of {LIMIT} LSB")
             failed = True
-    if cases != len(PIX_FMT):
-        print(f"uc3: {cases} formats compared, expected {len(PIX_FMT)}")
+    if compared != expected:
+        print(f"uc3: compared {' '.join(compared) or 'nothing'}, expected {' '.join(expected)}")
         failed = True
     if not args.keep:
         shutil.rmtree(work, ignore_errors=True)
-    print(f"uc3: worst error {worst} LSB at 8 bits over {cases} formats, limit {LIMIT}")
+    print(f"uc3: worst error {worst} LSB at 8 bits over {len(compared)} captures, limit {LIMIT}")
     print(f"{'FAIL' if failed else 'PASS'} uc3_ffmpeg seed {args.seed}")
     return 1 if failed else 0
 
