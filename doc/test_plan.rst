@@ -69,8 +69,15 @@ video-layer programs and read errors on video planes.
      - underflow in the first frame (598 pixels) with exact timing and pixel count and the model's pixels
        before it on every line, then three frames bit-exact without underflow
    * - ``uc3_ffmpeg``
-     - NV12, NV21, UYVY, YUY2 and P010 surfaces converted with the BT.709 limited-range matrix
+     - NV12, NV21, UYVY, YUY2 and P010 surfaces on V0 converted with the BT.709 limited-range matrix
      - within 2 LSB at 8 bits of ffmpeg's conversion of the same surfaces
+   * - ``uc3_ffmpeg_rgb``
+     - Surfaces of random bytes in ARGB8888, ABGR8888, RGBA8888, BGRA8888, RGB888, RGB565, ARGB1555 and
+       ARGB2101010 on V0 and on G0, and INDEX8 with a random CLUT on G0
+     - within 2 LSB at 8 bits of ffmpeg's conversion of the same surfaces
+   * - ``uc3_ffmpeg_argb4444``
+     - ARGB4444 surfaces of random bytes on V0 and on G0
+     - within 2 LSB at 8 bits of ffmpeg's conversion of the same surfaces (fails, see below)
 
 The lead rule is sufficient but not tight for the AXI model. The rule assumes that the memory returns
 every other plane's data before the layer's own and that the read limit binds, while the model
@@ -78,12 +85,57 @@ interleaves IDs at random. In the scene of ``top_lead_rule_short``, run once at 
 of lead and latencies from 100 to 2,000 ns (``+lead=N +latency_ns=L``), no run that fell short of the rule
 by less than 1,000 cycles showed underflow, and every run short by more than 1,300 cycles did.
 
-For ``uc3_ffmpeg`` you need the Debian package ffmpeg. Its scale filter is run with ``in_h_chr_pos=0``
-and ``in_v_chr_pos=0`` (chroma on the even luma columns and rows) and ``flags=bilinear`` with
-``full_chroma_int`` and ``full_chroma_inp``, which matches linear chroma interpolation. Because swscale
-moves a filter that reaches past the bottom edge instead of repeating the last chroma row, the 4:2:0
-surfaces are given to ffmpeg with their last rows repeated, and only the surface's own rows are compared.
-The port's 10-bit values are rounded to 8 bits.
+For the ``uc3_ffmpeg`` tests you need the Debian package ffmpeg. For the YUV formats its scale filter is
+run with ``in_h_chr_pos=0`` and ``in_v_chr_pos=0`` (chroma on the even luma columns and rows) and
+``flags=bilinear`` with ``full_chroma_int`` and ``full_chroma_inp``, which matches linear chroma
+interpolation. Because swscale moves a filter that reaches past the bottom edge instead of repeating the
+last chroma row, the 4:2:0 surfaces are given to ffmpeg with their last rows repeated, and only the
+surface's own rows are compared. The port's 10-bit values are rounded to 8 bits.
+
+Every format of the interface specification is compared with ffmpeg. Each capture runs one layer alone
+over the whole output, unscaled, with global alpha 255 and straight color, so the port shows the layer's
+color and neither the pixel's alpha nor the background reaches it. The alpha components themselves are
+therefore not compared with ffmpeg. The formats are read by ffmpeg's rawvideo demuxer as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - ffmpeg pixel format
+     - Layers
+   * - NV12, NV21, UYVY, YUY2, P010
+     - ``nv12``, ``nv21``, ``uyvy422``, ``yuyv422``, ``p010le``
+     - V0
+   * - ARGB8888, ABGR8888, RGBA8888, BGRA8888
+     - ``bgra``, ``rgba``, ``abgr``, ``argb`` (byte order in memory)
+     - V0, G0
+   * - RGB888
+     - ``bgr24``
+     - V0, G0
+   * - RGB565
+     - ``rgb565le``
+     - V0, G0
+   * - ARGB1555
+     - ``rgb555le``, which ignores bit 15
+     - V0, G0
+   * - ARGB4444
+     - ``rgb444le``, which ignores bits 15 to 12
+     - V0, G0
+   * - ARGB2101010
+     - ``x2rgb10le``, which ignores bits 31 and 30
+     - V0, G0
+   * - INDEX8
+     - ``pal8``, with the layer's CLUT after the indices as 256 words 0xFFRRGGBB
+     - G0
+
+For the RGB formats the scale filter only converts to ``rgb24``. Because the port's 10-bit value is
+rounded to 8 bits as (v + 2) >> 2, an 8-bit component from 128 to 254 reaches the comparison 1 LSB above
+its surface value, so the 8-bit formats show 1 LSB where the unpacking is exact.
+
+``uc3_ffmpeg_argb4444`` does not meet the requirement and is listed as a known failure. The interface
+specification widens a 4-bit component by replication (15 gives 255), while ffmpeg widens ``rgb444le`` by
+a shift (15 gives 240). The port matches the specification and the model, and is therefore up to 15 LSB
+away from ffmpeg.
 
 Port starts and table contents
 ==============================
