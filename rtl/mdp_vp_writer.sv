@@ -28,7 +28,7 @@ module mdp_vp_writer
 );
 
   localparam int unsigned CNT_W = VP_LINE_COUNT_W;
-  localparam int unsigned EXT_W = COORD_W;
+  localparam int unsigned EXT_W = COORD_W + 2;
   localparam int unsigned ADDR_W = LINE_PAIR_W;
   localparam int unsigned WORD_W = PPC * PORT_PIX_W;
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(MAX_LINE_PAIRS - 1);
@@ -55,6 +55,7 @@ module mdp_vp_writer
   logic [ CNT_W-1:0]             count_delta;
   logic [ CNT_W-1:0]             evt_delta;
   logic [ EXT_W-1:0]             base_ext_r;
+  logic                          base_passed;
   logic                          flush;
 
   logic                          frame_r;
@@ -64,12 +65,17 @@ module mdp_vp_writer
   logic                          line_open_r;
   logic                          first_line_r;
   logic [ EXT_W-1:0]             target_w_r;
+  logic [ EXT_W-1:0]             write_lag;
+  logic                          write_passed_now;
+  logic                          write_passed_next;
   logic [ADDR_W-1:0]             wr_addr_r;
   logic                          wr_buf_r;
   logic                          accept;
   logic                          store;
 
+  logic [       1:0]             fill;
   logic [       1:0]             full_r;
+  logic [       1:0]             full_nxt;
   logic [       1:0][ADDR_W-1:0] len_r;
   logic [       1:0][ EXT_W-1:0] target_r;
   logic [       1:0]             sof_r;
@@ -77,7 +83,8 @@ module mdp_vp_writer
   logic                          rd_buf_r;
   logic                          rd_hdr_r;
   logic                          rd_dvalid_r;
-  logic                          passed_r_r;
+  logic [       1:0]             passed_r_r;
+  logic                          rd_passed;
   logic [ADDR_W-1:0]             rd_addr_r;
   logic                          rd_full;
   logic [ADDR_W-1:0]             rd_len;
@@ -101,7 +108,10 @@ module mdp_vp_writer
     end
   end
 
-  // Extend the port's line count to 16 bits
+  // Extend the port's line count to 18 bits
+  // A signed lag on this scale is exact up to 131,071 lines. The lag is at most the
+  // active lines since the event that the last frame start followed, which is one
+  // frame of up to 65,534 lines and the few lines until the next frame start.
   assign count_delta = count_bin_r - count_ext_r[CNT_W-1:0];
 
   always_ff @(posedge i_clk) begin
@@ -129,6 +139,15 @@ module mdp_vp_writer
   // either side also shows because the running level is held low meanwhile
   assign flush   = i_frame_start || !i_port_running;
 
+  // Check the line being written, and the next one for a line end
+  // The check is registered, so it is formed a cycle ahead for the target that the
+  // next beat will carry. A one-pair line right after a line end or a frame start
+  // is then checked like any other.
+  assign write_lag         = count_ext_r - target_w_r;
+  assign write_passed_now  = (write_lag != '0) && !write_lag[EXT_W-1];
+  assign write_passed_next = write_passed_now && (write_lag != EXT_W'(1));
+  assign base_passed       = is_passed(count_ext_r, base_ext_r);
+
   // Store beats of lines the port can still show, drop the others
   assign accept  = i_valid && o_ready;
   assign store   = accept && frame_r && !passed_w_r && !drop_r;
@@ -139,19 +158,19 @@ module mdp_vp_writer
       frame_r      <= i_rst_n && i_frame_start && i_port_running;
       field_r      <= i_frame_field;
       drop_r       <= 1'b0;
-      passed_w_r   <= 1'b0;
+      passed_w_r   <= base_passed;
       line_open_r  <= 1'b0;
       first_line_r <= 1'b1;
       target_w_r   <= base_ext_r;
       wr_addr_r    <= '0;
       wr_buf_r     <= 1'b0;
     end else begin
-      passed_w_r <= is_passed(count_ext_r, target_w_r);
+      passed_w_r <= write_passed_now;
       if (accept && frame_r) begin
         line_open_r <= !i_beat.eol;
         if (i_beat.eol) begin
           drop_r       <= 1'b0;
-          passed_w_r   <= 1'b0;
+          passed_w_r   <= write_passed_next;
           first_line_r <= 1'b0;
           target_w_r   <= target_w_r + EXT_W'(1);
           wr_addr_r    <= '0;
@@ -176,16 +195,32 @@ module mdp_vp_writer
     end
   end
 
+  // Fill a buffer at a stored line end, empty it when its line is sent or aborted
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      fill[b] = store && i_beat.eol && wr_buf_r == 1'(b);
+      if (fill[b]) begin
+        full_nxt[b] = 1'b1;
+      end else if ((rd_done || rd_abort) && rd_buf_r == 1'(b)) begin
+        full_nxt[b] = 1'b0;
+      end else begin
+        full_nxt[b] = full_r[b];
+      end
+    end
+  end
+
+  // Check both stored lines every cycle
+  // A line that reaches the reader, when it is filled or when the reader moves on,
+  // then has its check ready before its header can be pushed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      full_r <= '0;
+      full_r     <= '0;
+      passed_r_r <= '0;
     end else begin
+      full_r <= full_nxt;
       for (int b = 0; b < 2; b++) begin
-        if (store && i_beat.eol && wr_buf_r == 1'(b)) begin
-          full_r[b] <= 1'b1;
-        end else if ((rd_done || rd_abort) && rd_buf_r == 1'(b)) begin
-          full_r[b] <= 1'b0;
-        end
+        passed_r_r[b] <= full_nxt[b] &&
+            (fill[b] ? write_passed_now : is_passed(count_ext_r, target_r[b]));
       end
     end
   end
@@ -193,20 +228,19 @@ module mdp_vp_writer
   // Send a header word, then the words of the line
   assign rd_full   = full_r[rd_buf_r];
   assign rd_len    = len_r[rd_buf_r];
-  assign rd_abort  = rd_full && passed_r_r;
-  assign hdr_push  = rd_full && !passed_r_r && !rd_hdr_r && i_fifo_ready;
-  assign data_push = rd_full && !passed_r_r && rd_hdr_r && rd_dvalid_r && i_fifo_ready;
-  assign rd_issue  = rd_full && !passed_r_r && (rd_addr_r < rd_len) && (!rd_dvalid_r || data_push);
+  assign rd_passed = passed_r_r[rd_buf_r];
+  assign rd_abort  = rd_full && rd_passed;
+  assign hdr_push  = rd_full && !rd_passed && !rd_hdr_r && i_fifo_ready;
+  assign data_push = rd_full && !rd_passed && rd_hdr_r && rd_dvalid_r && i_fifo_ready;
+  assign rd_issue  = rd_full && !rd_passed && (rd_addr_r < rd_len) && (!rd_dvalid_r || data_push);
   assign rd_done   = data_push && (rd_addr_r == rd_len);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush || rd_done || rd_abort) begin
       rd_hdr_r    <= 1'b0;
       rd_dvalid_r <= 1'b0;
-      passed_r_r  <= 1'b0;
       rd_addr_r   <= '0;
     end else begin
-      passed_r_r <= rd_full && is_passed(count_ext_r, target_r[rd_buf_r]);
       if (hdr_push) begin
         rd_hdr_r <= 1'b1;
       end
@@ -225,7 +259,7 @@ module mdp_vp_writer
     end
   end
 
-  assign o_fifo_valid  = rd_full && !passed_r_r && (!rd_hdr_r || rd_dvalid_r);
+  assign o_fifo_valid  = rd_full && !rd_passed && (!rd_hdr_r || rd_dvalid_r);
   assign o_fifo_header = !rd_hdr_r;
   assign o_fifo_pix    = ram_rdata[rd_buf_r];
   assign o_fifo_sof    = sof_r[rd_buf_r];
@@ -252,15 +286,17 @@ module mdp_vp_writer
   end
 
 `ifndef SYNTHESIS
-  logic       write_passed;
-  logic       read_passed;
-  port_beat_t beat_q_r;
+  logic             write_passed;
+  logic             read_passed;
+  logic [EXT_W-1:0] count_q_r;
+  port_beat_t       beat_q_r;
 
   assign write_passed = is_passed(count_ext_r, target_w_r);
   assign read_passed  = is_passed(count_ext_r, target_r[rd_buf_r]);
 
   always_ff @(posedge i_clk) begin
-    beat_q_r <= i_beat;
+    count_q_r <= count_ext_r;
+    beat_q_r  <= i_beat;
   end
 
   // A frame start abandons the beat on offer
@@ -287,6 +323,14 @@ module mdp_vp_writer
   writer_abort_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_abort |-> read_passed);
 
+  // Store a beat and push a header only for a line the count of the last cycle had not passed
+  writer_store_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> !is_passed(count_q_r, target_w_r));
+
+  writer_header_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hdr_push |-> !is_passed(count_q_r, target_r[rd_buf_r]));
+
   writer_store_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> !full_r[wr_buf_r]);
 
@@ -303,7 +347,7 @@ module mdp_vp_writer
 
   writer_fifo_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
-      o_fifo_valid && !i_fifo_ready && !passed_r_r |=> o_fifo_valid || rd_abort);
+      o_fifo_valid && !i_fifo_ready && !rd_passed |=> o_fifo_valid || rd_abort);
 `endif
 
 endmodule
