@@ -1287,6 +1287,32 @@ bool make_scenario(const std::string& name, uint64_t seed, Scenario& sc) {
     stall_exempt(sc, c);
     sc.min_whole_lines = 3 * c.vact;
     sc.min_partial_lines = 10;
+  } else if (name == "stall_field") {
+    // Two-pair lines of interlaced fields, with a stall of 300 lines over the field-1 start
+    PortCfg c = interlaced(4, 128, 40, 60, 540, 562, 563, 545, 550, 1110);
+    c.underflow_color = 0x0C0C0C0;
+    sc.commits.push_back({t0, c});
+    uint64_t frame = frame_time(sc, c), line = line_time(sc, c);
+    sc.duration = t0 + 4 * frame;
+    sc.whole_after = t0 + frame / 2;
+    uint64_t at = t0 + frame + 400 * line;
+    sc.stalls.push_back({at, at + 300 * line});
+    stall_exempt(sc, c);
+    sc.min_whole_lines = 5 * c.vact;
+    sc.min_partial_lines = 10;
+  } else if (name == "stall_tall") {
+    // One-pair lines in a frame of 40,000 lines, with a stall of more than 32,768 lines
+    PortCfg c = progressive(2, 128, 40, 60, 40000, 40012, 40002, 40005, 40003);
+    c.underflow_color = 0x0D0E0F0;
+    sc.commits.push_back({t0, c});
+    uint64_t frame = frame_time(sc, c), line = line_time(sc, c);
+    sc.duration = t0 + frame + 2000 * line;
+    sc.whole_after = t0 + 200'000;
+    uint64_t at = t0 + 200 * line;
+    sc.stalls.push_back({at, at + 34000 * line});
+    stall_exempt(sc, c);
+    sc.min_whole_lines = 6000;
+    sc.min_partial_lines = 10;
   } else if (name == "settings_change") {
     PortCfg b = progressive(200, 260, 210, 230, 30, 38, 31, 33, 32);
     b.underflow_color = 0x1234567;
