@@ -269,6 +269,17 @@ The port takes a line only if its header is at the FIFO head at the line's first
 free-running active-line count steps once per line, at the first pair of a missed line or the last pair
 of a shown line, and crosses to the core in gray code.
 
+The writer extends the count to 18 bits and drops a line once the count has passed it. It forms this
+check a cycle ahead for the line of its next beat, and in every cycle for both stored lines, so it stores
+a beat and pushes a header only for a line that the count of the previous cycle had not passed. When a
+header comes to the FIFO head, the count is then at most a few lines past its line, because the core sees
+the count less than a line late and the words ahead of the header belong to earlier lines, which the port
+takes in their own line or drops at a word per clock. The count is at most 32 lines short of it, because
+the port stops at the first header of a later line and the FIFO holds at most 32 lines of two words. The
+port therefore reads the 8-bit tag well within half its range. On the writer's scale the lag is at most
+the active lines since the event that the last frame start followed, which is one frame of at most 65,534
+lines and the few lines until the next frame start, and the scale holds a lag of 131,071 lines.
+
 Write-back
 ==========
 

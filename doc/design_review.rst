@@ -251,3 +251,19 @@ entry of the project's test list.
        frame start is taken and the first commit point of a waiting write-back GO, and a frame start in
        the cycle of the done event is skipped with ``WB_SKIP``.
      - ``wb_start_at_done``, ``wb_start_at_done_blend``
+   * - DR-29
+     - With one-pair lines (``HACT`` 2), a stall of more than 128 lines made the port lose lines that the
+       core had delivered in time. The writer's registered passed check was cleared at every line end, so
+       a one-beat line in the next cycle was stored unchecked, and the reader pushed a line's header a
+       cycle before that line's own check was ready. Headers of passed lines reached the FIFO, and their
+       8-bit tags read as future lines at the port, which waited for each of them and lost the lines in
+       between. The writer's 16-bit scale of lines would also have taken a lag of more than 32,767 lines,
+       which a frame with that many active lines allows, for a line still to come.
+     - Serious
+     - The writer forms its check a cycle ahead for the line that the next beat belongs to, also after a
+       line end and at a frame start, and checks both stored lines in every cycle, so a line is checked
+       before its header can go out. The writer's scale has 18 bits, enough for the lag of a frame of
+       65,534 active lines and the lines until the next frame start. Assertions state that a beat is
+       stored and a header pushed only for a line that the count of the previous cycle had not passed.
+     - ``vp_stall_wrap``, ``vp_stall_field``, ``vp_stall_tall``, and every ``vp_*`` test (assertions
+       ``writer_store_live``, ``writer_header_live``)

@@ -1292,8 +1292,8 @@ Results
 
 The figures below were measured by ``make coverage`` after every test of the list had run on coverage
 builds, with the ten exclusions of the list at that time (112 points). The mutants run on mutated copies
-of the design and write no coverage. The two exclusions of proved branches and the test ``vp_stall_wrap``
-came later, and the figures have not been measured again since.
+of the design and write no coverage. The two exclusions of proved branches, the port's stall tests and
+the writer's passed check of DR-29 came later, and the figures have not been measured again since.
 
 .. list-table::
    :header-rows: 1
@@ -1363,13 +1363,21 @@ proof shows that their branch is never taken:
      - ``vp_writer_line``
 
 The other two, the line and the branch of ``mdp_vp_output`` at line 134, drop an armed line when a
-header comes to the head of the FIFO before the line's first pair. Only ``vp_stall_wrap`` reaches them,
-and it is a known failure. Its output has one-pair lines (``HACT`` 2) in frames of 600 lines, and the
-core stalls for 200 lines. The writer stores the first beat of a line without its passed check when it
-follows the previous line's last beat in the next cycle, so lines the port has passed reach the FIFO as
-bare headers. Once the core is more than 128 lines behind, their 8-bit tags read as future lines at the
-port, which waits for each of them in turn and loses the lines the core delivered in time. No passing
-test reaches these points. No other point is known to be unreached.
+header comes to the head of the FIFO before the line's first pair. Before the fix of DR-29 only
+``vp_stall_wrap`` reached them, through headers of lines that the port had already passed. The writer no
+longer sends such headers, and a coverage run of the port's unit tests alone after the fix
+(``MDP_COVERAGE=1 make test TESTS=vp_``) leaves these two points unreached. That run reaches every other
+point of ``mdp_vp``, ``mdp_vp_timing``, ``mdp_vp_writer`` and ``mdp_vp_output``, apart from the excluded
+branch of the writer. No other point is known to be unreached.
+
+The port's stall tests stall the core for more lines than the port's 8-bit tag can tell apart.
+``vp_stall_wrap`` stalls one-pair lines (``HACT`` 2) in frames of 600 lines for 200 lines,
+``vp_stall_field`` stalls two-pair lines of interlaced fields for 300 lines across the field-1 start, and
+``vp_stall_tall`` stalls one-pair lines in frames of 40,000 lines for 34,000 lines, more than a signed
+16-bit scale holds. The testbench allows lost lines only from the line before the stall until its own
+estimate of when the core has caught up, plus three lines, and it checks every pixel shown against the
+composed pixels of its line. ``vp_stall_tall`` is the longest of the port's tests and took 70 s of CPU
+in ``make test TESTS=vp_stall`` on three shared cores.
 
 ``mdp_vp_writer`` no longer has a branch for a data push without a new read. A push with no read left is
 the line's last, and the end of the line clears the read state first, so that branch could never be taken.
