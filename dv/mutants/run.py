@@ -190,7 +190,9 @@ def main():
             if result in ("NO-BUILD", "LINE-GONE"):
                 print(f"{name}: {row['id']} leaves the table ({result.lower()})")
                 continue
-            if result in ("KILLED", "SURVIVED", "MISSED"):
+            if result == "KILLED":
+                row["status"] = f"killed by {row['test']}"
+            elif result in ("SURVIVED", "MISSED"):
                 row["status"] = result.lower()
             kept.append(row)
         write_table(kept, table)
