@@ -89,7 +89,7 @@ model:
 
 mutants:
 	@python3 dv/mutants/run.py $(if $(JOBS),-j $(JOBS))
-	@python3 dv/mutants/proofs/prove.py $$(awk -F'\t' '$$8 ~ /^equivalent:/ {print $$1}' dv/mutants/mutants.tsv)
+	@python3 dv/mutants/proofs/prove.py
 
 # Deliberate test bugs, each of which a named check must report; outside CI
 # except for the unit-level ones, since every top-level probe builds its own
@@ -113,4 +113,4 @@ gls:
 	@dv/gls/run.sh $(if $(filter command line,$(origin TOP)),$(TOP),mdp_vp)
 
 clean:
-	rm -rf build/lint build/elab build/unit build/logs build/mutants build/formal build/coverage build/coverage_report
+	rm -rf build/lint build/elab build/unit build/logs build/mutants build/eqy build/xprop build/formal build/coverage build/coverage_report

@@ -46,5 +46,5 @@ rtl/mdp_fifo.sv
 rtl/mdp_ram_1p.sv
 rtl/mdp_post_matrix.sv
 rtl/mdp_post_gamma.sv
-mdp_post.sv build/eqy/m07/mdp_post.sv
+mdp_post.sv build/xprop/m07/mdp_post.sv
 dv/mutants/proofs/m07_probe.sv
