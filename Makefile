@@ -89,7 +89,7 @@ model:
 
 mutants:
 	@python3 dv/mutants/run.py $(if $(JOBS),-j $(JOBS))
-	@python3 dv/mutants/proofs/prove.py
+	@python3 dv/mutants/proofs/prove.py $(if $(JOBS),-j $(JOBS))
 
 # Deliberate test bugs, each of which a named check must report; outside CI
 # except for the unit-level ones, since every top-level probe builds its own

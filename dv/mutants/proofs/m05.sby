@@ -37,5 +37,5 @@ rtl/mdp_fifo.sv
 rtl/mdp_blend_walk.sv
 rtl/mdp_blend_source.sv
 rtl/mdp_blend_stage.sv
-mdp_blend.sv build/eqy/m05/mdp_blend.sv
+mdp_blend.sv build/xprop/m05/mdp_blend.sv
 dv/mutants/proofs/m05_probe.sv

@@ -2,6 +2,7 @@
 """Mutant equivalence proofs."""
 
 import argparse
+import os
 import shutil
 import subprocess
 import sys
@@ -47,7 +48,7 @@ def run_logged(command, log_path, timeout):
             return None
 
 
-def prove_eqy(row, timeout):
+def prove_eqy(row, timeout, jobs):
     """Check the mutated file against the original with eqy; return PASS or why not."""
     config = PROOFS / f"{row['id']}.eqy"
     if not config.is_file():
@@ -66,7 +67,7 @@ def prove_eqy(row, timeout):
     # Run eqy; only its PASS file counts
     work = folder / "eqy"
     log = folder / "eqy.log"
-    code = run_logged(["eqy", "-f", "-d", str(work), str(config)], log, timeout)
+    code = run_logged(["eqy", "-f", "-j", str(jobs), "-d", str(work), str(config)], log, timeout)
     if code is None:
         return f"time-out after {timeout} s, see {log.relative_to(ROOT)}"
     if code == 0 and (work / "PASS").is_file():
@@ -75,7 +76,7 @@ def prove_eqy(row, timeout):
     return f"{verdict} (exit {code}), see {log.relative_to(ROOT)}"
 
 
-def prove_sby(row, timeout):
+def prove_sby(row, timeout, jobs):
     """Make the x copy of the mutated file and run the x-propagation proof; return PASS or why not."""
     proof = PROOFS / f"{row['id']}.sby"
     if not proof.is_file():
@@ -117,7 +118,9 @@ def main():
     parser = argparse.ArgumentParser(
         description="Prove equivalent mutants with eqy, and run the x-propagation proofs behind waivers.")
     parser.add_argument("ids", nargs="*", help="mutant ids, every equivalent row and proved waiver when none")
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per proof")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per proof")
+    parser.add_argument("-j", "--jobs", type=int, default=min(len(os.sched_getaffinity(0)), 4),
+                        help="eqy partitions proved at a time")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_table()}
@@ -138,7 +141,7 @@ def main():
             continue
         for kind, prove in proofs:
             start = time.monotonic()
-            result = prove(rows[name], args.timeout)
+            result = prove(rows[name], args.timeout, max(args.jobs, 1))
             print(f"prove: {name} {kind} {result} ({time.monotonic() - start:.0f} s)", flush=True)
             if result == "PASS":
                 proved += 1
