@@ -4,6 +4,7 @@
 import argparse
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -42,9 +43,18 @@ def run_logged(command, log_path, timeout):
     """Run a command from the repository root into a log; return its exit code or None on a time-out."""
     with open(log_path, "w") as log:
         try:
-            return subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout, check=False).returncode
+            proc = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, start_new_session=True)
+        except FileNotFoundError:
+            log.write(f"{command[0]} not found\n")
+            return 127
+        try:
+            return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            # Stop the solvers that the tool started as well
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            log.write(f"\ntime-out after {timeout} s\n")
             return None
 
 
