@@ -20,9 +20,11 @@ blackbox mdp_sync* mdp_reset_sync* mdp_pulse_sync* mdp_word_sync* mdp_afifo* mdp
 flatten
 prep -top mdp_vp
 
+# Leave to sby the one partition on which the SAT run stalls
 [strategy sat]
 use sat
 depth 5
+noapply mdp_vp.u_output.i_vsync
 
 [strategy sby]
 use sby
