@@ -6,9 +6,9 @@ The block is verified by unit testbenches for the hardest units and by the top-l
 checks every port against the transaction-level reference model. Both are written from the interface
 specification. The project's test list names every test that runs today, and the design review table names
 the tests that cover each review finding. This plan describes the top-level tests of the video layers, the
-harness's rules for port starts and table contents, the probes that show the harness's own checks firing,
-use case 2 (containment), the resets, the formal proofs and the coverage that the suite reaches, and lists
-the cases that no test reaches yet.
+harness's rules for port starts and table contents, the mutants that show the tests catching RTL faults,
+the probes that show the harness's own checks firing, use case 2 (containment), the resets, the formal
+proofs and the coverage that the suite reaches, and lists the cases that no test reaches yet.
 
 Video layers at the top level
 =============================
@@ -174,6 +174,137 @@ Table entries are undefined from power-up until written. The model marks the ent
 carries the marks into the active copies at each commit. A frame or write-back result that needs an
 unwritten entry (a CLUT index in a layer's source rectangle, a scaler phase in use, a gamma entry) is
 reported by the harness as an error of the test, so every test writes the tables it uses.
+
+Mutants
+=======
+
+The mutant table (``dv/mutants/mutants.tsv``) lists 30 deliberate test bugs in the RTL. Each row replaces
+one line of one RTL file and names the test that must fail on the changed design. The rows never change
+the shipped files. ``make mutants`` applies each row to its own copy of the tree under ``build/mutants/``
+and runs the row's test there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - name of the row (``m01`` upward), never reused
+   * - ``file``, ``line``
+     - RTL file and line that the row changes
+   * - ``old``, ``new``
+     - text of the line in the design and in the mutant
+   * - ``kind``
+     - ``control`` or ``data``, as the draw classed the line
+   * - ``test``
+     - test of the test list that must kill the mutant
+   * - ``status``
+     - outcome of the last full run: ``killed by`` and the test, or ``equivalent:`` or ``waived:`` and
+       the reason
+
+Drawing the rows
+----------------
+
+``dv/mutants/draw.py`` draws the share of one unit (``dv/mutants/shares.txt``), and each unit is drawn
+once. The shares add up to 30 rows over 11 units, 15 of them in control logic. The script lists every logic
+line of the unit's files and classes a condition, or an assignment to a control signal (a state, handshake,
+count, pointer or address, for example), as control and any other assignment as data. Each line gets the
+first mutation operator that applies to it (a swapped comparison, logic operator, constant or sign, or an
+inverted condition), and ``shuf`` picks the lines from a random source derived from the seed. A share is
+committed to the table before any of its mutants runs. A row leaves the table only when its copy does not
+build or its line is gone, and its unit then draws one more line of the same kind with ``--refill``. Later
+draws only add rows.
+
+One row has left the table. m09 inverted the reset of the port's commit-event register in ``mdp_vp.sv``.
+That register moved into the held word crossing (``mdp_word_sync``), so the line is gone from the port,
+and m31 was drawn in its place with seed 2.
+
+Running the mutants
+-------------------
+
+For each row that is neither equivalent nor waived, ``dv/mutants/run.py`` copies the tracked files,
+replaces the line (following it when edits above it have moved it and its text stands once), checks that
+the copy passes Verilator lint and slang, and runs the row's test with a wall-clock limit of 900 s. The
+mutant is killed when the test fails, and a failure of the testbench's cycle watchdog counts as a kill. A
+copy that does not build (``NO-BUILD``) and a test stopped by the wall-clock limit (``TIME-OUT``) are never
+kills. Each mutant is also an entry of the test list (``mutant-m01`` and so on) that passes only when its
+mutant is killed. ``run.py --update`` writes the outcomes into the status column.
+
+Equivalent and waived mutants
+-----------------------------
+
+A mutant that no test can kill must be proved equivalent with eqy. The gold design is the original file and
+the gate is the mutated copy, both read with read_slang as ``make elab`` reads them. Each proof has its
+configuration in ``dv/mutants/proofs/<id>.eqy``. ``dv/mutants/proofs/prove.py`` makes the mutated copy
+under ``build/eqy/`` and runs eqy, and the proof counts only when eqy reports PASS. ``make mutants`` runs
+these proofs after the mutants, and the test list runs each one as ``mutant-m29-proof`` and so on. A proof
+that fails, errs, runs out of time or has no configuration fails both. eqy proves each partition between
+matched nets, so a net that carries the changed value only until a mask hides it is left unmatched, and its
+partition then reaches back to the mask.
+
+At most two rows may be waived, and each waiver gives its reason in the status column. An x-propagation
+proof backs each of the two waivers. It replaces the changed constant with x and shows with SymbiYosys
+that no output of the unit ever becomes x. ``prove.py`` runs these proofs as well, and the test list runs
+them as ``mutant-m05-proof`` and ``mutant-m07-proof``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Outcome
+   * - m05
+     - The default layer of an unused z-order slot in ``mdp_blend`` is 3 instead of 0
+     - Waived. The default only chooses which layer's settings and pixels an unused slot carries, and
+       the slot's join mask is cleared, so the blend stages keep the composition. The x-propagation
+       proof ``m05.sby`` shows this from any state. eqy cannot prove it at ``mdp_blend``, because the
+       stage registers that hold these values differ between gold and gate, and eqy lets the unmatched
+       registers of gold and gate start from different values, so the partitions of the stage outputs
+       fail.
+   * - m07
+     - The screen-column parity of ``mdp_post`` resets to odd instead of even
+     - Waived. The reset value matters only to a stream whose first beat after a reset or frame start
+       lacks ``sol``, and the blender never sends one, because its walker restarts at the first pair of
+       the active area and its pipeline and output queue are cleared at every reset and frame start.
+       At ``mdp_post`` alone such a stream is allowed, so eqy, with the position flags left unmatched,
+       leaves 6 of 1,458 partitions (bits of the dithered beat) unproved. ``m07.sby`` shows under the stream rule that the reset value reaches no output.
+   * - m29
+     - The source height of ``mdp_wb_ctrl`` for the undefined ``SOURCE`` codes 6 and 7 is all ones
+       instead of 0
+     - Proved equivalent by eqy at ``mdp_wb_ctrl``. Those codes never accept a frame, so nothing latches
+       the height. The height, the written height, ``source_ok`` and ``accept`` are left unmatched.
+   * - m31
+     - ``next_field_r`` of ``mdp_vp_timing`` resets to 1 instead of 0
+     - Proved equivalent by eqy at ``mdp_vp``. The register leaves the timing generator only for the
+       output stage's header assertion, which synthesis drops. At ``mdp_vp_timing`` alone its output
+       shows the reset value until a settings load, so the port is checked as a whole, with its
+       unchanged crossings, FIFO and writer as black boxes.
+
+Results
+-------
+
+The figures below were measured by ``make mutants`` with ``JOBS=2`` on a fresh checkout, on three
+processors that other jobs shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+     - Count
+   * - Killed by the row's test
+     - every row but the four below
+     - 26
+   * - Proved equivalent by eqy
+     - m29, m31
+     - 2
+   * - Waived
+     - m05, m07
+     - 2
+
+No mutant survived. The whole target took 22 minutes. The 26 mutant runs took 16.5 minutes, from 26
+seconds to 4.5 minutes each. The eqy proofs of m29 and m31 took 90 and 170 seconds and split their units
+into 650 and 1,968 partitions, and the x-propagation proofs of m05 and m07 took 77 and 6 seconds.
 
 Harness checks shown by probes
 ==============================
