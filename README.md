@@ -124,7 +124,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Synthesis of the whole design mapped for area, slow corner, before placement (RTL before the reset bridge and write-back response fixes) | 2,336,955 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
-| Mutants (30 rows: 29 of the first draw and one drawn again for a row whose line left the design) | 26 killed, 3 proved equivalent, 1 waived (m31, which changes a register that feeds only a simulation assertion) | `make mutants` |
+| Mutants (30 rows: 29 of the first draw and one drawn again for a row whose line left the design) | 26 killed by their tests, 2 proved equivalent by eqy (m29 at its own module, m31 at `mdp_vp`, since the register it changes feeds only a simulation assertion), 2 waived with their reasons (m05 and m07, each shown equivalent only by a SymbiYosys proof that eqy could not repeat); 22 minutes on two cores | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
 | RTL coverage over the whole suite of 451 entries, with 10 exclusions of 153 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried layout runs, on the suite of 451 entries, with the top-level testbench counting lines in three files and built alongside the tests | 451 passed, 0 failed, 88.2 minutes (5,293 s) of wall time, 170.7 minutes of test CPU; its coverage check failed, since `mdp_top`, `mdp_layer` and `mdp_layer_gearbox` had no data once the top-level build stopped counting them, and these three small files are counted since | `taskset -c 6,7 make ci` |
