@@ -72,6 +72,10 @@ int main(int argc, char** argv) {
   }
   // One seed, or every seed of a range given as +seeds=FIRST..LAST
   auto range = args.params.find("seeds");
+  if (range == args.params.end() && args.params.count("except")) {
+    std::printf("FAIL: +except needs a range of +seeds\n");
+    return 2;
+  }
   if (range == args.params.end()) {
     std::printf("test %s, seed %llu\n", args.name.c_str(), (unsigned long long)args.seed);
     std::fflush(stdout);
@@ -95,6 +99,28 @@ int main(int argc, char** argv) {
       text = *end == ',' ? end + 1 : end;
     }
   }
+  // Reject a left-out seed outside the range, which would leave it run twice or never
+  for (uint64_t seed : excepted) {
+    if (seed < first || seed > last) {
+      std::printf("FAIL: +except seed %llu is not in the range %llu..%llu\n", (unsigned long long)seed,
+                  (unsigned long long)first, (unsigned long long)last);
+      return 2;
+    }
+  }
+
+  // List the seeds without running them when asked
+  if (args.params.count("dry")) {
+    uint64_t count = 0;
+    std::printf("seeds of %s:", args.name.c_str());
+    for (uint64_t seed = first; seed <= last; ++seed) {
+      if (std::find(excepted.begin(), excepted.end(), seed) != excepted.end()) continue;
+      std::printf(" %llu", (unsigned long long)seed);
+      ++count;
+    }
+    std::printf("\n%llu seeds, none run\n", (unsigned long long)count);
+    return 0;
+  }
+
   std::vector<uint64_t> failing;
   uint64_t run = 0;
   for (uint64_t seed = first; seed <= last; ++seed) {
