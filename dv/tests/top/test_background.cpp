@@ -1,6 +1,8 @@
 // Background, post-processing and port timing without layers
 
+#include <array>
 #include <cinttypes>
+#include <vector>
 
 #include "mdp_regs.h"
 #include "tb_scene.h"
@@ -30,6 +32,19 @@ OutputSetup random_output(Bench& bench, int port) {
   return out;
 }
 
+// Gamma entries that the background color looks up, one per channel
+std::array<uint32_t, 3> gamma_entries(int port, const OutputSetup& out) {
+  std::array<uint32_t, 32> words{};
+  for (const auto& write : output_writes(port, out)) words[(write.first - MDP_OUT_BASE(uint32_t(port))) / 4] = write.second;
+  mdp::OutputCfg cfg = mdp::decode_output(words.data());
+  mdp::Pixel color;
+  color.c0 = mdp::expand((cfg.bg_color >> 20) & 0x3FF, 10);
+  color.c1 = mdp::expand((cfg.bg_color >> 10) & 0x3FF, 10);
+  color.c2 = mdp::expand(cfg.bg_color & 0x3FF, 10);
+  if (cfg.csc_en) color = mdp::apply_csc(cfg.csc, color);
+  return {{uint32_t(color.c0 >> 2), uint32_t(color.c1 >> 2), uint32_t(color.c2 >> 2)}};
+}
+
 }  // namespace
 
 // Programs of both outputs with the background only: timings, interlacing,
@@ -45,8 +60,16 @@ TOP_TEST(background) {
     for (int port = 0; port < 2; ++port) {
       out[port] = random_output(bench, port);
       log().info("program %d, output %d: %s", index, port, describe(out[port]).c_str());
+      // Write only the gamma entries that the frames look up, each with the
+      // value of a whole random table, since the others carry no check. The
+      // model reports any use of an entry never written.
       if (out[port].gamma_en) {
-        for (int channel = 0; channel < 3; ++channel) write_gamma(bench, port, channel, random_gamma(bench.rng));
+        std::array<uint32_t, 3> entries = gamma_entries(port, out[port]);
+        for (int channel = 0; channel < 3; ++channel) {
+          std::vector<uint32_t> table = random_gamma(bench.rng);
+          bench.write(MDP_GAMMA(uint32_t(port), uint32_t(channel), entries[channel]), table[entries[channel]]);
+        }
+        log().info("program %d, output %d: gamma entries %u %u %u", index, port, entries[0], entries[1], entries[2]);
       }
       bench.program_output(port, out[port]);
     }
