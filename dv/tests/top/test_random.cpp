@@ -1,5 +1,6 @@
 // Seeded random programs of the graphics path
 
+#include <array>
 #include <cinttypes>
 
 #include "mdp_regs.h"
@@ -122,9 +123,19 @@ TOP_TEST(random) {
       if (bench.last_outcome(owner) == mdp::Model::Outcome::kRejected) rejected |= 1u << owner;
     }
     if (rejected) bench.commit_each(rejected);
+
+    // Run the program's frames on both ports at once, counted from the same
+    // cycle, since a port counted after the other only repeats its frames
+    std::array<uint64_t, 2> target{};
     for (int port = 0; port < 2; ++port) {
-      if (bench.sink[port]->running()) bench.run_frames(port, frames);
+      if (bench.sink[port]->running()) target[port] = bench.sink[port]->frames_captured() + uint64_t(frames);
     }
+    bench.run_until(
+        [&] {
+          return (bench.sink[0]->frames_captured() >= target[0] && bench.sink[1]->frames_captured() >= target[1]) ||
+                 log().errors > 20000;
+        },
+        600000ull * uint64_t(frames), strf("%d frames of each port", frames).c_str());
   }
   bench.check_status();
   return bench.finish(args.name);
