@@ -590,7 +590,8 @@ A seed that fails is kept in the suite as an entry of its own (``top_errors_<see
 known failure, and ``+except=`` leaves it out of its range, so that the range still reports every other
 seed. The table below gives the seeds that failed when the domain resets, the commit lines at ``VACT``,
 the scaled-up captures and the read errors on two layers were added, with their causes and fixes. Every
-one of them now passes, both in its range and in its own entry.
+one of them now passes. Each runs in its own entry, and ``+except=`` still leaves it out of its range, so
+that every seed from 201 to 400 runs exactly once.
 
 .. list-table::
    :header-rows: 1
