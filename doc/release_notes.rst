@@ -307,12 +307,14 @@ meet the layout sign-off, and each of them has a row below.
        plan, section Cases not reached yet). About half of the first frames after a commit break the lead
        rule through a random ``URGENT`` level, so the zero-underflow check of the first frame covers the
        other half.
-     - 200 of 200 seeds pass, and so do the 10 seeds kept as entries of their own
+     - 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own
        (``make test TESTS=top_errors_``)
-   * - Use case 3, RGB and indexed formats against ffmpeg
-     - ``uc3_ffmpeg`` compares only the YUV formats. ARGB8888 in its four orders, RGB888, RGB565,
-       ARGB1555, ARGB4444, ARGB2101010 and the indexed format are not compared with ffmpeg.
-     - Not run
+   * - Use case 3, ARGB4444 against ffmpeg
+     - The interface specification widens a 4-bit component by replicating it (15 gives 255), while
+       ffmpeg widens ``rgb444le`` by a shift (15 gives 240), so the two differ by up to 15 LSB and the
+       2 LSB target cannot be met against ffmpeg for this format. ``uc3_ffmpeg_argb4444`` stays in the
+       suite as a listed known failure.
+     - 15 LSB on V0 and G0, the port equal to the model (``make test TESTS=uc3_ffmpeg_argb4444``)
    * - Use case 3 margin against ffmpeg
      - The margin is thin, since one NV21 pixel sits exactly at the limit.
      - 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits

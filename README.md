@@ -102,6 +102,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Use case 3, scaler against a double-precision model, all 64 phases, ratios 1/4 to 16 (target 1 LSB at 12 bits) | 0.535 LSB with scaling filters, 0.619 LSB with random normalized taps | `make test TESTS=uc3_scale` |
 | Use case 3, matrix against a double-precision model (target 1 LSB at 12 bits) | 0.500 LSB, and 0.500 LSB after range mapping | `make test TESTS=uc3_csc` |
 | Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | `make test TESTS=uc3_ffmpeg` |
+| Use case 3, unpacking of the four ARGB8888 orders, RGB888, RGB565, ARGB1555, ARGB2101010 and the indexed format against ffmpeg, on V0 and on G0 (target 2 LSB at 8 bits) | 1 LSB for every format; ARGB4444 misses (see Known issues) | `make test TESTS=uc3_ffmpeg_rgb` |
 | Monitor CRC against an independent CRC-32 of the captured port data | 99 frame results of port 0 and 121 field results of port 1 equal, over 11 regions each | `make test TESTS=top_mon_crc` |
 | Pixel buffer rate at full AXI rate with interleaved IDs | 31.7 bytes per clock in and out (target 32) | `make test TESTS=memory_dr11_rate` |
 | Pixel buffer staging queue with beats arriving every cycle in the worst column order | never more than 7 of 8 beats staged, `RREADY` dropped 22,841 times, no beat lost | `make test TESTS=memory_staging_margin` |
@@ -180,8 +181,8 @@ guide, section Layout, gives the details.
 | Layout of `mdp_mon_starve` | Not laid out. At 767 cells it fits one run, which has not been made. | Worst setup slack +1,498 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). | `mdp_vp` alone: 29 of 29 unit tests pass on its netlist, and every control output is known after reset from an unknown state (`make gls`) |
 | CI time | The target is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. The two-processor run misses the target. Its coverage check failed on three files that the top-level build no longer counted, which are counted since, and the run has not been repeated on two processors. | 88.2 minutes on two processors (`taskset -c 6,7 make ci`), 29.8 minutes on eight (`make ci`) |
-| Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass, and so do the 10 seeds kept as entries of their own (`make test TESTS=top_errors_`) |
-| Use case 3, RGB and indexed formats against ffmpeg | `uc3_ffmpeg` compares only the YUV formats. ARGB8888 in its four orders, RGB888, RGB565, ARGB1555, ARGB4444, ARGB2101010 and the indexed format are not compared with ffmpeg. | Not run |
+| Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
+| Use case 3, ARGB4444 against ffmpeg | The interface specification widens a 4-bit component by replicating it (15 gives 255), while ffmpeg widens `rgb444le` by a shift (15 gives 240), so the two differ by up to 15 LSB and the 2 LSB target cannot be met against ffmpeg for this format. `uc3_ffmpeg_argb4444` stays in the suite as a listed known failure. | 15 LSB on V0 and G0, the port equal to the model (`make test TESTS=uc3_ffmpeg_argb4444`) |
 | Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (`make test TESTS=uc3_ffmpeg`) |
 | Resets of two domains that overlap | The top-level reset tests reset one domain at a time, and the error seeds reset the domains in turn. | Not run at the top level. The crossings are proved with resets of either side at any time (`make formal PROOF=afifo:any_reset`, also `pulse_sync` and `word_sync`) |
 | Lead of a commit line | The checker does not test the lead rule of the interface specification, section Frame start, because the hardware does not know the memory's latency. The rule is sufficient but not tight for the testbench's memory. | A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after it, and one 1,245 cycles short of it shows 598 underflow pixels in its first frame only (`make test TESTS=top_lead_rule_`) |
