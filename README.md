@@ -92,7 +92,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 |---|---|---|
 | Use case 1, display (port 0 at 3840 wide with two full-width ARGB8888 layers and NV12 upscaled 2x, port 1 at 1920 wide with V1, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines) | 0 underflow pixels, 10 frames of port 0 and 5 of port 1 bit-exact to the model | `make test TESTS=top_uc1_video` |
 | Use case 1 with write-back storing port 0 as half-size NV12 | 0 underflow pixels on both ports (5 frames of port 0, 2 of port 1, bit-exact), 3 captures written completely and bit-exact, no overflow, at most 22 writes outstanding | `make test TESTS=top_wb_uc1` |
-| Use case 2: 200 error seeds (201 to 400) with read errors on random beats, random shadow writes, rejected programs, layers partly or wholly off screen, domain resets in one seed in ten and write-back captures throughout | 200 of 200 seeds pass, and so do the 10 seeds kept as entries of their own. In each, every frame of both ports keeps its pixel count and sync timing, layers not hit stay bit-exact, a hit layer shows its fill color from no later than its first lost pixel to the end of the frame, output is correct from the first frame after a commit and unchanged after a rejection, every AR and AW lies inside its surface window without crossing 4 KB, and every capture's outcome and written bytes match the model | `make test TESTS=top_errors_` |
+| Use case 2: 200 error seeds (201 to 400) with read errors on random beats, random shadow writes, rejected programs, layers partly or wholly off screen, domain resets in one seed in ten and write-back captures throughout | 200 of 200 seeds pass, 190 in the four ranges and the 10 settled seeds in entries of their own. In each, every frame of both ports keeps its pixel count and sync timing, layers not hit stay bit-exact, a hit layer shows its fill color from no later than its first lost pixel to the end of the frame, output is correct from the first frame after a commit and unchanged after a rejection, every AR and AW lies inside its surface window without crossing 4 KB, and every capture's outcome and written bytes match the model | `make test TESTS=top_errors_` |
 | Use case 4: a 7680-wide surface downscaled to 3840 through write-back in four strips | the assembled 3840x8 result equals the model's whole-frame result (0 of 122,880 bytes differ) | `make test TESTS=top_wb_uc4` |
 | DR-7: 3840-wide NV12 downscaled by 1/2 on a 4K60 line | 0 underflow pixels, 6 frames bit-exact, 960 of 3,333 cycles of line work | `make test TESTS=top_dr7_downscale_half` |
 | First frame after a commit on a short line (598x4 output, 324-pair lines, five lines of lead, V0 becoming ARGB8888 921x3 scaled to 622x5, 800 ns memory latency) | 0 underflow pixels in the first frame and the three after it; underflow first appears at 1,600 ns latency | `make test TESTS=top_video_commit_lead` |
