@@ -430,9 +430,9 @@ when a report or a section of one is missing or a line cannot be read. You can r
 Results
 -------
 
-Three units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
-TOP=mdp_layer``, the port unit, with ``make pnr TOP=mdp_vp``, and one blender stage, with ``make pnr
-TOP=mdp_blend_stage``. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
+Four units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
+TOP=mdp_layer``, the port unit, with ``make pnr TOP=mdp_vp``, one blender stage, with ``make pnr
+TOP=mdp_blend_stage``, and the fetch unit, with ``make pnr TOP=mdp_fetch``. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
 15.3 ps on 48 endpoints, into the data pins of the CLUT macro (whose hold time is 50 ps), because the wires
 of detailed routing took the little slack that the repair steps had left and the flow repairs no hold after
 detailed routing. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 40 ps, so that the repair steps
@@ -447,39 +447,49 @@ finished layout, with the parasitics extracted from it.
      - ``mdp_layer``
      - ``mdp_vp``
      - ``mdp_blend_stage``
+     - ``mdp_fetch``
    * - Cells without tap cells
      - 24,256
      - 35,223
      - 9,185
+     - 39,665
    * - Macros
      - 2 (``fakeram7_256x32``, the CLUT)
      - 4 (``fakeram7_2048x39``, the line buffers)
+     - none
      - none
    * - Core area and utilization
      - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 41.7 %
      - 214.9 x 214.7 um (46,133 um\ :sup:`2`), 40.6 %
      - 52.2 x 52.1 um (2,721 um\ :sup:`2`), 42.5 %
+     - 113.5 x 113.4 um (12,872 um\ :sup:`2`), 42.4 %
    * - Setup at WC, ``core_clk``
      - WNS +239.3 ps, TNS 0, no failing endpoint
      - WNS +505.5 ps, TNS 0, no failing endpoint
      - WNS +133.9 ps, TNS 0, no failing endpoint
+     - WNS -1.8 ps, TNS -1.8 ps, 1 failing endpoint
    * - Hold at BC, ``core_clk``
      - WNS +18.8 ps, TNS 0, no failing endpoint
      - WNS +32.1 ps, TNS 0, no failing endpoint
      - WNS +33.9 ps, TNS 0, no failing endpoint
+     - WNS +33.2 ps, TNS 0, no failing endpoint
    * - Setup at WC, ``vp_clk0``
      - no port clock
      - WNS +1,472.8 ps, TNS 0, no failing endpoint
+     - no port clock
      - no port clock
    * - Hold at BC, ``vp_clk0``
      - no port clock
      - WNS +41.3 ps, TNS 0, no failing endpoint
      - no port clock
+     - no port clock
    * - Detailed-route DRC violations
      - 0
      - 0
      - 0
+     - 0
    * - Slew, capacitance and fanout violations
+     - 0, 0, 0
      - 0, 0, 0
      - 0, 0, 0
      - 0, 0, 0
@@ -492,6 +502,9 @@ finished layout, with the parasitics extracted from it.
        peak 14.7 GB (routing)
      - synthesis 1.7 min, floorplan 1.5 min, placement 3.7 min, clock tree 1.3 min, routing 35 min, finish
        1.7 min, 45 minutes in all on a machine that also ran two other layouts and the tests, peak 3.4 GB
+       (routing)
+     - synthesis 2.4 min, floorplan 1.3 min, placement 12.2 min, clock tree 7.9 min, routing 89 min, finish
+       4.4 min, 117 minutes in all on a machine that also ran a second layout and the tests, peak 11.5 GB
        (routing)
 
 The cell counts of the table are taken from the finished layout, after the finish step, so they are not
@@ -514,10 +527,18 @@ the clock tree (1,364 hold buffers) with ``make pnr TOP=mdp_pbuf``. Global routi
 iterations, and 2 hours, to remove its overflow. The repair after global routing then found 704 slew
 violations and inserted 1,359 buffers. Detailed placement could not place 6 of them, on nets of one RAM
 macro tile, so the run stopped in detailed placement (DPL-0036) after global routing. The unit was laid
-out with the macro halo (2 um) and core utilization (40 %) that ``syn/config.mk`` gives every unit. The fetch unit ``mdp_fetch``
-(37,582 cells in its speed-mapped synthesis, 46,369 in the area-mapped synthesis of the whole design) was
-placed, given its clock tree (1,953 hold buffers) and globally routed (18 more), and was stopped in
-detailed routing before it finished. Neither has figures after detailed routing.
+out with the macro halo (2 um) and core utilization (40 %) that ``syn/config.mk`` gives every unit. The first layout of the fetch unit ``mdp_fetch``
+was stopped in detailed routing before it finished.
+
+The second layout of ``mdp_fetch`` (37,582 cells in its speed-mapped synthesis, 46,369 in the area-mapped
+synthesis of the whole design) routed and finished with no DRC violation and meets hold at BC, but misses
+setup at WC by 1.8 ps on one endpoint. The clock-tree step inserted 1,953 hold buffers and the
+global-routing step 18 more. The failing path runs through the unit without a register, from the input
+``i_layer_start`` through the issue logic to the output ``o_issue_beats``, and the unit's constraints give
+each end of such a path 30 % of the core period as external delay, which leaves 889 ps for the logic
+between the pins. The fix is a register on that path in ``mdp_fetch`` (at the output ``o_issue_beats`` or
+behind ``i_layer_start``), which changes the cycle in which the buffer sees the reserved beats and needs
+the top-level suite again, so it has not been made.
 
 The other units have not been laid out, whole or split, so their best figures are the slacks of the
 area-mapped synthesis of the whole design (see Results above). ``mdp_regs`` (93,050 cells), the video

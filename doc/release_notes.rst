@@ -32,8 +32,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Six planes, 128-byte bursts, one ID per layer, 128 bursts in flight, QoS, error containment per
        layer
      - Built, with unit and top-level tests. The address generator and the read return tracker are
-       proved at reduced sizes, and the generator's walk of a luma plane also at full widths. Its layout
-       was stopped in detailed routing before it finished.
+       proved at reduced sizes, and the generator's walk of a luma plane also at full widths. It is laid
+       out at 450 MHz, routed and finished, and misses setup at WC by 1.8 ps on one endpoint.
    * - ``mdp_pbuf``
      - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
        per layer
@@ -260,9 +260,12 @@ meet the layout sign-off, and each of them has a row below.
        that the repair had added on nets of a RAM macro tile could not be placed.
      - No routed figure. 40,249 cells, worst setup slack +348 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Layout of ``mdp_fetch``
-     - The layout was placed, given its clock tree and globally routed, and was stopped in detailed
-       routing before it finished.
-     - No routed figure. 46,369 cells, worst setup slack +358 ps in synthesis (``ABC_AREA=1 make synth``)
+     - Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from
+       the input ``i_layer_start`` to the output ``o_issue_beats``, which the unit's constraints give
+       30 % of the period at each end. The fix is a register on that path, not yet made. The first of
+       the two layouts was stopped in detailed routing.
+     - Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and
+       fanout violations (``make pnr TOP=mdp_fetch``)
    * - Layout of ``mdp_regs``
      - Not laid out. At 93,050 cells it is past what the flow handles in one run, and it has not been
        split.
