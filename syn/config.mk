@@ -61,3 +61,14 @@ export ABC_AREA ?= 0
 ifeq ($(MDP_TOP),mdp_layer)
   export VERILOG_TOP_PARAMS = LAYER_INDEX 0 IS_VIDEO 0
 endif
+
+# The pixel buffer's twelve 256x256 macros leave narrow channels: at 40%
+# utilization and a 2 um halo, global routing needed 26 extra iterations to
+# remove its overflow, and detailed placement could not place 6 of the
+# buffers that repair inserted beside a macro tile (DPL-0036). A lower
+# utilization and a wider halo give those channels room; no constraint is
+# eased.
+ifeq ($(MDP_TOP),mdp_pbuf)
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACE_HALO = 6 6
+endif
