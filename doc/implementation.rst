@@ -527,7 +527,19 @@ the clock tree (1,364 hold buffers) with ``make pnr TOP=mdp_pbuf``. Global routi
 iterations, and 2 hours, to remove its overflow. The repair after global routing then found 704 slew
 violations and inserted 1,359 buffers. Detailed placement could not place 6 of them, on nets of one RAM
 macro tile, so the run stopped in detailed placement (DPL-0036) after global routing. The unit was laid
-out with the macro halo (2 um) and core utilization (40 %) that ``syn/config.mk`` gives every unit. The first layout of the fetch unit ``mdp_fetch``
+out with the macro halo (2 um) and core utilization (40 %) that ``syn/config.mk`` gives every unit.
+
+For the second layout of ``mdp_pbuf``, ``syn/config.mk`` gives the unit 30 % utilization and a 6 um macro
+halo (126,080 um\ :sup:`2` of core, 31 % used after placement). Placement took 26 minutes and the clock tree
+6 minutes (167 hold buffers). Global routing removed its overflow in 12 extra iterations (7 minutes), and
+the repair after it found 229 slew violations and placed all of the 317 buffers it inserted. Detailed
+routing then grew to 22.3 GB, the memory of the machine, at 80 % of its first pass with 11,050 violations
+still open after 30 minutes, and was stopped. That run was paused while another layout routed, stopped,
+and taken up again from the saved result of global routing, so its step times are not those of one
+``make pnr`` run. The unit therefore has no routed figure. Its twelve 256 x 256 macros need a smaller die
+per run, for example the buffer laid out in two halves of six macros each.
+
+The first layout of the fetch unit ``mdp_fetch``
 was stopped in detailed routing before it finished.
 
 The second layout of ``mdp_fetch`` (37,582 cells in its speed-mapped synthesis, 46,369 in the area-mapped

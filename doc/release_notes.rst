@@ -38,8 +38,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
        per layer
      - Built, with unit and top-level tests. The write side is proved with a staging queue of 4 beats,
-       and the read side is checked in simulation only. Its first layout stopped in detailed placement
-       (DPL-0036) after global routing.
+       and the read side is checked in simulation only. Neither of its two layouts routed: the first stopped
+       in detailed placement and the second ran out of memory in detailed routing.
    * - ``mdp_unpack``
      - Every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling
      - Built, with unit and top-level tests.
@@ -256,9 +256,13 @@ meet the layout sign-off, and each of them has a row below.
      - Worst setup slack +348 ps (core) and +2,065 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
    * - Layout of ``mdp_pbuf``
-     - The first layout stopped in detailed placement (DPL-0036) after global routing, because 6 buffers
-       that the repair had added on nets of a RAM macro tile could not be placed.
-     - No routed figure. 40,249 cells, worst setup slack +348 ps in synthesis (``ABC_AREA=1 make synth``)
+     - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
+       routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and
+       repair, but its detailed routing grew to 22.3 GB, the machine's memory, at 80 % of the first pass
+       and was stopped. The twelve 256 x 256 macros need a smaller die per run.
+     - No routed figure. Placed, clock tree and global routing in 126,080 um\ :sup:`2` at 31 %
+       utilization; 40,249 cells, worst setup slack +348 ps in synthesis (``make pnr TOP=mdp_pbuf``,
+       ``ABC_AREA=1 make synth``)
    * - Layout of ``mdp_fetch``
      - Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from
        the input ``i_layer_start`` to the output ``o_issue_beats``, which the unit's constraints give

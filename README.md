@@ -171,7 +171,7 @@ guide, section Layout, gives the details.
 | Item | Reason | Best figure (make target) |
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run, on the RTL before the reset bridge and write-back response fixes. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed. | Worst setup slack +348 ps (core) and +2,065 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_pbuf` | The first layout stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that the repair had added on nets of a RAM macro tile could not be placed. | No routed figure. 40,249 cells, worst setup slack +348 ps in synthesis (`ABC_AREA=1 make synth`) |
+| Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The twelve 256x256 macros need a smaller die per run, for example the buffer split into halves. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_fetch` | Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from the input `i_layer_start` to the output `o_issue_beats`, which the unit's constraints give 30% of the period at each end. The fix is a register on that path, not yet made (see the implementation guide, section Layout). The first of the two layouts was stopped in detailed routing. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_fetch`) |
 | Layout of `mdp_regs` | Not laid out. At 93,050 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +741 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out. At 548,060 cells each they are past what the flow handles in one run, and they have not been split. | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`) |
