@@ -239,7 +239,8 @@ a known failure in this release.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. ``mdp_layer`` (G0), ``mdp_vp`` and one blender stage (``mdp_blend_stage``) are routed and
-finished with no violation. The other blocks have not passed ``make pnr``, so this release does not yet
+finished with no violation, and ``mdp_fetch`` is routed and finished with one setup endpoint 1.8 ps short
+at WC. The other blocks have not passed ``make pnr``, so this release does not yet
 meet the layout sign-off, and each of them has a row below.
 
 .. list-table::

@@ -43,7 +43,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 49 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp` and `mdp_blend_stage` have been taken through routing (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage` and `mdp_fetch` have been taken through routing (see Known issues) |
 
 ## Layout
 
@@ -165,7 +165,8 @@ now.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. `mdp_layer` (G0), `mdp_vp` and one blender stage (`mdp_blend_stage`) are routed and
-finished with no violation (see Measured results). Every other block has a row below, and the implementation
+finished with no violation (see Measured results). `mdp_fetch` is routed and finished with one setup
+endpoint 1.8 ps short at WC. Every other block has a row below, and the implementation
 guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
