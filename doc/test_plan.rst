@@ -1374,7 +1374,8 @@ top-level testbench counts the lines and branches of six files only: ``mdp_top``
 ``mdp_layer_gearbox``, which no other testbench builds, ``mdp_wb_ctrl`` and ``mdp_fetch_ret``, whose last
 points only the top-level tests reach, and ``mdp_pulse_sync``, which the other tests leave one branch
 short of. In the suite of 451 entries, the data of every test but the top-level ones reached every line
-and branch of the other files that the whole suite reached. Counting every file made the top-level tests
+and branch of the other files that the whole suite reached. In the suite of 459 entries the unit tests
+alone reach every point of those files but the two of ``mdp_vp_output`` given below. Counting every file made the top-level tests
 about 1.7 times slower than on the plain build. The cover points of this plan are SVA ``cover property``
 statements in the testbench module ``tb_cover_plan``, which is bound into ``mdp_top`` in the coverage
 build of the top-level testbench. The points of write-back's checker rules are also in ``tb_regs_cover``,
@@ -1475,10 +1476,9 @@ with the layer visible.
 Results
 -------
 
-The figures below were measured by ``make coverage`` after every test of the list had run on coverage
-builds, with the ten exclusions of the list at that time (112 points). The mutants run on mutated copies
-of the design and write no coverage. The two exclusions of proved branches, the port's stall tests and
-the writer's passed check of DR-29 came later, and the figures have not been measured again since.
+The figures below were measured by ``make coverage`` at the end of ``make ci`` on the suite of 459
+entries, with the twelve exclusions of the list (156 points), and are the per-file table of that report
+summed by unit. The mutants run on mutated copies of the design and write no coverage.
 
 .. list-table::
    :header-rows: 1
@@ -1487,17 +1487,17 @@ the writer's passed check of DR-29 came later, and the figures have not been mea
      - Lines hit
      - Branches hit
    * - Register file
-     - 765 of 765
-     - 250 of 250
+     - 782 of 782
+     - 252 of 252
    * - Fetch and pixel buffer
-     - 425 of 425
-     - 156 of 156
+     - 514 of 514
+     - 188 of 188
    * - Unpacker and chroma upsampling
      - 400 of 400
      - 88 of 88
    * - Layers, scaler and layer matrix
-     - 490 of 490
-     - 140 of 140
+     - 521 of 521
+     - 148 of 148
    * - Blenders
      - 188 of 188
      - 26 of 26
@@ -1505,20 +1505,20 @@ the writer's passed check of DR-29 came later, and the figures have not been mea
      - 111 of 111
      - 20 of 20
    * - Video ports
-     - 354 of 356
-     - 113 of 116
+     - 335 of 336
+     - 100 of 101
    * - Write-back
-     - 508 of 508
-     - 193 of 194
+     - 509 of 509
+     - 194 of 194
    * - Monitor and starvation counter
-     - 150 of 150
-     - 60 of 60
+     - 143 of 143
+     - 58 of 58
    * - Synchronizers, FIFOs, RAM wrappers and top level
-     - 102 of 102
-     - 46 of 46
+     - 191 of 191
+     - 83 of 83
    * - Total
-     - 3,493 of 3,495 (99.9%)
-     - 1,092 of 1,096 (99.6%)
+     - 3,694 of 3,695 (100.0%)
+     - 1,157 of 1,158 (99.9%)
 
 Every one of the 66 cover points is hit. The write-back rule points are hit only in the register
 file's unit testbench (``regs_wb_rules`` hits all five, ``regs_random`` four), because no top-level test
@@ -1526,11 +1526,10 @@ yet commits a write-back program that breaks a rule. ``go_on_commit_line`` is hi
 ``top_corner_go_commit_line``, which places every commit-line event of output 0 by its frame interrupt and
 steps a GO one cycle at a time from ten cycles before to ten cycles after the event, repeating any offset
 from -8 to +8 that the clock crossing skipped. A line of its log names the step whose GO completed in the
-event's cycle. ``top_corner_write_commit_line`` does the same with a shadow write. The figures above were
-measured before these tests changed.
+event's cycle. ``top_corner_write_commit_line`` does the same with a shadow write.
 
-The last whole-suite run of ``make ci`` left four points unreached. Two of them are now excluded, because a
-proof shows that their branch is never taken:
+Before the two exclusions below, the whole suite left four points unreached. Two of them are excluded,
+because a proof shows that their branch is never taken:
 
 .. list-table::
    :header-rows: 1
@@ -1551,9 +1550,8 @@ The other two, the line and the branch of ``mdp_vp_output`` at line 134, drop an
 header comes to the head of the FIFO before the line's first pair. Before the fix of DR-29 only
 ``vp_stall_wrap`` reached them, through headers of lines that the port had already passed. The writer no
 longer sends such headers, and a coverage run of the port's unit tests alone after the fix
-(``MDP_COVERAGE=1 make test TESTS=vp_``) leaves these two points unreached. That run reaches every other
-point of ``mdp_vp``, ``mdp_vp_timing``, ``mdp_vp_writer`` and ``mdp_vp_output``, apart from the excluded
-branch of the writer. No other point is known to be unreached.
+(``MDP_COVERAGE=1 make test TESTS=vp_``) leaves these two points unreached, and so does the whole suite
+in ``make ci``. They are the only points of the design that no test reaches.
 
 The port's stall tests stall the core for more lines than the port's 8-bit tag can tell apart.
 ``vp_stall_wrap`` stalls one-pair lines (``HACT`` 2) in frames of 600 lines for 200 lines,
@@ -1567,8 +1565,7 @@ in ``make test TESTS=vp_stall`` on three shared cores.
 ``mdp_vp_writer`` no longer has a branch for a data push without a new read. A push with no read left is
 the line's last, and the end of the line clears the read state first, so that branch could never be taken.
 The assertion ``writer_push_reads_or_ends`` checks this in every test that runs the port, and the
-``vp_writer`` proof shows it for every input sequence. The figures
-above were measured with that branch in place and count its line and its branch as missed.
+``vp_writer`` proof shows it for every input sequence.
 
 Cases not reached yet
 =====================
