@@ -93,12 +93,12 @@ this release with the target that measured it. Three of them are copied here.
        port 1 at 1920 wide with V1, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines)
      - 0 underflow pixels, 10 frames of port 0 and 5 of port 1 bit-exact to the model
      - ``make test TESTS=top_uc1_video``
-   * - RTL coverage over the whole suite, with 10 exclusions of 151 points (target 90% of lines and of
+   * - RTL coverage over the whole suite, with 12 exclusions of 156 points (target 90% of lines and of
        branches)
-     - 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162), 66 of 66 cover points hit
+     - 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points hit
      - ``make ci`` (coverage builds of ``make test``, then ``make coverage``)
    * - Test suite
-     - 451 entries, none listed as a known failure
+     - 459 entries, one listed as a known failure (``uc3_ffmpeg_argb4444``)
      - ``make test``
 
 Rules for driver writers
@@ -305,11 +305,9 @@ meet the layout sign-off, and each of them has a row below.
      - ``mdp_vp`` alone: 29 of 29 unit tests pass on its netlist, and every control output is known after
        reset from an unknown state (``make gls``)
    * - CI time
-     - The target is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes.
-       The two-processor run misses the target. Its coverage check failed on three files that the
-       top-level build no longer counted, which are counted since, and the run has not been repeated on
-       two processors.
-     - 88.2 minutes on two processors (``taskset -c 6,7 make ci``), 29.8 minutes on eight (``make ci``)
+     - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
+       two processors CI misses the aim.
+     - 60.0 minutes on two processors of a shared machine (``taskset -c 6,7 make ci``)
    * - Use case 2
      - A few cases are kept out of the error seeds because the harness cannot place them (see the test
        plan, section Cases not reached yet). About half of the first frames after a commit break the lead
@@ -358,10 +356,10 @@ meet the layout sign-off, and each of them has a row below.
      - Every task proved (``make formal``)
    * - Coverage
      - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
-       assignments, expressions, toggles and state machines are not measured. Four points are not
-       reached: a branch of ``mdp_pulse_sync`` (line 91), a line and a branch of ``mdp_vp_output`` (lines
-       134 and 135) and a branch of ``mdp_vp_writer`` (line 163).
-     - 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162), 66 of 66 cover points
+       assignments, expressions, toggles and state machines are not measured. A line and a branch of
+       ``mdp_vp_output`` (line 134) have not been reached by any test since the port writer's fix for
+       long stalls.
+     - 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points
        (``make ci``)
    * - Commit point of a disabled output
      - While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span

@@ -23,12 +23,11 @@ Running the suite
 
 ``make test`` runs every entry of the test list in parallel, and ``make ci`` runs them once on coverage
 builds and then ``make coverage``. The README, section Measured results, gives the time of ``make ci``. In
-the two-processor run in which the top-level testbench still counted every file and was built before the
-tests (133.8 minutes of wall time), the top-level tests took 69.9 minutes of CPU, 30.7 of them in the
-seven long seed ranges (``top_errors_a`` to ``top_errors_d``, ``top_random_a``, ``top_random_b`` and
-``top_background``). The other tests took 38.3 minutes, the mutants 28.6, since each builds its own
-testbench, the proofs 23.6 and the build of the top-level testbench 10.2. In seed 31 of
-``top_background`` about a quarter of the cycles go to writing gamma tables over APB. To keep the time
+the last two-processor run (60.0 minutes of wall time), the 103 top-level entries took 46.9 minutes of
+CPU, the 30 mutant entries 21.0, since each mutant builds its own testbench, the 49 proof entries 14.8,
+the other 277 entries 27.8 and the build of the top-level testbench 6.2. The background test writes only
+the gamma entries that the background looks up, the random test counts each program's frames on both
+ports from the same cycle, and the ten settled error seeds run only in their own entries. To keep the time
 down, each random seed runs 4 programs and each error seed 8 rounds, where 6 and 12 ran before the video
 layers were added.
 

@@ -81,7 +81,7 @@ CI runs every test once, on coverage builds, rather than running the suite and t
 again. The unit tests count the lines and branches of every file they build. The coverage build of the
 top-level testbench counts them only in six files (see the test plan, section Coverage) and counts the
 cover points of the test plan, since counting every file made the top-level tests about 1.7 times slower
-than the plain build (112 against 67 minutes of CPU for the 103 top-level entries). The mutants run on
+than the plain build (112 against 67 minutes of CPU for the 103 top-level entries of an earlier suite). The mutants run on
 plain builds of mutated copies and write no coverage. `make test` builds the top-level testbench as its
 first job, with each generated file compiled on its own, so that the other tests use the processors that
 the compile leaves idle. It prints each test's CPU time and the total.
@@ -128,11 +128,10 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (30 rows: 29 of the first draw and one drawn again for a row whose line left the design) | 26 killed by their tests, 2 proved equivalent by eqy (m29 at its own module, m31 at `mdp_vp`, since the register it changes feeds only a simulation assertion), 2 waived with their reasons (m05 and m07, each shown equivalent only by a SymbiYosys proof that eqy could not repeat); 22 minutes on two cores | `make mutants` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
-| RTL coverage over the whole suite of 451 entries, with 10 exclusions of 153 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162), 66 of 66 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
-| CI on coverage builds, in a clean clone with an empty HOME, held to 2 processors of an 8-core machine (`taskset -c 6,7`) that carried layout runs, on the suite of 451 entries, with the top-level testbench counting lines in three files and built alongside the tests | 451 passed, 0 failed, 88.2 minutes (5,293 s) of wall time, 170.7 minutes of test CPU; its coverage check failed, since `mdp_top`, `mdp_layer` and `mdp_layer_gearbox` had no data once the top-level build stopped counting them, and these three small files are counted since | `taskset -c 6,7 make ci` |
-| The same on the same suite before these two changes (every file counted in the top-level build, which was built before the tests) | 451 passed, 0 failed, coverage check passed, 133.8 minutes (8,030 s) of wall time, 218.1 minutes of test CPU, beyond the 120 minutes that CI allows | `taskset -c 6,7 make ci` |
-| CI on coverage builds, in a clean clone with an empty HOME, on all 8 processors of the same machine with nothing else running, on the suite of 451 entries with the top-level build counting six files | 451 passed, 0 failed, coverage check passed, 29.8 minutes of wall time | `make ci` |
-| Test suite | 454 entries, one listed as a known failure (`vp_stall_wrap`) | `make test` |
+| RTL coverage over the whole suite of 459 entries, with 12 exclusions of 156 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points hit; the one line and one branch missed are in `mdp_vp_output` | `make ci` (coverage builds of `make test`, then `make coverage`) |
+| CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), held to 2 processors of an 8-core machine (`taskset -c 6,7`) that also ran a layout, a synthesis of the whole design and the gate-level simulation of `mdp_vp`, on the suite of 459 entries | 458 passed, 0 failed, 1 known failure (`uc3_ffmpeg_argb4444`), coverage check passed, 60.0 minutes (3,601 s) of wall time and 116.8 minutes of test CPU: 46.9 for the 103 top-level entries, 21.0 for the 30 mutant entries, 14.8 for the 49 proof entries, 27.8 for the other 277, and 6.2 for the build of the top-level testbench | `taskset -c 6,7 make ci` |
+| Proofs of `make formal`, as entries of the test list | 49 of 49 entries proved (every task of the proofs above), 14.8 minutes of CPU in the CI run above | `make formal` |
+| Test suite | 459 entries, one listed as a known failure (`uc3_ffmpeg_argb4444`, see Known issues) | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
 implementation guide has every instance):
@@ -182,7 +181,7 @@ guide, section Layout, gives the details.
 | Layout of `mdp_mon` | Not laid out. At 5,094 cells it fits one run, which has not been made. | Worst setup slack +1,858 ps (core) and +2,820 ps (port) in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_mon_starve` | Not laid out. At 767 cells it fits one run, which has not been made. | Worst setup slack +1,498 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). | `mdp_vp` alone: 29 of 29 unit tests pass on its netlist, and every control output is known after reset from an unknown state (`make gls`) |
-| CI time | The target is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. The two-processor run misses the target. Its coverage check failed on three files that the top-level build no longer counted, which are counted since, and the run has not been repeated on two processors. | 88.2 minutes on two processors (`taskset -c 6,7 make ci`), 29.8 minutes on eight (`make ci`) |
+| CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.0 minutes on two processors of a shared machine (`taskset -c 6,7 make ci`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, ARGB4444 against ffmpeg | The interface specification widens a 4-bit component by replicating it (15 gives 255), while ffmpeg widens `rgb444le` by a shift (15 gives 240), so the two differ by up to 15 LSB and the 2 LSB target cannot be met against ffmpeg for this format. `uc3_ffmpeg_argb4444` stays in the suite as a listed known failure. | 15 LSB on V0 and G0, the port equal to the model (`make test TESTS=uc3_ffmpeg_argb4444`) |
 | Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (`make test TESTS=uc3_ffmpeg`) |
@@ -191,7 +190,7 @@ guide, section Layout, gives the details.
 | Video line work | Video formats of three or four bytes per pixel are read at four pixels per clock, because the buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them so. | Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes (`make test TESTS=regs_rules`) |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The random and error seeds send no B response before a burst's last W beat. | Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow (`make test TESTS=top_wb_dr17`) |
 | Formal proofs | The proofs run at reduced sizes and model no metastability, and the read side of `mdp_pbuf` is checked in simulation only. The test plan, section Formal proofs, gives each proof's sizes and what it leaves out. | Every task proved (`make formal`) |
-| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Four points are not reached: a branch of `mdp_pulse_sync` (line 91), a line and a branch of `mdp_vp_output` (lines 134 and 135) and a branch of `mdp_vp_writer` (line 163). | 100.0% of lines (3,688 of 3,689), 99.7% of branches (1,159 of 1,162), 66 of 66 cover points (`make ci`) |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. A line and a branch of `mdp_vp_output` (line 134) are not reached; since the port writer's fix for long stalls no test reaches them (see the test plan, section Coverage). | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points (`make ci`) |
 | Commit point of a disabled output | While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span of a change of the port's running level may meet either kind of commit point, as the interface specification, section Commit point, allows. | Every outcome of GO across a port start, a port reset and the end of table copies predicted exactly by the model (`make test TESTS=top_start_`, `make test TESTS=regs_go_windows`) |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. | No event with ample bandwidth, and on the starved layer only between one event and one per returned burst and frame start (`make test TESTS=top_starve`) |
 | Random and error seeds | Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. | Not run at 6 programs and 12 rounds since the video layers were added |
