@@ -517,7 +517,9 @@ flow handles in one run. Its speed-mapped synthesis gives 8,549 cells. The clock
 endpoints below the 40 ps hold margin and inserted 516 hold buffers. The finished layout has 9,185 cells.
 
 The port unit ``mdp_vp`` is laid out with both clocks, the async FIFO, the four line-buffer macros and the
-held-word crossings. Its speed-mapped synthesis gives 35,141 cells. The clock-tree step found 1,434
+held-word crossings, on the RTL before the port writer's fix for long stalls (DR-29 of the design review
+table), which adds 11 flops, a passed check per stored line and wider line comparisons. The layout has not
+been run again since that fix. Its speed-mapped synthesis gives 35,141 cells. The clock-tree step found 1,434
 endpoints below the 40 ps hold margin and inserted 1,062 hold buffers, and the repair after global routing
 found no setup violation and 2 hold endpoints below the margin, which it buffered. An earlier run of the
 same configuration was stopped in detailed routing before it finished.

@@ -63,7 +63,7 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Built, with unit and top-level tests. The port writer, the held-word crossing and the port
        timing's independence from memory are proved. The unit is synthesized alone, its netlist passes
        its unit tests at gate level, and it is laid out at 450 MHz core and 297 MHz port, routed and
-       finished.
+       finished, on the RTL before the port writer's fix for long stalls.
    * - ``mdp_mon``
      - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
      - Built, with unit and top-level tests.
@@ -256,6 +256,10 @@ meet the layout sign-off, and each of them has a row below.
        and hold and the fast corner were not timed.
      - Worst setup slack +348 ps (core) and +2,065 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
+   * - Layout of ``mdp_vp`` after the port writer's fix for long stalls
+     - The layout was run on the RTL before the fix of DR-29, which adds 11 flops, a passed check per
+       stored line and wider line comparisons to ``mdp_vp_writer``, and it has not been run again.
+     - +505.5 ps setup (core) and +32.1 ps hold at BC on the RTL before the fix (``make pnr TOP=mdp_vp``)
    * - Layout of ``mdp_pbuf``
      - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
        routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and
