@@ -23,7 +23,11 @@ proc mdp_figures {corner delay group} {
   if {[llength $worst] == 0} {
     return "- 0 0"
   }
+  # Take the least slack, since without a group each group returns its own worst path
   set wns [get_property [lindex $worst 0] slack]
+  foreach path $worst {
+    set wns [expr {min($wns, [get_property $path slack])}]
+  }
   set tns 0
   set failing [find_timing_paths {*}$args -group_path_count 1000000 -slack_max 0]
   foreach path $failing {
