@@ -197,8 +197,8 @@ Results
 =======
 
 The table gives the figures of ``ABC_AREA=1 make synth`` on the whole design, with every unit instanced.
-The run used the RTL before the reset bridge (``mdp_reset_sync``) was given its counted acknowledgement
-and before write-back's response count was corrected, two changes of a few flops each. The netlist is
+The run used the present RTL, with the port writer's fix for long stalls, and took 50 minutes of
+synthesis with a peak of 10.4 GB and 4 minutes of timing. The netlist is
 timed at the slow corner (WC) before placement, with ideal clocks and no wire load, so layout will use up
 part of this slack on wires and clock skew. Slack is the worst setup slack of the unit's endpoints, in ps,
 and a dash means the unit has no endpoint on that clock. The ``(ports)`` row holds the outputs of
@@ -214,15 +214,15 @@ and a dash means the unit has no endpoint on that clock. The ``(ports)`` row hol
      - ``vp_clk0``
      - ``vp_clk1``
    * - ``u_regs``
-     - 93,050
+     - 92,870
      - 38
-     - 741
+     - 699
      - \-
      - \-
    * - ``u_fetch``
-     - 46,369
+     - 46,462
      - 0
-     - 358
+     - 389
      - \-
      - \-
    * - ``u_pbuf``
@@ -234,23 +234,23 @@ and a dash means the unit has no endpoint on that clock. The ``(ports)`` row hol
    * - ``g_gfx[0].u_layer``
      - 22,370
      - 2
-     - 1,138
+     - 1,146
      - \-
      - \-
    * - ``g_gfx[1].u_layer``
      - 22,378
      - 2
-     - 1,137
+     - 1,136
      - \-
      - \-
    * - ``g_video[2].u_layer``
-     - 547,751
+     - 547,852
      - 36
      - 823
      - \-
      - \-
    * - ``g_video[3].u_layer``
-     - 548,060
+     - 548,052
      - 36
      - 799
      - \-
@@ -280,39 +280,39 @@ and a dash means the unit has no endpoint on that clock. The ``(ports)`` row hol
      - \-
      - \-
    * - ``g_out[0].u_vp``
-     - 35,481
+     - 38,023
      - 4
-     - 1,504
-     - 2,065
+     - 1,469
+     - 2,068
      - \-
    * - ``g_out[1].u_vp``
-     - 35,497
+     - 38,104
      - 4
-     - 1,492
+     - 1,535
      - \-
-     - 2,065
+     - 2,068
    * - ``g_mon[0].u_mon``
-     - 5,094
+     - 5,271
      - 0
-     - 1,858
-     - 2,831
+     - 1,815
+     - 2,824
      - \-
    * - ``g_mon[1].u_mon``
-     - 5,062
+     - 4,640
      - 0
-     - 1,858
+     - 1,815
      - \-
-     - 2,820
+     - 2,812
    * - ``u_starve``
-     - 767
+     - 930
      - 0
-     - 1,498
+     - 1,487
      - \-
      - \-
    * - ``u_wb``
-     - 552,404
+     - 552,509
      - 45
-     - 1,095
+     - 1,099
      - \-
      - \-
    * - top-level glue
@@ -328,13 +328,15 @@ and a dash means the unit has no endpoint on that clock. The ``(ports)`` row hol
      - 2,252
      - 2,252
    * - Total
-     - 2,336,955
+     - 2,342,133
      - 227
      - 348
-     - 2,065
-     - 2,065
+     - 2,068
+     - 2,068
 
-Every endpoint meets setup on all three clocks. The first timing of the whole design failed by 150 ps on
+Every endpoint meets setup on all three clocks. An earlier run, on the RTL before the reset bridge's counted acknowledgement, write-back's response
+count and the port writer's fix, gave 2,336,955 cells with the same worst slacks within 3 ps. The first
+timing of the whole design failed by 150 ps on
 the core clock, from the monitor's result holding register (``hold_r``, port clock) into its core-side
 copy. The result now crosses in an ``mdp_word_sync`` like the port's settings, events and underflow
 counts, and the constraints cut the wrapper's held word. The worst core path lies in ``u_pbuf``, and the
@@ -544,7 +546,7 @@ per run, for example the buffer laid out in two halves of six macros each.
 The first layout of the fetch unit ``mdp_fetch``
 was stopped in detailed routing before it finished.
 
-The second layout of ``mdp_fetch`` (37,582 cells in its speed-mapped synthesis, 46,369 in the area-mapped
+The second layout of ``mdp_fetch`` (37,582 cells in its speed-mapped synthesis, 46,462 in the area-mapped
 synthesis of the whole design) routed and finished with no DRC violation and meets hold at BC, but misses
 setup at WC by 1.8 ps on one endpoint. The clock-tree step inserted 1,953 hold buffers and the
 global-routing step 18 more. The failing path runs through the unit without a register, from the input
@@ -555,7 +557,25 @@ behind ``i_layer_start``), which changes the cycle in which the buffer sees the 
 the top-level suite again, so it has not been made.
 
 The other units have not been laid out, whole or split, so their best figures are the slacks of the
-area-mapped synthesis of the whole design (see Results above). ``mdp_regs`` (93,050 cells), the video
+area-mapped synthesis of the whole design (see Results above). ``mdp_regs`` (92,870 cells), the video
 layers (about 548,000 cells each, with ``mdp_scale``), ``mdp_blend`` (127,409), ``mdp_post`` (62,123) and
-``mdp_wb`` (552,404) are past what the flow handles in one run and must first be split into sub-units.
-``mdp_mon`` (5,094) and ``mdp_mon_starve`` (767) are small enough for one run but were not run.
+``mdp_wb`` (552,509) are past what the flow handles in one run and must first be split into sub-units.
+The monitor and the starvation counter are small enough for one run each.
+
+The starvation counter ``mdp_mon_starve`` has 930 cells in the synthesis of the whole design but 3,808
+pins, more than the edge of a die sized by utilization can place, so ``syn/config.mk`` gives it a die of
+100 x 100 um. It was laid out with ``make pnr TOP=mdp_mon_starve`` in 11 minutes: 898 cells in
+9,166 um\ :sup:`2` (1.4 % utilization), setup at WC +1,130.4 ps and hold at BC +41.1 ps with no failing
+endpoint, and 0 DRC, slew, capacitance and fanout violations.
+
+The monitor ``mdp_mon`` was laid out with ``make pnr TOP=mdp_mon`` in 14 minutes (4,523 cells in
+1,649 um\ :sup:`2` at 43.4 %, 71 hold buffers, 0 DRC, slew, capacitance and fanout violations). Its
+port-side inputs (``i_data``, ``i_port_cfg`` and the other pixel-stream inputs) come from the port's
+clock domain at the top, but ``syn/mdp_top.sdc`` gives chip-pin delays against ``vp_clkN`` only to the pins
+of the port itself and times every other input of a unit against ``core_clk``. In the unit run these
+inputs are therefore timed as core-clock data into port-clock flops, and 235 setup endpoints (worst
+-1,068 ps) and 185 hold endpoints (worst -44.3 ps) of ``vp_clk0`` fail, all reached from those inputs.
+Every path that starts at a register meets both checks: register to register, setup at WC +1,686 ps on
+``core_clk`` and +2,628 ps on ``vp_clk0``, hold at BC +49.0 ps and +41.4 ps, and register to output
++1,367 ps. The unit constraints need a list of each unit's port-side inputs to fix this, which has not
+been written.

@@ -239,8 +239,9 @@ a known failure in this release.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. ``mdp_layer`` (G0), ``mdp_vp`` and one blender stage (``mdp_blend_stage``) are routed and
-finished with no violation, and ``mdp_fetch`` is routed and finished with one setup endpoint 1.8 ps short
-at WC. The other blocks have not passed ``make pnr``, so this release does not yet
+finished with no violation, and so is the starvation counter (``mdp_mon_starve``). ``mdp_fetch`` is routed
+and finished with one setup endpoint 1.8 ps short at WC, and ``mdp_mon`` is routed and finished with its
+port-side inputs timed against the wrong clock. The other blocks have not passed ``make pnr``, so this release does not yet
 meet the layout sign-off, and each of them has a row below.
 
 .. list-table::
@@ -251,10 +252,9 @@ meet the layout sign-off, and each of them has a row below.
      - Reason
      - Best figure (make target)
    * - Synthesis of the whole design
-     - Only the area mapping has been run, on the RTL before the reset bridge and write-back response
-       fixes. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes,
-       and hold and the fast corner were not timed.
-     - Worst setup slack +348 ps (core) and +2,065 ps (ports) at the slow corner before placement
+     - Only the area mapping has been run. The speed mapping was stopped after it had mapped 16 of
+       about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement.
+     - Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
    * - Layout of ``mdp_vp`` after the port writer's fix for long stalls
      - The layout was run on the RTL before the fix of DR-29, which adds 11 flops, a passed check per
@@ -276,11 +276,11 @@ meet the layout sign-off, and each of them has a row below.
      - Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and
        fanout violations (``make pnr TOP=mdp_fetch``)
    * - Layout of ``mdp_regs``
-     - Not laid out. At 93,050 cells it is past what the flow handles in one run, and it has not been
+     - Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been
        split.
-     - Worst setup slack +741 ps in synthesis (``ABC_AREA=1 make synth``)
+     - Worst setup slack +699 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Layout of the video layers (``mdp_layer`` with ``IS_VIDEO``, with ``mdp_scale``)
-     - Not laid out. At 548,060 cells each they are past what the flow handles in one run, and they have
+     - Not laid out. At 548,052 cells each they are past what the flow handles in one run, and they have
        not been split.
      - Worst setup slack +799 ps in synthesis (``ABC_AREA=1 make synth``), ``mdp_scale`` alone 398,315
        cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``)
@@ -294,15 +294,18 @@ meet the layout sign-off, and each of them has a row below.
        split.
      - Worst setup slack +1,170 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Layout of ``mdp_wb``
-     - Not laid out. At 552,404 cells it is past what the flow handles in one run, and it has not been
+     - Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been
        split.
-     - Worst setup slack +1,095 ps in synthesis (``ABC_AREA=1 make synth``)
+     - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Layout of ``mdp_mon``
-     - Not laid out. At 5,094 cells it fits one run, which has not been made.
-     - Worst setup slack +1,858 ps (core) and +2,820 ps (port) in synthesis (``ABC_AREA=1 make synth``)
-   * - Layout of ``mdp_mon_starve``
-     - Not laid out. At 767 cells it fits one run, which has not been made.
-     - Worst setup slack +1,498 ps in synthesis (``ABC_AREA=1 make synth``)
+     - Routed and finished, but the unit's constraints time its port-side inputs (``i_data``,
+       ``i_port_cfg``), which at the top come from the port's own clock domain, against the core clock,
+       so 235 setup and 185 hold endpoints of ``vp_clk0``, every one reached from those inputs, fail in
+       the unit run. Every path from a register meets both checks. Referring those inputs to the port
+       clock in the unit constraints has not been done.
+     - 4,523 cells in 1,649 um\ :sup:`2`; register paths: setup at WC +1,686 ps (core) and +2,628 ps
+       (port), hold at BC +49.0 and +41.4 ps; from the inputs: setup -1,068 ps and hold -44.3 ps at
+       ``vp_clk0``; 0 DRC, slew, capacitance and fanout violations (``make pnr TOP=mdp_mon``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells).

@@ -72,3 +72,11 @@ ifeq ($(MDP_TOP),mdp_pbuf)
   export CORE_UTILIZATION = 30
   export MACRO_PLACE_HALO = 6 6
 endif
+
+# The starvation counter has under a thousand cells but 3,808 pins, more than the edge of
+# a die sized by utilization can place, so its die is sized for the pins.
+ifeq ($(MDP_TOP),mdp_mon_starve)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 100 100
+  export CORE_AREA = 2 2 98 98
+endif

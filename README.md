@@ -43,7 +43,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 49 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage` and `mdp_fetch` have been taken through routing (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon` and `mdp_mon_starve` have been taken through routing (see Known issues) |
 
 ## Layout
 
@@ -123,7 +123,8 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished, on the RTL before the port writer's fix for long stalls (DR-29) | 35,223 cells and 4 macros in 46,133 um2 at 40.6% utilization; setup at WC +505.5 ps (core) and +1,472.8 ps (port); hold at BC +32.1 ps (core) and +41.3 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 181 minutes on a machine shared with two other layouts and the tests, 14.7 GB | `make pnr TOP=mdp_vp` |
 | Layout of one blender stage `mdp_blend_stage` (one z-order slot of `mdp_blend`, 2 pixels per clock) at 450 MHz, routed and finished | 9,185 cells, no macro, in 2,721 um2 at 42.5% utilization; setup at WC +133.9 ps; hold at BC +33.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 45 minutes on a machine shared with two other layouts and the tests, 3.4 GB | `make pnr TOP=mdp_blend_stage` |
 | Layout of the fetch unit `mdp_fetch` (six address generators, the read return tracker) at 450 MHz, routed and finished | 39,665 cells, no macro, in 12,872 um2 at 42.4% utilization; setup at WC -1.8 ps on 1 endpoint (TNS -1.8 ps, see Known issues); hold at BC +33.2 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 117 minutes on a machine shared with a second layout and the tests, 11.5 GB | `make pnr TOP=mdp_fetch` |
-| Synthesis of the whole design mapped for area, slow corner, before placement (RTL before the reset bridge and write-back response fixes) | 2,336,955 cells and 227 macros, worst setup slack +348 ps on the core clock and +2,065 ps on the port clocks | `ABC_AREA=1 make synth` |
+| Layout of the starvation counter `mdp_mon_starve` at 450 MHz, routed and finished, on a die sized for its 3,808 pins | 898 cells, no macro, in 9,166 um2 at 1.4% utilization; setup at WC +1,130.4 ps; hold at BC +41.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 11 minutes, 2.4 GB | `make pnr TOP=mdp_mon_starve` |
+| Synthesis of the whole design mapped for area, slow corner, before placement | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (30 rows: 29 of the first draw and one drawn again for a row whose line left the design) | 26 killed by their tests, 2 proved equivalent by eqy (m29 at its own module, m31 at `mdp_vp`, since the register it changes feeds only a simulation assertion), 2 waived with their reasons (m05 and m07, each shown equivalent only by a SymbiYosys proof that eqy could not repeat); 22 minutes on two cores | `make mutants` |
@@ -138,19 +139,19 @@ implementation guide has every instance):
 
 | Unit (instances) | Cells each | Macros each | `core_clk` | `vp_clk` |
 |---|---|---|---|---|
-| `mdp_regs` (1) | 93,050 | 38 | +741 | - |
-| `mdp_fetch` (1) | 46,369 | 0 | +358 | - |
+| `mdp_regs` (1) | 92,870 | 38 | +699 | - |
+| `mdp_fetch` (1) | 46,462 | 0 | +389 | - |
 | `mdp_pbuf` (1) | 40,249 | 12 | +348 | - |
-| `mdp_layer`, graphics (2) | 22,378 | 2 | +1,137 | - |
-| `mdp_layer`, video (2) | 548,060 | 36 | +799 | - |
+| `mdp_layer`, graphics (2) | 22,378 | 2 | +1,136 | - |
+| `mdp_layer`, video (2) | 548,052 | 36 | +799 | - |
 | `mdp_blend` (2) | 127,409 | 0 | +1,223 | - |
 | `mdp_post` (2) | 62,123 | 24 | +1,170 | - |
-| `mdp_vp` (2) | 35,497 | 4 | +1,492 | +2,065 |
-| `mdp_mon` (2) | 5,094 | 0 | +1,858 | +2,820 |
-| `mdp_wb` (1) | 552,404 | 45 | +1,095 | - |
-| `mdp_mon_starve` (1) | 767 | 0 | +1,498 | - |
+| `mdp_vp` (2) | 38,104 | 4 | +1,469 | +2,068 |
+| `mdp_mon` (2) | 5,271 | 0 | +1,815 | +2,812 |
+| `mdp_wb` (1) | 552,509 | 45 | +1,099 | - |
+| `mdp_mon_starve` (1) | 930 | 0 | +1,487 | - |
 | top-level glue | 3,477 | 0 | - | - |
-| `mdp_top`, whole | 2,336,955 | 227 | +348 | +2,065 |
+| `mdp_top`, whole | 2,342,133 | 227 | +348 | +2,068 |
 
 The per-unit synthesis figures, the constraints and the plan for layout (unit by unit, from one
 configuration and one set of constraints) are in the implementation guide, with the layouts run so far.
@@ -164,23 +165,23 @@ now.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. `mdp_layer` (G0), `mdp_vp` and one blender stage (`mdp_blend_stage`) are routed and
-finished with no violation (see Measured results). `mdp_fetch` is routed and finished with one setup
-endpoint 1.8 ps short at WC. Every other block has a row below, and the implementation
+finished with no violation (see Measured results), and so is the starvation counter (`mdp_mon_starve`).
+`mdp_fetch` is routed and finished with one setup endpoint 1.8 ps short at WC, and `mdp_mon` is routed
+and finished with its port-side inputs timed against the wrong clock. Every other block has a row below, and the implementation
 guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
-| Synthesis of the whole design | Only the area mapping has been run, on the RTL before the reset bridge and write-back response fixes. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed. | Worst setup slack +348 ps (core) and +2,065 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
+| Synthesis of the whole design | Only the area mapping has been run. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_vp` after the port writer's fix for long stalls | The layout was run on the RTL before the fix of DR-29, which adds 11 flops, a passed check per stored line and wider line comparisons to `mdp_vp_writer`, and it has not been run again. | +505.5 ps setup (core) and +32.1 ps hold at BC on the RTL before the fix (`make pnr TOP=mdp_vp`) |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The twelve 256x256 macros need a smaller die per run, for example the buffer split into halves. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_fetch` | Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from the input `i_layer_start` to the output `o_issue_beats`, which the unit's constraints give 30% of the period at each end. The fix is a register on that path, not yet made (see the implementation guide, section Layout). The first of the two layouts was stopped in detailed routing. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_fetch`) |
-| Layout of `mdp_regs` | Not laid out. At 93,050 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +741 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out. At 548,060 cells each they are past what the flow handles in one run, and they have not been split. | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`) |
+| Layout of `mdp_regs` | Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`) |
+| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out. At 548,052 cells each they are past what the flow handles in one run, and they have not been split. | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
 | Layout of `mdp_post` | Not laid out. At 62,123 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_wb` | Not laid out. At 552,404 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,095 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_mon` | Not laid out. At 5,094 cells it fits one run, which has not been made. | Worst setup slack +1,858 ps (core) and +2,820 ps (port) in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_mon_starve` | Not laid out. At 767 cells it fits one run, which has not been made. | Worst setup slack +1,498 ps in synthesis (`ABC_AREA=1 make synth`) |
+| Layout of `mdp_wb` | Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`) |
+| Layout of `mdp_mon` | Routed and finished, but the unit's constraints time its port-side inputs (`i_data`, `i_port_cfg`), which at the top come from the port's own clock domain, against the core clock, so 235 setup and 185 hold endpoints of `vp_clk0`, every one reached from those inputs, fail in the unit run. Every path from a register meets both checks. Referring those inputs to the port clock in the unit constraints has not been done. | 4,523 cells in 1,649 um2; register paths: setup at WC +1,686 ps (core) and +2,628 ps (port), hold at BC +49.0 and +41.4 ps; from the inputs: setup -1,068 ps and hold -44.3 ps at `vp_clk0`; 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_mon`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). | `mdp_vp` alone: 29 of 29 unit tests pass on its netlist, and every control output is known after reset from an unknown state (`make gls`) |
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.0 minutes on two processors of a shared machine (`taskset -c 6,7 make ci`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
