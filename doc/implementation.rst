@@ -432,9 +432,10 @@ when a report or a section of one is missing or a line cannot be read. You can r
 Results
 -------
 
-Four units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
+Six units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
 TOP=mdp_layer``, the port unit, with ``make pnr TOP=mdp_vp``, one blender stage, with ``make pnr
-TOP=mdp_blend_stage``, and the fetch unit, with ``make pnr TOP=mdp_fetch``. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
+TOP=mdp_blend_stage``, and the fetch unit, with ``make pnr TOP=mdp_fetch``, which the table gives, and the
+monitor and the starvation counter, described below it. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
 15.3 ps on 48 endpoints, into the data pins of the CLUT macro (whose hold time is 50 ps), because the wires
 of detailed routing took the little slack that the repair steps had left and the flow repairs no hold after
 detailed routing. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 40 ps, so that the repair steps
