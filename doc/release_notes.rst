@@ -66,7 +66,9 @@ channels. The table gives each unit as far as it has been built, tested, proved 
        finished, on the RTL before the port writer's fix for long stalls.
    * - ``mdp_mon``
      - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
-     - Built, with unit and top-level tests.
+     - Built, with unit and top-level tests. The monitor and the starvation counter are laid out,
+       routed and finished; the monitor's unit run times its port-side inputs against the wrong clock
+       (see Known issues).
    * - ``mdp_wb``
      - Blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0
        downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter
