@@ -377,15 +377,18 @@ run it from the repository root::
    of 200 core cycles. The data outputs are checked once at the end and reported, but do not fail the
    run. The check first makes sure that the outputs start unknown, so that it can fail at all.
 
-On the present ``mdp_vp``, with the held-word crossing, the speed-mapped netlist has 35,141 cells, and its
-6,812 flops are all ``DFFHQx4_ASAP7_75t_R``. In the run recorded here (``make gls``, two tests at a time on
-a machine that also ran two layouts and the top-level tests), synthesis and the Verilator build took 12
-minutes and the 29 tests 116 minutes. Every one of the 29 unit tests of the port passed on the netlist,
-with both clocks running from the testbench at the ratios of each test (port clock faster, equal and
-slower than the core clock, and the slow-port reset tests). The reset check passed too. The control
-outputs start unknown and are all known in every cycle after reset, and so are the data outputs at the
-end of the check. When both resets are left inactive instead, the same check reports every control output
-as unknown.
+On the present ``mdp_vp``, with the held-word crossing and the port writer's fix for long stalls, the
+speed-mapped netlist has 35,413 cells and 4 macros, and its 6,823 flops are all ``DFFHQx4_ASAP7_75t_R``.
+In the run recorded here (``make gls`` with ``GLS_JOBS=3``, on three cores of a machine that also ran a
+layout, a synthesis of the whole design and the CI suite), the 32 tests took 90 minutes, an hour of it in
+``vp_stall_tall``. Every one of the 32 unit tests of the port passed on the netlist, with both clocks
+running from the testbench at the ratios of each test (port clock faster, equal and slower than the core
+clock, the slow-port reset tests and the three long stalls). The reset check passed too. It was run with
+the same commands as ``make gls`` while the last test was still running. The control outputs start
+unknown and are all known in every cycle after reset, and so are the data outputs at the end of the
+check. When both resets are left inactive instead, the same check reports every control output as
+unknown. An earlier netlist, before the fix (35,141 cells, 6,812 flops), passed the 29 unit tests of that
+time and the reset check.
 
 No top-level test has been run on a synthesized netlist, and the whole design has not been started from
 an unknown state in Icarus, because of the size of its netlist (about 2.3 million cells). Only ``mdp_vp``

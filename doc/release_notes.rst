@@ -311,7 +311,7 @@ meet the layout sign-off, and each of them has a row below.
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells).
-     - ``mdp_vp`` alone: 29 of 29 unit tests pass on its netlist, and every control output is known after
+     - ``mdp_vp`` alone: 32 of 32 unit tests pass on its netlist, and every control output is known after
        reset from an unknown state (``make gls``)
    * - CI time
      - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
