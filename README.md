@@ -131,6 +131,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
 | RTL coverage over the whole suite of 459 entries, with 12 exclusions of 156 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points hit; the one line and one branch missed are in `mdp_vp_output` | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), held to 2 processors of an 8-core machine (`taskset -c 6,7`) that also ran a layout, a synthesis of the whole design and the gate-level simulation of `mdp_vp`, on the suite of 459 entries | 458 passed, 0 failed, 1 known failure (`uc3_ffmpeg_argb4444`), coverage check passed, 60.0 minutes (3,601 s) of wall time and 116.8 minutes of test CPU: 46.9 for the 103 top-level entries, 21.0 for the 30 mutant entries, 14.8 for the 49 proof entries, 27.8 for the other 277, and 6.2 for the build of the top-level testbench | `taskset -c 6,7 make ci` |
+| The same on all 8 processors of the machine with nothing else running | 458 passed, 0 failed, 1 known failure, coverage check passed with the same figures, 14.4 minutes (865 s) of wall time and 95.3 minutes of test CPU | `make ci` |
 | Proofs of `make formal`, as entries of the test list | 49 of 49 entries proved (every task of the proofs above), 14.8 minutes of CPU in the CI run above | `make formal` |
 | Test suite | 459 entries, one listed as a known failure (`uc3_ffmpeg_argb4444`, see Known issues) | `make test` |
 
@@ -183,7 +184,7 @@ guide, section Layout, gives the details.
 | Layout of `mdp_wb` | Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_mon` | Routed and finished, but the unit's constraints time its port-side inputs (`i_data`, `i_port_cfg`), which at the top come from the port's own clock domain, against the core clock, so 235 setup and 185 hold endpoints of `vp_clk0`, every one reached from those inputs, fail in the unit run. Every path from a register meets both checks. Referring those inputs to the port clock in the unit constraints has not been done. | 4,523 cells in 1,649 um2; register paths: setup at WC +1,686 ps (core) and +2,628 ps (port), hold at BC +49.0 and +41.4 ps; from the inputs: setup -1,068 ps and hold -44.3 ps at `vp_clk0`; 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_mon`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). | `mdp_vp` alone: 32 of 32 unit tests pass on its netlist, and every control output is known after reset from an unknown state (`make gls`) |
-| CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.0 minutes on two processors of a shared machine (`taskset -c 6,7 make ci`) |
+| CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.0 minutes on two processors of a shared machine (`taskset -c 6,7 make ci`), 14.4 minutes on eight (`make ci`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, ARGB4444 against ffmpeg | The interface specification widens a 4-bit component by replicating it (15 gives 255), while ffmpeg widens `rgb444le` by a shift (15 gives 240), so the two differ by up to 15 LSB and the 2 LSB target cannot be met against ffmpeg for this format. `uc3_ffmpeg_argb4444` stays in the suite as a listed known failure. | 15 LSB on V0 and G0, the port equal to the model (`make test TESTS=uc3_ffmpeg_argb4444`) |
 | Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (`make test TESTS=uc3_ffmpeg`) |
