@@ -144,7 +144,7 @@ module mdp_vp_writer
   // next beat will carry. A one-pair line right after a line end or a frame start
   // is then checked like any other.
   assign write_lag         = count_ext_r - target_w_r;
-  assign write_passed_now  = (write_lag != '0) && !write_lag[EXT_W-1];
+  assign write_passed_now  = is_passed(count_ext_r, target_w_r);
   assign write_passed_next = write_passed_now && (write_lag != EXT_W'(1));
   assign base_passed       = is_passed(count_ext_r, base_ext_r);
 
@@ -291,7 +291,7 @@ module mdp_vp_writer
   logic [EXT_W-1:0] count_q_r;
   port_beat_t       beat_q_r;
 
-  assign write_passed = is_passed(count_ext_r, target_w_r);
+  assign write_passed = write_passed_now;
   assign read_passed  = is_passed(count_ext_r, target_r[rd_buf_r]);
 
   always_ff @(posedge i_clk) begin
