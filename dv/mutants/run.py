@@ -29,21 +29,31 @@ def tracked_files():
     return [name for name in names if (ROOT / name).is_file()]
 
 
+def run_session(argv, cwd, log, timeout, env=None):
+    """Run a program into a log, return its exit code, 127 when it is missing, or None on a time-out."""
+    try:
+        proc = subprocess.Popen(argv, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, start_new_session=True, env=env)
+    except FileNotFoundError:
+        log.write(f"{argv[0]} not found\n")
+        return 127
+    try:
+        return proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        # Stop whatever the program started as well
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        log.write(f"\ntime-out after {timeout} s\n")
+        return None
+
+
 def run_command(command, cwd, log, timeout):
     """Run a shell command into a log, return its exit code or None on a time-out."""
     log.write(f"$ {command}\n")
     log.flush()
     # Keep mutated copies out of the coverage data
     env = {key: value for key, value in os.environ.items() if key != "MDP_COVERAGE"}
-    proc = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                            stdin=subprocess.DEVNULL, start_new_session=True, env=env)
-    try:
-        return proc.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.wait()
-        log.write(f"\ntime-out after {timeout} s\n")
-        return None
+    return run_session(["bash", "-c", command], cwd, log, timeout, env)
 
 
 def builds(copy, file, log):

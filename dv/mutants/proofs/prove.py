@@ -4,8 +4,6 @@
 import argparse
 import os
 import shutil
-import signal
-import subprocess
 import sys
 import time
 from pathlib import Path
@@ -13,6 +11,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.dont_write_bytecode = True
 from draw import ROOT, read_table, replace_line  # noqa: E402
+from run import run_session  # noqa: E402
 
 PROOFS = ROOT / "dv" / "mutants" / "proofs"
 
@@ -42,20 +41,7 @@ def copy_with_line(row, line, folder):
 def run_logged(command, log_path, timeout):
     """Run a command from the repository root into a log; return its exit code or None on a time-out."""
     with open(log_path, "w") as log:
-        try:
-            proc = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        except FileNotFoundError:
-            log.write(f"{command[0]} not found\n")
-            return 127
-        try:
-            return proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # Stop the solvers that the tool started as well
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            log.write(f"\ntime-out after {timeout} s\n")
-            return None
+        return run_session(command, ROOT, log, timeout)
 
 
 def prove_eqy(row, timeout, jobs):
