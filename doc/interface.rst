@@ -448,6 +448,7 @@ Layer registers
 
 Layer L (0 G0, 1 G1, 2 V0, 3 V1) has its bank at 0x200 + L * 0x80. All are shadow registers. The
 graphics layers have offsets 0x00 to 0x40 only, and their ``FORMAT`` bits 10:8 are read-only zero.
+``ROTATION`` is writable on every layer.
 
 .. list-table::
    :header-rows: 1
@@ -466,7 +467,8 @@ graphics layers have offsets 0x00 to 0x40 only, and their ``FORMAT`` bits 10:8 a
      - ``FORMAT``
      - 0
      - [4:0] ``FMT`` (see Pixel formats), [8] ``CSC_EN``, [9] ``CHROMA_INTERP`` (0 replicate,
-       1 linear), [10] ``SCALE_EN``.
+       1 linear), [10] ``SCALE_EN``, [13:12] ``ROTATION`` (0 none, 1 90 degrees, 2 180 degrees, which
+       is rejected, 3 270 degrees; see Rotation).
    * - 0x08, 0x0C
      - ``BASE0``, ``BASE1``
      - 0
@@ -804,25 +806,32 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
    * - 4
      - Pitch
      - For each used plane, the plane's bytes from the row start to the end of the crop fit in the
-       pitch (see Pixel formats for the byte ranges).
+       pitch (see Pixel formats for the byte ranges). For a rotated layer, the pitch holds the tiles up
+       to the crop's last column: ``PITCHp`` >= 128 x (floor(x_max / 2) + 1), where x_max is ``CROP_X`` +
+       n_c - 1 for plane 0 and floor((``CROP_X`` + n_c - 1) / 2) for plane 1 (n_c as in Rotated image).
    * - 5
      - Alignment
-     - Each used plane's base and pitch are multiples of 32.
+     - Each used plane's base and pitch are multiples of 32, or of 128 for a rotated layer.
    * - 6
      - Fetch budget
-     - The bytes fetched per output line (see Fetch) do not exceed ``FETCH_BUDGET``.
+     - The bytes fetched per output line (see Fetch) do not exceed ``FETCH_BUDGET``. For a rotated
+       layer these are 64 x (``tiles`` of plane 0 x R0 + ``tiles`` of plane 1 x R1), half a strip per
+       line read, with Rn as in Fetch, and 128 x ``tiles`` of plane 0 with ``FIELD_FETCH``.
    * - 7
      - Line work
      - The layer's core cycles per output line do not exceed the owner output's ``LINE_BUDGET``.
        Graphics: ceil(src_w / 2). Video: max(ceil(src_w / G) * R, ceil(vis_w / 2)) where
        R = ceil(``VSTEP`` / 2^16) with scaling and 1 without, and G = 4 for the formats of three or
        four bytes per pixel (the ARGB8888 orders, RGB888, ARGB2101010) and 8 for the others, since
-       the buffer delivers at most 64 bytes per four cycles to one plane. Not applied to
+       the buffer delivers at most 64 bytes per four cycles to one plane. For a rotated layer, src_w
+       is replaced by ``tiles`` x T of plane 0, the pixels that a pass reads. Not applied to
        write-back's layers.
    * - 8
      - Window
      - ``CROP_W``, ``CROP_H``, ``WIN_W``, ``WIN_H`` >= 1; ``CROP_W`` <= 3840; ``CROP_X`` + ``CROP_W``
        and ``CROP_Y`` + ``CROP_H`` <= 65535; ``WIN_X`` + ``WIN_W`` and ``WIN_Y`` + ``WIN_H`` <= 32767.
+       For a rotated layer, ``CROP_H`` <= 3840 in place of ``CROP_W`` <= 3840, and ``CROP_X`` + n_c
+       <= 65535 in place of ``CROP_X`` + ``CROP_W`` <= 65535.
    * - 9
      - Ownership
      - The layer's active owner is k or none, and no two layers of the set have the same ``ZORDER``.
@@ -834,9 +843,17 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
    * - 11
      - Thresholds
      - For each used ring, ``LOW`` <= ``HIGH`` and ``HIGH`` <= 4 * ``SIZE``; ``URGENT`` <= ``LOW``.
+   * - 12
+     - Rotation
+     - ``ROTATION`` is not 2, and a rotated layer's ``FMT`` is not RGB888, UYVY or YUY2.
+   * - 13
+     - Strips
+     - Each used ring of a rotated layer holds two strips: ``SIZE`` x 2048 >= 2 x 128 x ``tiles`` of
+       its plane (see Strip walk).
 
 A layer whose shadow ``OWNER`` is none is not checked. A layer with an undefined ``FMT`` uses no plane, so it
-fails rule 2 only. Write-back's own rules (source, format, size,
+fails rule 2 only. A rotated layer that is not visible has no strips, so it passes rules 6, 7 and 13.
+Write-back's own rules (source, format, size,
 alignment) use bits 0 to 5 with the meanings given under Write-back.
 
 Derived values
@@ -847,6 +864,10 @@ carries in addition to the registers. All positions are in screen pixels of the 
 (width ``HACT``, height ``VACT``), or of write-back's input for write-back's layers, where the area is
 the window itself.
 
+- Crop of the image: for a rotated layer, the values below use the crop of the rotated image
+  (``VCROP_X``, ``VCROP_Y``, ``VCROP_W``, ``VCROP_H``, see Rotated image) wherever they name ``CROP_X``,
+  ``CROP_Y``, ``CROP_W`` and ``CROP_H``. For other layers the two crops are equal. The checker also
+  derives the strip walk of each used plane of a rotated layer (see Strip walk).
 - Visible window: ``vis_x0`` = max(``WIN_X``, 0), ``vis_x1`` = min(``WIN_X`` + ``WIN_W``, ``HACT``),
   and the same vertically. The layer is visible (``vis``) when ``vis_x0`` < ``vis_x1`` and ``vis_y0``
   < ``vis_y1``. An invisible layer fetches nothing and contributes nothing.
@@ -906,7 +927,7 @@ with m_0 as under Scaler throughput and floor(``VSTEP`` / 2) added to the positi
 rows, six in field 1). A 4:2:0 chroma plane needs chroma rows floor(``src_y`` / 2) to floor((``src_y`` +
 m + 1) / 2), at most rmax, where m is the last luma row needed (m_0, or 0 without scaling). For each used
 plane p of the output's layers, n_p is the number of bursts of these rows (see Fetch) and B_p = 32 x their
-beats. B_L is the sum of B_p over the planes of layer L, and n is the largest n_p of the output.
+beats. For a rotated plane these rows are lines, and n_p counts the tiles of the strips that hold them. B_L is the sum of B_p over the planes of layer L, and n is the largest n_p of the output.
 
 The rule needs B_p <= ``URGENT`` x 512 for every used plane p of the output. The fetch serves urgent
 planes first, and such a plane stays urgent until its first line's bytes have arrived. A plane with
@@ -1151,6 +1172,244 @@ row r and sample s, smax = floor((``CROP_X`` + ``CROP_W`` - 1)/2) and rmax = flo
   C[min((y+1)/2, rmax)][s] + 1) >> 1 for odd y (4:2:2 formats skip this step); then horizontally,
   V[x/2] for even x and (V[(x-1)/2] + V[min((x+1)/2, smax)] + 1) >> 1 for odd x.
 
+Rotation
+========
+
+Every layer can be rotated clockwise by 90 or by 270 degrees (``ROTATION`` 1 or 3). A rotated layer
+reads a tiled surface, and an unrotated layer reads a linear one: a linear surface cannot be rotated,
+and a tiled surface cannot be shown unrotated. ``ROTATION`` 2 (180 degrees) is rejected. Rotation
+belongs to the layer's source, so scaling, the window, blending, post-processing, the ports and
+write-back see an ordinary image, and write-back can store a rotated layer.
+
+RGB888, UYVY and YUY2 cannot be rotated. Every other format can, INDEX8 through its CLUT and NV12, NV21
+and P010 with their chroma plane.
+
+Tiled surfaces
+--------------
+
+A plane of a tiled surface is stored in tiles of 128 bytes. A tile covers two columns of the plane and
+T rows, and holds its left column in its first 64 bytes and its right column in its last 64 bytes,
+each as T consecutive elements from the top row down. An element is e bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Element
+     - e
+     - T
+   * - ARGB8888 orders, ARGB2101010
+     - pixel
+     - 4
+     - 16
+   * - RGB565, ARGB1555, ARGB4444, P010 luma
+     - pixel
+     - 2
+     - 32
+   * - INDEX8, NV12 and NV21 luma
+     - pixel
+     - 1
+     - 64
+   * - NV12 and NV21 chroma
+     - Cb, Cr pair (Cr, Cb for NV21)
+     - 2
+     - 32
+   * - P010 chroma
+     - pair of two 16-bit samples
+     - 4
+     - 16
+
+Tiles are stored row of tiles by row of tiles. Element (x, y) of plane p, in column x and row y of the
+plane (for a chroma plane, chroma sample x of chroma row y), is at byte
+
+  ``BASEp`` + floor(y / T) x ``PITCHp`` + floor(x / 2) x 128 + (x mod 2) x 64 + (y mod T) x e
+
+where each element keeps the byte layout of its format (see Pixel formats). Tile (tx, ty) therefore
+starts at ``BASEp`` + ty x ``PITCHp`` + tx x 128, and base and pitch are multiples of 128 (rule 5).
+
+Rotated image
+-------------
+
+A rotated layer shows a *rotated image* R, which is an ordinary linear surface as far as every later step
+is concerned. R has the crop (``VCROP_X``, ``VCROP_Y``, ``VCROP_W``, ``VCROP_H``) given below, and every
+other field of the layer (window, scaling, phases, ``FIELD_FETCH``, keys) applies to R exactly as it
+applies to the surface of an unrotated layer. The derived values, the chroma upsampling, the scaler and
+the output stage therefore work on R's rows and columns. A row of R is called a *line*, and a column of
+R a *sample position*.
+
+Let n_c = ``CROP_W``, or 2 x ``CROP_W`` with ``FIELD_FETCH``, be the number of surface columns the crop
+spans. ``VCROP_W`` = ``CROP_H`` and ``VCROP_H`` = ``CROP_W``. The other values, and the surface pixel (x,
+y) that gives pixel (X, Y) of R, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - 90 degrees
+     - 270 degrees
+   * - Constant
+     - C = y_b rounded up to an odd number, y_b = ``CROP_Y`` + ``CROP_H`` - 1
+     - C' = x_r rounded up to an odd number, x_r = ``CROP_X`` + n_c - 1
+   * - ``VCROP_X``
+     - C - y_b
+     - ``CROP_Y`` mod 2
+   * - ``VCROP_Y``
+     - ``CROP_X`` mod 2
+     - C' - x_r
+   * - Surface column x
+     - Y + ``CROP_X`` - ``VCROP_Y``
+     - C' - Y
+   * - Surface row y
+     - C - X
+     - X + ``CROP_Y`` - ``VCROP_X``
+
+For 90 degrees, line j of the crop is surface column ``CROP_X`` + j read from the crop's bottom row to
+its top row. For 270 degrees, line j is surface column x_r - j read from the top row to the bottom row.
+The offsets ``VCROP_X`` and ``VCROP_Y`` (0 or 1) keep every pair of surface columns or rows that shares
+a chroma sample on an even and odd coordinate of R.
+
+For the 4:2:0 formats, chroma sample s of chroma row q of R covers the pixels of R with X in {2s, 2s +
+1} and Y in {2q, 2q + 1}. It is the chroma element of the surface at:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rotation
+     - Chroma sample (column of the chroma plane)
+     - Chroma row
+   * - 90 degrees
+     - floor(``CROP_X`` / 2) + q
+     - (C - 1) / 2 - s
+   * - 270 degrees
+     - (C' - 1) / 2 - q
+     - floor(``CROP_Y`` / 2) + s
+
+Chroma upsampling (see Chroma upsampling) then runs on R's samples, vertically across lines and then
+horizontally along each line. Note that this places the chroma of a rotated layer on the first pixel of
+each pair in R's own order. For 270 degrees that is the surface's even rows and odd columns, and for 90
+degrees the surface's odd rows and even columns, so with ``CHROMA_INTERP`` 1 a rotated image can differ
+from a rotation of the unrotated image by up to half a pixel of chroma position.
+
+Strip walk
+----------
+
+The lines that plane p of a rotated layer needs, and the sample positions along them, come from the
+derived values of R (see Derived values and Byte ranges of a row, computed on R):
+
+- plane 0: lines ``src_y`` to ``src_y`` + N - 1, with N = ``src_h``, or 2 x ``src_h`` with
+  ``FIELD_FETCH``; sample positions ``src_x`` to ``src_x`` + ``src_w`` - 1;
+- plane 1 (chroma): chroma lines cr0 to cr1, N = cr1 - cr0 + 1; chroma samples cs0 to cs1.
+
+Each line of plane p is a column of the plane: line l is column l + F (90 degrees) or G - l (270
+degrees), and sample position k is row H - k (90 degrees) or k + E (270 degrees), with
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - F
+     - G
+     - H
+     - E
+   * - 0
+     - ``CROP_X`` - ``VCROP_Y``
+     - C'
+     - C
+     - ``CROP_Y`` - ``VCROP_X``
+   * - 1
+     - floor(``CROP_X`` / 2)
+     - (C' - 1) / 2
+     - (C - 1) / 2
+     - floor(``CROP_Y`` / 2)
+
+A *strip* is one column of tiles (two columns of the plane). The fetch walks the strips that hold the
+plane's lines in line order, left to right for 90 degrees and right to left for 270 degrees. Within each
+strip it walks the tiles that hold the sample positions in sample order, bottom to top for 90 degrees
+and top to bottom for 270 degrees, and reads each tile as one burst of four beats. Every strip of a
+frame has the same tile rows. With first and last line l0 and l1 and first and last sample position k0
+and k1, the checker derives for each used plane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Meaning
+   * - ``strip_first``, ``strips``
+     - tile column of the first strip walked (the strip of line l0), and the number of strips from it to
+       the strip of line l1
+   * - ``tile_first``, ``tiles``
+     - tile row of the first tile walked in each strip (the tile of sample position k0), and the number of
+       tiles from it to the tile of k1
+   * - ``line_first``
+     - 0 when line l0 is the first column of its strip in walk order, 1 when it is the second
+   * - ``lines``
+     - N
+   * - ``head``
+     - bytes of the first tile's column that come before sample position k0 in sample order:
+       (T - 1 - (y0 mod T)) x e for 90 degrees and (y0 mod T) x e for 270 degrees, where y0 is the row of
+       k0
+   * - ``tail``
+     - bytes of the last tile's column that come after sample position k1 in sample order:
+       (y1 mod T) x e for 90 degrees and (T - 1 - (y1 mod T)) x e for 270 degrees, where y1 is the row of k1
+
+A strip therefore takes ``tiles`` x 128 bytes. The fetch issues the tiles of the first strip before
+those of the second, and so on. The rules of Fetch and Errors and containment hold for every burst (one
+``ARID`` per layer, ``AXI_MAX_READS``, reservation at issue, errors), and a tile is fetched whole even
+where only part of it is needed.
+
+Passes
+------
+
+The tiles of a strip arrive in the plane's ring in walk order. The buffer hands the layer one line at a
+time, as a *pass* over the line's strip: the pass of a line reads, from each tile of the strip in walk
+order, the 64 bytes of the line's column. For 90 degrees it reverses the order of the e-byte elements
+within those 64 bytes, so that in both directions the elements follow sample order. It skips the
+``head`` bytes before the first sample and the ``tail`` bytes after the last one. The layer then unpacks
+the line as it unpacks a row of a linear surface.
+
+A line is *needed* in a frame or field when it lies in the plane's range and, with ``FIELD_FETCH``, its
+index from l0 has the parity of the field being composed (0 on a progressive output). Without
+``FIELD_FETCH`` every line is needed in every frame and field. The layer reads the needed lines in line
+order. A strip stays in the ring until the last pass that needs it, which releases the strip's space
+tile by tile as it reads it, and a strip with no needed line (possible only with ``FIELD_FETCH`` at the
+first and last strip) is released without being read, as soon as its tiles have arrived.
+
+The data level of a rotated plane's ring (see Pixel buffer and rings) counts every byte that has arrived
+and has not been released, including the strip that passes are reading. A pass that waits for a tile
+that has not arrived is starved (see Starvation), as a linear plane is when its ring is empty.
+
+Budgets and driver rules
+------------------------
+
+The checker's rules 4 to 8 and 12 to 13 (see Checker rules) count a rotated plane by strips. The fetch
+budget charges each strip's bytes over the two lines it serves, which is right also for a strip of an
+odd crop that is read by one pass only: the first strip is fetched during the lead, and the last one is
+not needed until three line times after the space of the strip before it has been released. With
+``FIELD_FETCH`` each strip serves one line of a field and is charged to that line alone.
+
+A ring must hold two strips, so that one strip can be read while the next one arrives. Two strips cover
+a memory stall only when passes are slow, and you must size the ring of a rotated plane for the longest
+stall of the memory system. With P passes per output line (R0 of rule 6 for plane 0 and R1 for plane 1,
+or 1 with ``FIELD_FETCH``), a line time of t_line, and a stall plus memory latency of t_stall, give the
+ring
+
+  2 + ceil(P x t_stall / (2 x t_line))
+
+strips, rounded up to whole 2 KB segments. For example a 1/4 vertical downscale (P = 4) of a 1,024-row
+NV12 source on a 3840-wide 60 Hz output (t_line = 7.41 us) with a 4 us stall and 1.5 us latency needs
+four luma strips (8 KB) and three chroma strips (6 KB).
+
+Because the level counts the strip being read, set the thresholds of a rotated plane so that the fetch
+asks for space as soon as a strip is released: ``HIGH`` = 4 x ``SIZE`` and ``LOW`` = ``HIGH``. Set
+``URGENT`` x 512 to at least the bytes of one strip, so that the plane is urgent while the strip after
+the one being read is incomplete. The lead rule (see Lead of the commit line) holds for a rotated plane
+with B_p taken as the bytes of the strips that hold the first output line's lines, so ``URGENT`` x 512
+must also cover those strips.
+
+Interlaced output follows from R: without ``FIELD_FETCH`` each field reads every line of the plane (a
+scaled layer places field 1 half a step lower, as it does without rotation), and with ``FIELD_FETCH``
+each field reads one line of every strip.
+
 Fetch
 =====
 
@@ -1161,6 +1420,13 @@ bursts of up to four beats that never cross a 128-byte boundary, so no burst cro
 lies outside the plane's surface window. The window of a plane runs from the start of the crop's first row
 (``BASE`` + ``CROP_Y`` x ``PITCH``) to the end of the needed bytes of the crop's last row, rounded up to 32
 bytes. The luma and chroma generators of a layer run independently, each in its own ring.
+
+A rotated layer's generators walk strips instead of rows (see Strip walk). The window of a tiled plane
+is the set of tiles (tx, ty) whose columns and rows hold the crop: tx from floor(x_min / 2) to
+floor(x_max / 2) and ty from floor(y_min / T) to floor(y_max / T). For plane 0, x_min = ``CROP_X``,
+x_max = ``CROP_X`` + n_c - 1, y_min = ``CROP_Y`` and y_max = ``CROP_Y`` + ``CROP_H`` - 1. For plane
+1 each is the chroma sample or chroma row of these (floor of half). Every burst of a tiled plane is one
+whole tile of its window.
 
 All bursts of a layer carry ``ARID`` = layer index, so the interconnect returns them in order. At most
 ``AXI_MAX_READS`` (128) bursts are in flight in total. The fetch arbitrates round robin among planes that
@@ -1183,7 +1449,8 @@ bytes and its frame has not been fully delivered; ``o_urgent`` is the OR over pl
 Starvation
 ----------
 
-A plane is *starved* in a core cycle when its ring holds no data, its layer has room to take data,
+A plane is *starved* in a core cycle when its ring holds no data (for a rotated plane, when the tile
+that its pass reads next has not arrived), its layer has room to take data,
 the plane's frame is not fully delivered, and the plane has left its prefill. The frame is fully
 delivered when the fetch has issued every burst of the plane's frame or field and none of them is
 outstanding. A plane is in its prefill from its layer's frame start until the layer has taken at least

@@ -127,6 +127,31 @@ package mdp_pkg;
     FMT_P010        = 5'd14
   } fmt_e;
 
+  // Layer rotation, clockwise
+  typedef enum logic [1:0] {
+    ROT_NONE = 2'd0,
+    ROT_90   = 2'd1,
+    ROT_180  = 2'd2,
+    ROT_270  = 2'd3
+  } rot_e;
+
+  // Tiled surfaces of rotated layers
+  localparam int unsigned TILE_BYTES = AXI_BURST_BYTES;
+  localparam int unsigned TILE_COLUMN_BYTES = TILE_BYTES / 2;
+  localparam int unsigned TILE_OFFSET_W = $clog2(TILE_COLUMN_BYTES);
+
+  // Walk of one plane of a rotated layer, derived by the checker
+  typedef struct packed {
+    logic [COORD_W-1:0]       strip_first;
+    logic [COORD_W-1:0]       strips;
+    logic [COORD_W-1:0]       tile_first;
+    logic [COORD_W-1:0]       tiles;
+    logic                     line_first;
+    logic [COORD_W-1:0]       lines;
+    logic [TILE_OFFSET_W-1:0] head;
+    logic [TILE_OFFSET_W-1:0] tail;
+  } tile_walk_t;
+
   // Layer owners
   typedef enum logic [1:0] {
     OWNER_OUT0 = 2'd0,
@@ -246,6 +271,7 @@ package mdp_pkg;
     logic                     csc_en;
     logic                     chroma_interp;
     logic                     scale_en;
+    rot_e                     rotation;
     logic [AXI_ADDR_W-1:0]    base0;
     logic [AXI_ADDR_W-1:0]    base1;
     logic [PITCH_W-1:0]       pitch0;
@@ -282,6 +308,13 @@ package mdp_pkg;
     logic [COORD_W-1:0]       src_h;
     logic signed [PHASE_W-1:0] src_hphase;
     logic signed [PHASE_W-1:0] src_vphase;
+    // Derived: crop in the rotated image, equal to the crop without rotation
+    logic [COORD_W-1:0]       vcrop_x;
+    logic [COORD_W-1:0]       vcrop_y;
+    logic [COORD_W-1:0]       vcrop_w;
+    logic [COORD_W-1:0]       vcrop_h;
+    // Derived: strip walk of each plane of a rotated layer
+    tile_walk_t [1:0]         walk;
   } layer_cfg_t;
 
   // Port timing and port-domain settings of one output

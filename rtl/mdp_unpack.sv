@@ -132,7 +132,13 @@ module mdp_unpack
     i_cfg.vis_y0,
     i_cfg.vis_y1,
     i_cfg.src_hphase,
-    i_cfg.src_vphase
+    i_cfg.src_vphase,
+    i_cfg.rotation,
+    i_cfg.vcrop_x,
+    i_cfg.vcrop_y,
+    i_cfg.vcrop_w,
+    i_cfg.vcrop_h,
+    i_cfg.walk
   };
 
   // Classify the format
