@@ -53,6 +53,8 @@
 #define MDP_RULE_OWNERSHIP     (1u << 9)
 #define MDP_RULE_RINGS         (1u << 10)
 #define MDP_RULE_THRESHOLDS    (1u << 11)
+#define MDP_RULE_ROTATION      (1u << 12)
+#define MDP_RULE_STRIPS        (1u << 13)
 #define MDP_REJECT_LAYERS_SHIFT 16
 #define MDP_REJECT_LAYERS_MASK (0xFu << 16)
 
@@ -164,6 +166,14 @@
 #define MDP_LAYER_FORMAT_CSC_EN        (1u << 8)
 #define MDP_LAYER_FORMAT_CHROMA_INTERP (1u << 9)
 #define MDP_LAYER_FORMAT_SCALE_EN      (1u << 10)
+#define MDP_LAYER_FORMAT_ROTATION_SHIFT 12
+#define MDP_LAYER_FORMAT_ROTATION_MASK  (0x3u << 12)
+
+/* LAYER_FORMAT ROTATION codes, clockwise */
+#define MDP_ROT_NONE 0u
+#define MDP_ROT_90   1u
+#define MDP_ROT_180  2u /* rejected */
+#define MDP_ROT_270  3u
 
 /* Pixel formats */
 #define MDP_FMT_ARGB8888     0u
