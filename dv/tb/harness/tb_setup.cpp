@@ -65,6 +65,7 @@ std::vector<std::pair<uint32_t, uint32_t>> layer_writes(int layer, const LayerSe
     format |= (s.csc_en ? MDP_LAYER_FORMAT_CSC_EN : 0) | (s.chroma_interp ? MDP_LAYER_FORMAT_CHROMA_INTERP : 0) |
               (s.scale_en ? MDP_LAYER_FORMAT_SCALE_EN : 0);
   }
+  format |= (uint32_t(s.rotation) << MDP_LAYER_FORMAT_ROTATION_SHIFT) & MDP_LAYER_FORMAT_ROTATION_MASK;
   writes.push_back({MDP_LAYER_FORMAT(l), format});
   writes.push_back({MDP_LAYER_BASE0(l), s.base0});
   writes.push_back({MDP_LAYER_BASE1(l), s.base1});

@@ -64,6 +64,7 @@ struct LayerSetup {
   bool csc_en = false;
   bool chroma_interp = false;
   bool scale_en = false;
+  int rotation = 0;  // FORMAT.ROTATION code
   uint32_t base0 = 0;
   uint32_t base1 = 0;
   uint32_t pitch0 = 0;
