@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 
 namespace mdp {
 
@@ -67,7 +68,7 @@ const uint32_t kOutMask[kOutWords] = {
 
 const uint32_t kLayerMask[kVideoWords] = {
     0x00FF03FF,   // CTRL
-    0x71F,        // FORMAT, 0x1F on graphics layers
+    0x371F,       // FORMAT, 0x301F on graphics layers
     kFull,        // BASE0
     kFull,        // BASE1
     kFull,        // PITCH
@@ -238,6 +239,34 @@ int format_bytes(int fmt) {
   }
 }
 
+bool format_rotatable(int fmt) { return format_defined(fmt) && fmt != kRgb888 && fmt != kUyvy && fmt != kYuy2; }
+
+int tile_element(int fmt, int plane) {
+  if (!format_rotatable(fmt)) return 0;
+  if (plane == 1) {
+    if (!format_two_plane(fmt)) return 0;
+    return fmt == kP010 ? 4 : 2;
+  }
+  return format_bytes(fmt);
+}
+
+int tile_rows(int fmt, int plane) {
+  const int e = tile_element(fmt, plane);
+  return e ? 64 / e : 0;
+}
+
+int64_t tiled_offset(int fmt, int plane, uint32_t pitch, int64_t x, int64_t y) {
+  const int64_t e = tile_element(fmt, plane);
+  const int64_t t = tile_rows(fmt, plane);
+  if (!e) return 0;
+  return floor_div(y, t) * int64_t(pitch) + floor_div(x, 2) * 128 + (x & 1) * 64 + (y - floor_div(y, t) * t) * e;
+}
+
+int64_t LayerCfg::rotation_constant() const {
+  const int64_t edge = rotation == 1 ? crop_y + crop_h - 1 : crop_x + crop_columns() - 1;
+  return edge | 1;
+}
+
 int LayerCfg::planes() const {
   if (!format_defined(fmt)) return 0;
   return format_two_plane(fmt) ? 2 : 1;
@@ -296,6 +325,7 @@ LayerCfg decode_layer(const uint32_t* w, int index) {
   c.dst_key_en = (w[0] >> 9) & 1u;
   c.global_alpha = (w[0] >> 16) & 0xFF;
   c.fmt = w[1] & 0x1F;
+  c.rotation = (w[1] >> 12) & 3u;
   if (!c.graphics) {
     c.csc_en = (w[1] >> 8) & 1u;
     c.chroma_interp = (w[1] >> 9) & 1u;
@@ -339,6 +369,7 @@ LayerCfg decode_layer(const uint32_t* w, int index) {
     c.uv_range_en = (w[29] >> 4) & 1u;
     c.uv_range = (w[29] >> 5) & 7u;
   }
+  derive_image_crop(c);
   return c;
 }
 
@@ -366,7 +397,106 @@ WbCfg decode_wb(const uint32_t* w) {
 
 // Derived values
 
+void derive_image_crop(LayerCfg& c) {
+  if (!c.rotated()) {
+    c.vcrop_x = c.crop_x;
+    c.vcrop_y = c.crop_y;
+    c.vcrop_w = c.crop_w;
+    c.vcrop_h = c.crop_h;
+    return;
+  }
+  const int64_t constant = c.rotation_constant();
+  c.vcrop_w = c.crop_h;
+  c.vcrop_h = c.crop_w;
+  if (c.rotation == 1) {
+    c.vcrop_x = constant - (c.crop_y + c.crop_h - 1);
+    c.vcrop_y = c.crop_x & 1;
+  } else {
+    c.vcrop_x = c.crop_y & 1;
+    c.vcrop_y = constant - (c.crop_x + c.crop_columns() - 1);
+  }
+}
+
+namespace {
+
+// Column and row offsets of a plane's lines and sample positions: line l is
+// column l + F (90 degrees) or G - l (270 degrees), sample position k is row
+// H - k or k + E
+struct WalkTerms {
+  int64_t f;
+  int64_t g;
+  int64_t h;
+  int64_t e;
+};
+
+WalkTerms walk_terms(const LayerCfg& c, int plane) {
+  const int64_t constant = c.rotation_constant();
+  if (plane == 0) return {c.crop_x - c.vcrop_y, constant, constant, c.crop_y - c.vcrop_x};
+  return {floor_div(c.crop_x, 2), (constant - 1) / 2, (constant - 1) / 2, floor_div(c.crop_y, 2)};
+}
+
+int64_t plane_column(const LayerCfg& c, const WalkTerms& w, int64_t line) {
+  return c.rotation == 1 ? line + w.f : w.g - line;
+}
+
+int64_t plane_row(const LayerCfg& c, const WalkTerms& w, int64_t sample) {
+  return c.rotation == 1 ? w.h - sample : sample + w.e;
+}
+
+// Strip walk of a used plane of a visible rotated layer
+StripWalk strip_walk(const LayerCfg& c, int plane) {
+  StripWalk walk;
+  const int64_t e = tile_element(c.fmt, plane);
+  const int64_t t = tile_rows(c.fmt, plane);
+  if (!e || !c.vis || c.src_w <= 0 || c.src_h <= 0) return walk;
+
+  // Find the first and last line and sample position of the plane
+  int64_t l0;
+  int64_t l1;
+  int64_t k0;
+  int64_t k1;
+  if (plane == 0) {
+    l0 = c.src_y;
+    l1 = c.src_y + (c.field_fetch ? 2 * c.src_h : c.src_h) - 1;
+    k0 = c.src_x;
+    k1 = c.src_x + c.src_w - 1;
+  } else {
+    l0 = floor_div(c.src_y, 2);
+    l1 = std::min(floor_div(c.src_y + c.src_h, 2), floor_div(c.vcrop_y + c.vcrop_h - 1, 2));
+    k0 = floor_div(c.src_x, 2);
+    k1 = std::min(floor_div(c.src_x + c.src_w, 2), floor_div(c.vcrop_x + c.vcrop_w - 1, 2));
+  }
+
+  // Map them to the plane's columns and rows
+  const WalkTerms w = walk_terms(c, plane);
+  const int64_t column0 = plane_column(c, w, l0);
+  const int64_t column1 = plane_column(c, w, l1);
+  const int64_t row0 = plane_row(c, w, k0);
+  const int64_t row1 = plane_row(c, w, k1);
+  const bool r90 = c.rotation == 1;
+  walk.strip_first = floor_div(column0, 2);
+  walk.strips = std::abs(floor_div(column1, 2) - walk.strip_first) + 1;
+  walk.tile_first = floor_div(row0, t);
+  walk.tiles = std::abs(floor_div(row1, t) - walk.tile_first) + 1;
+  walk.line_first = r90 ? (column0 & 1) : 1 - (column0 & 1);
+  walk.lines = l1 - l0 + 1;
+  const int64_t in0 = row0 - floor_div(row0, t) * t;
+  const int64_t in1 = row1 - floor_div(row1, t) * t;
+  walk.head = (r90 ? t - 1 - in0 : in0) * e;
+  walk.tail = (r90 ? in1 : t - 1 - in1) * e;
+  return walk;
+}
+
+}  // namespace
+
+void rotated_source(const LayerCfg& c, int plane, int64_t image_x, int64_t image_y, int64_t* x, int64_t* y) {
+  const WalkTerms w = walk_terms(c, plane);
+  *x = plane_column(c, w, image_y);
+  *y = plane_row(c, w, image_x);
+}
+
 void derive_layer(LayerCfg& c, int64_t area_w, int64_t area_h, bool whole_window) {
+  derive_image_crop(c);
   if (whole_window) {
     c.vis_x0 = 0;
     c.vis_x1 = c.win_w;
@@ -381,6 +511,7 @@ void derive_layer(LayerCfg& c, int64_t area_w, int64_t area_h, bool whole_window
   c.vis = c.vis_x0 < c.vis_x1 && c.vis_y0 < c.vis_y1;
   c.src_x = c.src_y = c.src_w = c.src_h = 0;
   c.src_hphase = c.src_vphase = 0;
+  c.walk[0] = c.walk[1] = StripWalk();
   if (!c.vis) return;
 
   // Find the visible window columns and rows
@@ -392,32 +523,36 @@ void derive_layer(LayerCfg& c, int64_t area_w, int64_t area_h, bool whole_window
   const int64_t i1 = c.vis_y1 - origin_y - 1;
 
   if (!c.scale_en) {
-    c.src_x = c.crop_x + j0;
+    c.src_x = c.vcrop_x + j0;
     c.src_w = j1 - j0 + 1;
-    c.src_y = c.crop_y + (c.field_fetch ? 2 * i0 : i0);
+    c.src_y = c.vcrop_y + (c.field_fetch ? 2 * i0 : i0);
     c.src_h = i1 - i0 + 1;
-    return;
+  } else {
+    // Reach every source column and row that the visible pixels' taps use
+    const int64_t p0 = c.hphase + j0 * int64_t(c.hstep);
+    const int64_t p1 = c.hphase + j1 * int64_t(c.hstep);
+    const int64_t a = std::max<int64_t>(0, (p0 >> 16) - 2);
+    const int64_t b = std::min<int64_t>(c.vcrop_w - 1, (p1 >> 16) + 3);
+    const int64_t q0 = c.vphase + i0 * int64_t(c.vstep);
+    const int64_t q1 = c.vphase + i1 * int64_t(c.vstep);
+    const int64_t av = std::max<int64_t>(0, (q0 >> 16) - 1);
+    const int64_t bv = std::min<int64_t>(c.vcrop_h - 1, (q1 >> 16) + 2);
+    if (a > b || av > bv) {
+      c.vis = false;
+      return;
+    }
+    c.src_x = c.vcrop_x + a;
+    c.src_w = b - a + 1;
+    c.src_hphase = p0 - a * 65536;
+    c.src_y = c.vcrop_y + av;
+    c.src_h = bv - av + 1;
+    c.src_vphase = q0 - av * 65536;
   }
 
-  // Reach every source column and row that the visible pixels' taps use
-  const int64_t p0 = c.hphase + j0 * int64_t(c.hstep);
-  const int64_t p1 = c.hphase + j1 * int64_t(c.hstep);
-  const int64_t a = std::max<int64_t>(0, (p0 >> 16) - 2);
-  const int64_t b = std::min<int64_t>(c.crop_w - 1, (p1 >> 16) + 3);
-  const int64_t q0 = c.vphase + i0 * int64_t(c.vstep);
-  const int64_t q1 = c.vphase + i1 * int64_t(c.vstep);
-  const int64_t av = std::max<int64_t>(0, (q0 >> 16) - 1);
-  const int64_t bv = std::min<int64_t>(c.crop_h - 1, (q1 >> 16) + 2);
-  if (a > b || av > bv) {
-    c.vis = false;
-    return;
+  // Walk the strips of each used plane of a rotated layer
+  if (c.rotated()) {
+    for (int n = 0; n < c.planes(); ++n) c.walk[n] = strip_walk(c, n);
   }
-  c.src_x = c.crop_x + a;
-  c.src_w = b - a + 1;
-  c.src_hphase = p0 - a * 65536;
-  c.src_y = c.crop_y + av;
-  c.src_h = bv - av + 1;
-  c.src_vphase = q0 - av * 65536;
 }
 
 std::string Verdict::str() const {
@@ -566,7 +701,7 @@ ApbResult Model::apb_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t
       return r;
     }
     uint32_t mask = kLayerMask[word];
-    if (word == 1 && l < 2) mask = 0x1F;
+    if (word == 1 && l < 2) mask = 0x301F;
     shadow_write(shadow_.layer[l][word], mask);
     return r;
   }
@@ -786,39 +921,62 @@ void Model::check_layers(int owner, Verdict& v) const {
     if (c.scale_en) {
       const bool steps_ok = c.hstep >= 0x1000 && c.hstep <= 0x40000 && c.vstep >= 0x1000 && c.vstep <= 0x40000;
       if (c.graphics || !steps_ok || c.field_fetch) fail(l, 3);
-    } else if (c.win_w != c.crop_w || c.win_h != c.crop_h) {
+    } else if (c.win_w != c.vcrop_w || c.win_h != c.vcrop_h) {
       fail(l, 3);
     }
 
     // Check the used planes of any defined format, even one the layer may not
     // take. An undefined code uses no plane, so it fetches nothing and fails
     // rule 2 alone among the plane rules.
+    const bool rotated = c.rotated();
+    const uint32_t align = rotated ? 127u : 31u;
     for (int n = 0; n < c.planes(); ++n) {
-      if (crop_row_end(c, n) > int64_t(c.pitch[n])) fail(l, 4);
-      if ((c.base[n] & 31u) != 0 || (c.pitch[n] & 31u) != 0) fail(l, 5);
+      if (rotated) {
+        const int64_t x_max = c.crop_x + c.crop_columns() - 1;
+        const int64_t plane_x_max = n == 0 ? x_max : floor_div(x_max, 2);
+        if (int64_t(c.pitch[n]) < 128 * (floor_div(plane_x_max, 2) + 1)) fail(l, 4);
+      } else if (crop_row_end(c, n) > int64_t(c.pitch[n])) {
+        fail(l, 4);
+      }
+      if ((c.base[n] & align) != 0 || (c.pitch[n] & align) != 0) fail(l, 5);
     }
 
+    // Rotation. A rotated layer of a format that cannot be rotated has no
+    // strips, so it fails rule 12 and none of the rules that count strips.
+    if (c.rotation == 2 || (rotated && c.planes() > 0 && !format_rotatable(c.fmt))) fail(l, 12);
+    const bool strips = rotated && format_rotatable(c.fmt);
+
     // Fetch budget and line work of a visible layer
-    if (c.vis && c.planes() > 0) {
+    if (c.vis && c.planes() > 0 && (!rotated || strips)) {
       const FetchPlan plan = fetch_plan(c, 0, false);
       v.fetch_bytes[l] = plan.bytes_per_line;
       if (plan.bytes_per_line > int64_t(c.fetch_budget)) fail(l, 6);
+      const int64_t pass = rotated ? c.walk[0].tiles * tile_rows(c.fmt, 0) : c.src_w;
       int64_t work;
       if (c.graphics) {
-        work = ceil_div(c.src_w, 2);
+        work = ceil_div(pass, 2);
       } else {
         const int64_t rows = c.scale_en ? ceil_div(c.vstep, 65536) : 1;
         const int64_t group = (c.fmt <= 4 || c.fmt == 8) ? 4 : 8;
-        work = std::max(ceil_div(c.src_w, group) * rows, ceil_div(c.vis_w(), 2));
+        work = std::max(ceil_div(pass, group) * rows, ceil_div(c.vis_w(), 2));
       }
       v.line_work[l] = work;
       if (output_owner && work > out.line_budget) fail(l, 7);
     }
 
     // Window
-    if (c.crop_w < 1 || c.crop_h < 1 || c.win_w < 1 || c.win_h < 1 || c.crop_w > 3840 || c.crop_x + c.crop_w > 65535 ||
+    const int64_t crop_span = rotated ? c.crop_h : c.crop_w;
+    const int64_t crop_right = rotated ? c.crop_x + c.crop_columns() : c.crop_x + c.crop_w;
+    if (c.crop_w < 1 || c.crop_h < 1 || c.win_w < 1 || c.win_h < 1 || crop_span > 3840 || crop_right > 65535 ||
         c.crop_y + c.crop_h > 65535 || c.win_x + c.win_w > 32767 || c.win_y + c.win_h > 32767) {
       fail(l, 8);
+    }
+
+    // Strips
+    if (strips && c.vis) {
+      for (int n = 0; n < c.planes(); ++n) {
+        if (int64_t(c.ring[n].size) * 2048 < 2 * 128 * c.walk[n].tiles) fail(l, 13);
+      }
     }
 
     // Ownership

@@ -52,6 +52,13 @@ bool format_defined(int fmt);
 bool format_is_yuv(int fmt);
 bool format_two_plane(int fmt);
 int format_bytes(int fmt);  // bytes per pixel of plane 0 (packed and luma)
+// Tiled surfaces: element bytes e and rows per tile T of a plane, 0 for a
+// format that cannot be rotated or a plane it does not have
+bool format_rotatable(int fmt);
+int tile_element(int fmt, int plane);
+int tile_rows(int fmt, int plane);
+// Byte offset from BASEp of element (x, y) of a tiled plane
+int64_t tiled_offset(int fmt, int plane, uint32_t pitch, int64_t x, int64_t y);
 
 // Pixel between the stages: alpha and c0, c1, c2 of 12 bits (c0 R or Cr,
 // c1 G or Y, c2 B or Cb)
@@ -182,6 +189,18 @@ struct OutputCfg {
   Csc csc;
 };
 
+// Strip walk of one plane of a rotated layer
+struct StripWalk {
+  int64_t strip_first = 0;  // tile column of the first strip walked
+  int64_t strips = 0;
+  int64_t tile_first = 0;  // tile row of the first tile walked in each strip
+  int64_t tiles = 0;
+  int64_t line_first = 0;  // 1 when the first line is the second column of its strip in walk order
+  int64_t lines = 0;
+  int64_t head = 0;  // bytes skipped before the first sample of a pass
+  int64_t tail = 0;  // and after its last one
+};
+
 struct LayerCfg {
   int index = 0;
   bool graphics = true;
@@ -197,6 +216,7 @@ struct LayerCfg {
   bool csc_en = false;
   bool chroma_interp = false;
   bool scale_en = false;
+  int rotation = 0;  // FORMAT.ROTATION code
   uint32_t base[2] = {0, 0};
   uint32_t pitch[2] = {0, 0};
   int64_t crop_x = 0;
@@ -222,7 +242,12 @@ struct LayerCfg {
   bool uv_range_en = false;
   int uv_range = 0;
 
-  // Derived by the checker (positions in the owner's active area)
+  // Derived by the checker (positions in the owner's active area). The crop
+  // of the image is the rotated image's for a rotated layer, else the crop.
+  int64_t vcrop_x = 0;
+  int64_t vcrop_y = 0;
+  int64_t vcrop_w = 0;
+  int64_t vcrop_h = 0;
   bool vis = false;
   int64_t vis_x0 = 0;
   int64_t vis_x1 = 0;
@@ -234,8 +259,13 @@ struct LayerCfg {
   int64_t src_h = 0;
   int64_t src_hphase = 0;
   int64_t src_vphase = 0;
+  StripWalk walk[2];  // used planes of a visible rotated layer
 
   bool enabled() const { return owner != kOwnerNone; }
+  bool rotated() const { return rotation == 1 || rotation == 3; }
+  // Surface columns of the crop (n_c), and the odd constant C (90 degrees) or C' (270 degrees)
+  int64_t crop_columns() const { return field_fetch ? 2 * crop_w : crop_w; }
+  int64_t rotation_constant() const;
   int planes() const;  // used planes of an enabled layer: 1 or 2
   int64_t vis_w() const { return vis ? vis_x1 - vis_x0 : 0; }
   int64_t vis_h() const { return vis ? vis_y1 - vis_y0 : 0; }
@@ -298,6 +328,26 @@ Image source_image(const LayerCfg& layer, const Memory& mem, int parity, const u
 // Derived values for an area of area_w x area_h; whole_window for
 // write-back's layers, whose area is the window itself
 void derive_layer(LayerCfg& layer, int64_t area_w, int64_t area_h, bool whole_window);
+// Crop of the image (VCROP) of a layer from its registers
+void derive_image_crop(LayerCfg& layer);
+// Surface element (x, y) of plane p that gives element (X, Y) of the rotated
+// image: pixel (X, Y) for plane 0, chroma sample X of chroma row Y for plane 1
+void rotated_source(const LayerCfg& layer, int plane, int64_t image_x, int64_t image_y, int64_t* x, int64_t* y);
+
+// The rotated image of a layer as a linear surface: the view is the layer
+// with R's crop, no rotation and bases and pitches of a linear layout of R,
+// and the memory maps that layout's bytes to the tiled surface
+LayerCfg rotated_view(const LayerCfg& layer);
+class RotatedMemory : public Memory {
+ public:
+  RotatedMemory(const LayerCfg& layer, const Memory& surface);
+  uint8_t read8(uint32_t addr) const override;
+
+ private:
+  LayerCfg layer_;
+  LayerCfg view_;
+  const Memory& surface_;
+};
 
 // Memory side of one layer
 struct Burst {
@@ -306,8 +356,16 @@ struct Burst {
 };
 struct PlaneFetch {
   bool used = false;
-  uint32_t window_lo = 0;  // surface window, end exclusive
+  uint32_t window_lo = 0;  // surface window, end exclusive; for a tiled plane the span of its tiles
   uint32_t window_hi = 0;
+  // Tiled plane: its window is the tiles (tx, ty) of these ranges
+  bool tiled = false;
+  uint32_t base = 0;
+  uint32_t pitch = 0;
+  int64_t tile_x0 = 0;
+  int64_t tile_x1 = -1;
+  int64_t tile_y0 = 0;
+  int64_t tile_y1 = -1;
   std::vector<uint32_t> beats;  // 32-byte beat addresses of a frame, in order
   std::vector<Burst> bursts;    // the same beats as bursts
   int64_t row_beats = 0;        // largest beat count of a row
@@ -319,11 +377,14 @@ struct FetchPlan {
 };
 // With list false only the row figures and bytes_per_line are filled in
 FetchPlan fetch_plan(const LayerCfg& layer, int parity, bool list = true);
+// A burst lies in the plane's surface window: within the bytes of a linear
+// plane, or one whole tile of a tiled plane's window
+bool burst_in_window(const PlaneFetch& plane, uint32_t addr, int beats);
 
 // Checker verdict for one owner
 struct Verdict {
   bool good = false;
-  uint32_t rules = 0;   // REJECT_CAUSE [11:0]
+  uint32_t rules = 0;   // REJECT_CAUSE [13:0]
   uint32_t layers = 0;  // REJECT_CAUSE [19:16]
   std::array<bool, kLayers> in_set{};
   std::array<LayerCfg, kLayers> layer{};  // shadow layers with derived values

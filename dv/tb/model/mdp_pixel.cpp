@@ -223,10 +223,61 @@ Pixel decode_rgb(int fmt, const uint8_t* b, const uint32_t* clut) {
   return p;
 }
 
+// Rotated image
+
+namespace {
+
+constexpr uint32_t kViewChroma = 0x80000000u;
+
+}  // namespace
+
+LayerCfg rotated_view(const LayerCfg& c) {
+  LayerCfg view = c;
+  view.rotation = 0;
+  view.crop_x = c.vcrop_x;
+  view.crop_y = c.vcrop_y;
+  view.crop_w = c.vcrop_w;
+  view.crop_h = c.vcrop_h;
+  view.walk[0] = view.walk[1] = StripWalk();
+  derive_image_crop(view);
+  view.base[0] = 0;
+  view.base[1] = kViewChroma;
+  view.pitch[0] = uint32_t((c.vcrop_x + c.vcrop_w) * tile_element(c.fmt, 0));
+  view.pitch[1] = uint32_t((floor_div2(c.vcrop_x + c.vcrop_w - 1) + 1) * tile_element(c.fmt, 1));
+  return view;
+}
+
+RotatedMemory::RotatedMemory(const LayerCfg& layer, const Memory& surface)
+    : layer_(layer), view_(rotated_view(layer)), surface_(surface) {}
+
+uint8_t RotatedMemory::read8(uint32_t addr) const {
+  const int plane = (addr >= kViewChroma && format_two_plane(layer_.fmt)) ? 1 : 0;
+  const int64_t e = tile_element(layer_.fmt, plane);
+  const int64_t pitch = view_.pitch[plane];
+  if (!e || !pitch) return 0;
+
+  // Find element (X, Y) of R and the byte within it
+  const int64_t offset = int64_t(addr) - int64_t(view_.base[plane]);
+  const int64_t image_y = offset / pitch;
+  const int64_t image_x = (offset % pitch) / e;
+  const int64_t byte = (offset % pitch) % e;
+
+  // Read the same byte of the surface element
+  int64_t x;
+  int64_t y;
+  rotated_source(layer_, plane, image_x, image_y, &x, &y);
+  const int64_t at = int64_t(layer_.base[plane]) + tiled_offset(layer_.fmt, plane, layer_.pitch[plane], x, y) + byte;
+  return surface_.read8(uint32_t(at));
+}
+
 // Unpacking and chroma upsampling
 
 Image source_image(const LayerCfg& c, const Memory& mem, int parity, const uint32_t* clut) {
   if (!c.vis || c.src_w <= 0 || c.src_h <= 0) return Image();
+  if (c.rotated()) {
+    if (!format_rotatable(c.fmt)) return Image();
+    return source_image(rotated_view(c), RotatedMemory(c, mem), parity, clut);
+  }
   Image img(int(c.src_w), int(c.src_h));
   const bool yuv = format_is_yuv(c.fmt);
   const bool packed422 = c.fmt == kUyvy || c.fmt == kYuy2;
@@ -431,10 +482,14 @@ Image Model::layer_output(int layer, int parity, const Memory& mem, int64_t hit_
 
   // Check that every CLUT entry the source rectangle names was written
   if (clut && c.fmt == kIndex8) {
+    const bool rotated = c.rotated();
+    const LayerCfg linear = rotated ? rotated_view(c) : c;
+    const RotatedMemory rotated_mem(c, mem);
+    const Memory& source = rotated ? static_cast<const Memory&>(rotated_mem) : mem;
     for (int64_t r = 0; r < src.height && unwritten_.empty(); ++r) {
       const int64_t y = c.field_fetch ? c.src_y + 2 * r + parity : c.src_y + r;
       for (int64_t i = 0; i < src.width; ++i) {
-        const uint8_t index = read8(mem, int64_t(c.base[0]) + y * int64_t(c.pitch[0]) + c.src_x + i);
+        const uint8_t index = read8(source, int64_t(linear.base[0]) + y * int64_t(linear.pitch[0]) + c.src_x + i);
         if (active_clut_written_[size_t(layer)][index]) continue;
         note_unwritten("CLUT entry " + std::to_string(index) + " of G" + std::to_string(layer));
         break;

@@ -13,6 +13,58 @@ int64_t floor_half(int64_t a) { return a >= 0 ? a / 2 : -((1 - a) / 2); }
 
 int64_t ceil_div(int64_t a, int64_t b) { return (a + b - 1) / b; }
 
+int64_t floor_div(int64_t a, int64_t b) { return a >= 0 ? a / b : -((-a + b - 1) / b); }
+
+// Walk the strips of a tiled plane, one burst of four beats per tile
+void add_strips(PlaneFetch& plane, const LayerCfg& c, const StripWalk& walk, bool list) {
+  if (!list) return;
+  const int64_t strip_step = c.rotation == 1 ? 1 : -1;
+  const int64_t tile_step = c.rotation == 1 ? -1 : 1;
+  for (int64_t s = 0; s < walk.strips; ++s) {
+    const int64_t tx = walk.strip_first + s * strip_step;
+    for (int64_t t = 0; t < walk.tiles; ++t) {
+      const int64_t ty = walk.tile_first + t * tile_step;
+      const uint32_t addr = uint32_t(int64_t(plane.base) + ty * int64_t(plane.pitch) + tx * 128);
+      for (int b = 0; b < 4; ++b) plane.beats.push_back(addr + 32u * uint32_t(b));
+      plane.bursts.push_back({addr, 4});
+    }
+  }
+}
+
+// Fetch of a rotated layer: strips instead of rows, and the window as tiles
+FetchPlan rotated_fetch_plan(const LayerCfg& c, bool list) {
+  FetchPlan plan;
+  const int64_t x_max = c.crop_x + c.crop_columns() - 1;
+  const int64_t y_max = c.crop_y + c.crop_h - 1;
+  const int64_t rows0 = c.scale_en ? ceil_div(c.vstep, 65536) : 1;
+  for (int n = 0; n < c.planes(); ++n) {
+    PlaneFetch& p = plan.plane[n];
+    const StripWalk& walk = c.walk[n];
+    const int64_t t = tile_rows(c.fmt, n);
+    p.used = true;
+    p.tiled = true;
+    p.base = c.base[n];
+    p.pitch = c.pitch[n];
+    const int64_t x0 = n == 0 ? c.crop_x : floor_div(c.crop_x, 2);
+    const int64_t x1 = n == 0 ? x_max : floor_div(x_max, 2);
+    const int64_t y0 = n == 0 ? c.crop_y : floor_div(c.crop_y, 2);
+    const int64_t y1 = n == 0 ? y_max : floor_div(y_max, 2);
+    p.tile_x0 = floor_div(x0, 2);
+    p.tile_x1 = floor_div(x1, 2);
+    p.tile_y0 = floor_div(y0, t);
+    p.tile_y1 = floor_div(y1, t);
+    p.window_lo = uint32_t(int64_t(p.base) + p.tile_y0 * int64_t(p.pitch) + p.tile_x0 * 128);
+    p.window_hi = uint32_t(int64_t(p.base) + p.tile_y1 * int64_t(p.pitch) + (p.tile_x1 + 1) * 128);
+    add_strips(p, c, walk, list);
+
+    // Charge each strip over the two lines it serves, or one with FIELD_FETCH
+    p.rows_per_line = n == 0 ? rows0 : ceil_div(rows0, 2);
+    p.row_beats = (c.field_fetch ? 4 : 2) * walk.tiles;
+    plan.bytes_per_line += 32 * p.row_beats * p.rows_per_line;
+  }
+  return plan;
+}
+
 // Add the beats of one row, split into bursts
 void add_row(PlaneFetch& plane, int64_t row_addr, int64_t start, int64_t end, bool list) {
   if (end <= start) return;
@@ -83,9 +135,24 @@ int PortTiming::field1_start_frame_line() const { return cfg_.interlaced ? cfg_.
 
 // Fetch
 
+bool burst_in_window(const PlaneFetch& plane, uint32_t addr, int beats) {
+  if (!plane.tiled) return addr >= plane.window_lo && uint64_t(addr) + 32u * uint32_t(beats) <= plane.window_hi;
+  if (beats != 4 || addr < plane.base) return false;
+  const int64_t offset = int64_t(addr) - int64_t(plane.base);
+  const int64_t ty = plane.pitch ? offset / int64_t(plane.pitch) : 0;
+  const int64_t in_row = offset - ty * int64_t(plane.pitch);
+  if (in_row % 128 != 0) return false;
+  const int64_t tx = in_row / 128;
+  return plane.tile_x0 <= tx && tx <= plane.tile_x1 && plane.tile_y0 <= ty && ty <= plane.tile_y1;
+}
+
 FetchPlan fetch_plan(const LayerCfg& c, int parity, bool list) {
   FetchPlan plan;
   if (!c.enabled() || !c.vis || !format_defined(c.fmt) || c.src_w <= 0 || c.src_h <= 0) return plan;
+  if (c.rotated()) {
+    if (!format_rotatable(c.fmt)) return plan;
+    return rotated_fetch_plan(c, list);
+  }
   const int s = c.fmt == kP010 ? 2 : 1;
   const int64_t smax = floor_half(c.crop_x + c.crop_w - 1);
   const int64_t rmax = floor_half(c.crop_y + c.crop_h - 1);
