@@ -46,6 +46,140 @@ void expect_bursts(const std::string& what, const PlaneFetch& plane, const std::
   }
 }
 
+
+// Rotated layer on output 0 showing its whole rotated image at the screen
+// origin, derived on a 1920 x 1080 area
+LayerCfg rotated_layer(int fmt, int rotation, int crop_x, int crop_y, int crop_w, int crop_h, bool field_fetch = false) {
+  LayerCfg c;
+  c.index = 2;
+  c.graphics = false;
+  c.owner = kOwnerOut0;
+  c.fmt = fmt;
+  c.rotation = rotation;
+  c.field_fetch = field_fetch;
+  c.crop_x = crop_x;
+  c.crop_y = crop_y;
+  c.crop_w = crop_w;
+  c.crop_h = crop_h;
+  c.win_w = crop_h;
+  c.win_h = crop_w;
+  derive_layer(c, 1920, 1080, false);
+  return c;
+}
+
+struct WalkWant {
+  int64_t strip_first;
+  int64_t strips;
+  int64_t tile_first;
+  int64_t tiles;
+  int64_t line_first;
+  int64_t lines;
+  int64_t head;
+  int64_t tail;
+};
+
+void expect_walk(const std::string& what, const StripWalk& got, const WalkWant& want) {
+  check::equal(what + " strip_first", got.strip_first, want.strip_first);
+  check::equal(what + " strips", got.strips, want.strips);
+  check::equal(what + " tile_first", got.tile_first, want.tile_first);
+  check::equal(what + " tiles", got.tiles, want.tiles);
+  check::equal(what + " line_first", got.line_first, want.line_first);
+  check::equal(what + " lines", got.lines, want.lines);
+  check::equal(what + " head", got.head, want.head);
+  check::equal(what + " tail", got.tail, want.tail);
+}
+
+void expect_image_crop(const std::string& what, const LayerCfg& c, int64_t x, int64_t y, int64_t w, int64_t h) {
+  check::equal(what + " VCROP_X", c.vcrop_x, x);
+  check::equal(what + " VCROP_Y", c.vcrop_y, y);
+  check::equal(what + " VCROP_W", c.vcrop_w, w);
+  check::equal(what + " VCROP_H", c.vcrop_h, h);
+}
+
+// Textbook address of element (x, y) of a tiled plane
+uint32_t tile_address(uint32_t base, uint32_t pitch, int e, int x, int y) {
+  const int t = 64 / e;
+  return base + uint32_t(y / t) * pitch + uint32_t(x / 2) * 128 + uint32_t(x % 2) * 64 + uint32_t(y % t) * uint32_t(e);
+}
+
+// A surface of noise written linear at 0x100000 and tiled at 0x200000; the
+// rotated layer must show the textbook rotation of the unrotated one
+void textbook_rotation(int fmt, int rotation, int crop_x, int crop_y, int crop_w, int crop_h) {
+  const int e = format_bytes(fmt);
+  const int width = crop_x + crop_w + 3;
+  const int height = crop_y + crop_h + 5;
+  const uint32_t linear_pitch = uint32_t(width * e + 32) & ~31u;
+  const uint32_t tiled_pitch = uint32_t((width + 1) / 2) * 128;
+  MemoryImage mem(0x100000, 0x200000);
+  uint32_t noise = 0x12345678u ^ uint32_t(fmt * 977 + rotation * 131 + crop_x * 7 + crop_y);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      for (int b = 0; b < e; ++b) {
+        noise = noise * 1664525u + 1013904223u;
+        const uint8_t value = uint8_t(noise >> 24);
+        mem.write8(0x100000 + uint32_t(y) * linear_pitch + uint32_t(x * e + b), value);
+        mem.write8(tile_address(0x200000, tiled_pitch, e, x, y) + uint32_t(b), value);
+      }
+    }
+  }
+
+  LayerCfg linear = video_layer(fmt, crop_x, crop_y, crop_w, crop_h);
+  linear.base[0] = 0x100000;
+  linear.pitch[0] = linear_pitch;
+  LayerCfg rotated = rotated_layer(fmt, rotation, crop_x, crop_y, crop_w, crop_h);
+  rotated.base[0] = 0x200000;
+  rotated.pitch[0] = tiled_pitch;
+  const Image upright = source_image(linear, mem, 0, nullptr);
+  const Image turned = source_image(rotated, mem, 0, nullptr);
+
+  const std::string what = std::string("fmt ") + std::to_string(fmt) + (rotation == 1 ? " 90" : " 270") +
+                           " crop " + std::to_string(crop_x) + "," + std::to_string(crop_y) + " " +
+                           std::to_string(crop_w) + "x" + std::to_string(crop_h);
+  check::equal(what + ": width", turned.width, crop_h);
+  check::equal(what + ": height", turned.height, crop_w);
+  int wrong = 0;
+  std::string first;
+  for (int y = 0; y < turned.height && turned.width == crop_h && turned.height == crop_w; ++y) {
+    for (int x = 0; x < turned.width; ++x) {
+      const Pixel& want = rotation == 1 ? upright.at(y, crop_h - 1 - x) : upright.at(crop_w - 1 - y, x);
+      if (turned.at(x, y) != want) {
+        if (!wrong) first = " first at " + std::to_string(x) + "," + std::to_string(y);
+        ++wrong;
+      }
+    }
+  }
+  check::truth(what + ": every pixel is the textbook rotation" + first, wrong == 0 && turned.width == crop_h);
+}
+
+// One pixel of a rotated 4:2:0 layer against its hand-found surface elements:
+// luma at BASE0 + luma_offset, chroma at BASE1 + chroma_offset, image
+// position (x, y) from the crop's corner, chroma by replication
+void rotated_chroma_sample(const std::string& what, int fmt, int rotation, int crop_x, int crop_y, int crop_w,
+                           int crop_h, int x, int y, uint32_t luma_offset, uint32_t chroma_offset) {
+  MemoryImage mem(0x10000, 0x20000);
+  LayerCfg c = rotated_layer(fmt, rotation, crop_x, crop_y, crop_w, crop_h);
+  c.base[0] = 0x10000;
+  c.base[1] = 0x20000;
+  c.pitch[0] = 1024;
+  c.pitch[1] = 1024;
+  if (fmt == kP010) {
+    mem.write16(0x10000 + luma_offset, 0x2A5u << 6);
+    mem.write16(0x20000 + chroma_offset, 0x13Cu << 6);
+    mem.write16(0x20000 + chroma_offset + 2, 0x3C1u << 6);
+  } else {
+    mem.write8(0x10000 + luma_offset, 0xA5);
+    mem.write8(0x20000 + chroma_offset, 0x3C);
+    mem.write8(0x20000 + chroma_offset + 1, 0xC3);
+  }
+  const Image img = source_image(c, mem, 0, nullptr);
+  if (!check::truth(what + ": image covers the sample", x < img.width && y < img.height)) return;
+  if (fmt == kP010) {
+    expect_pixel(what, img.at(x, y), 0xFFF, expand(0x3C1, 10), expand(0x2A5, 10), expand(0x13C, 10));
+  } else {
+    expect_pixel(what, img.at(x, y), 0xFFF, 0xC3C, 0xA5A, 0x3C3);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -193,6 +327,120 @@ int main() {
   pairs.pitch[0] = 0x100;
   plan = fetch_plan(pairs, 0);
   expect_beats("pixels 31 to 63 of crop 31 to 63", plan.plane[0], {0x8020, 0x8040, 0x8060});
+
+
+  // Tiled addressing, one element size at a time
+  check::section("tiled addressing");
+  check::equal("ARGB8888 (3, 17), pitch 512", tiled_offset(kArgb8888, 0, 512, 3, 17), 708);
+  check::equal("RGB565 (4, 33), pitch 256", tiled_offset(kRgb565, 0, 256, 4, 33), 514);
+  check::equal("INDEX8 (1, 63), pitch 128", tiled_offset(kIndex8, 0, 128, 1, 63), 127);
+  check::equal("P010 luma (0, 32), pitch 640", tiled_offset(kP010, 0, 640, 0, 32), 640);
+  check::equal("NV12 chroma (5, 31), pitch 384", tiled_offset(kNv12, 1, 384, 5, 31), 382);
+  check::equal("P010 chroma (2, 16), pitch 256", tiled_offset(kP010, 1, 256, 2, 16), 384);
+  check::equal("RGB888 cannot be tiled", tile_element(kRgb888, 0), 0);
+  check::equal("UYVY cannot be tiled", tile_element(kUyvy, 0), 0);
+  check::equal("ARGB8888 has no tiled plane 1", tile_element(kArgb8888, 1), 0);
+
+  // Textbook rotation of unscaled layers, odd and even origins and sizes
+  check::section("rotation against the textbook");
+  for (int rotation : {1, 3}) {
+    textbook_rotation(kArgb8888, rotation, 0, 0, 6, 20);
+    textbook_rotation(kArgb8888, rotation, 3, 5, 7, 33);
+    textbook_rotation(kArgb8888, rotation, 2, 17, 5, 16);
+    textbook_rotation(kRgb565, rotation, 1, 30, 9, 40);
+    textbook_rotation(kArgb2101010, rotation, 4, 1, 4, 15);
+  }
+
+  // Strip walk of ARGB8888 with odd origins: C 25 for 90 degrees, C' 9 for 270
+  check::section("strip walk, ARGB8888 odd origin");
+  LayerCfg walk = rotated_layer(kArgb8888, 1, 3, 5, 6, 20);
+  expect_image_crop("90", walk, 1, 1, 20, 6);
+  check::equal("90 src_x", walk.src_x, 1);
+  check::equal("90 src_y", walk.src_y, 1);
+  expect_walk("90", walk.walk[0], {1, 4, 1, 2, 1, 6, 28, 20});
+  walk.base[0] = 0x10000;
+  walk.pitch[0] = 640;
+  plan = fetch_plan(walk, 0);
+  expect_bursts("90", plan.plane[0],
+                {{0x10300, 4}, {0x10080, 4}, {0x10380, 4}, {0x10100, 4}, {0x10400, 4}, {0x10180, 4}, {0x10480, 4},
+                 {0x10200, 4}});
+  check::equal("90 bytes per output line", plan.bytes_per_line, 128);
+  check::equal("90 window tile columns from", plan.plane[0].tile_x0, 1);
+  check::equal("90 window tile columns to", plan.plane[0].tile_x1, 4);
+  check::equal("90 window tile rows from", plan.plane[0].tile_y0, 0);
+  check::equal("90 window tile rows to", plan.plane[0].tile_y1, 1);
+  check::truth("90 tile (1, 0) in the window", burst_in_window(plan.plane[0], 0x10080, 4));
+  check::truth("90 tile (4, 1) in the window", burst_in_window(plan.plane[0], 0x10480, 4));
+  check::truth("90 tile (0, 0) outside the window", !burst_in_window(plan.plane[0], 0x10000, 4));
+  check::truth("90 tile (5, 0) outside the window", !burst_in_window(plan.plane[0], 0x10280, 4));
+  check::truth("90 tile (1, 2) outside the window", !burst_in_window(plan.plane[0], 0x10580, 4));
+  check::truth("90 half a tile is not a tile", !burst_in_window(plan.plane[0], 0x10080, 2));
+  check::truth("90 a tile off 128 bytes is not a tile", !burst_in_window(plan.plane[0], 0x100A0, 4));
+  walk = rotated_layer(kArgb8888, 3, 3, 5, 6, 20);
+  expect_image_crop("270", walk, 1, 1, 20, 6);
+  expect_walk("270", walk.walk[0], {4, 4, 0, 2, 1, 6, 20, 28});
+  walk.base[0] = 0x10000;
+  walk.pitch[0] = 640;
+  plan = fetch_plan(walk, 0);
+  expect_bursts("270", plan.plane[0],
+                {{0x10200, 4}, {0x10480, 4}, {0x10180, 4}, {0x10400, 4}, {0x10100, 4}, {0x10380, 4}, {0x10080, 4},
+                 {0x10300, 4}});
+
+  // Both planes of NV12, even origin (C 69) and odd origin and sizes (C' 7)
+  check::section("strip walk, NV12");
+  walk = rotated_layer(kNv12, 1, 4, 0, 8, 70);
+  expect_image_crop("90 even", walk, 0, 0, 70, 8);
+  expect_walk("90 even luma", walk.walk[0], {2, 4, 1, 2, 0, 8, 58, 0});
+  expect_walk("90 even chroma", walk.walk[1], {1, 2, 1, 2, 0, 4, 58, 0});
+  walk.base[0] = 0x40000;
+  walk.base[1] = 0x50000;
+  walk.pitch[0] = 768;
+  walk.pitch[1] = 384;
+  plan = fetch_plan(walk, 0);
+  check::equal("90 even bytes per output line", plan.bytes_per_line, 256);
+  expect_bursts("90 even chroma", plan.plane[1], {{0x50200, 4}, {0x50080, 4}, {0x50280, 4}, {0x50100, 4}});
+  check::equal("90 even chroma window tile columns from", plan.plane[1].tile_x0, 1);
+  check::equal("90 even chroma window tile columns to", plan.plane[1].tile_x1, 2);
+  check::equal("90 even chroma window tile rows to", plan.plane[1].tile_y1, 1);
+  walk = rotated_layer(kNv12, 3, 3, 7, 5, 9);
+  expect_image_crop("270 odd", walk, 1, 0, 9, 5);
+  expect_walk("270 odd luma", walk.walk[0], {3, 3, 0, 1, 0, 5, 7, 48});
+  expect_walk("270 odd chroma", walk.walk[1], {1, 2, 0, 1, 0, 3, 6, 48});
+
+  // P010, 4-byte chroma elements, odd CROP_X (C 41)
+  check::section("strip walk, P010");
+  walk = rotated_layer(kP010, 1, 5, 2, 4, 40);
+  expect_image_crop("90", walk, 0, 1, 40, 4);
+  expect_walk("90 luma", walk.walk[0], {2, 3, 1, 2, 1, 4, 44, 4});
+  expect_walk("90 chroma", walk.walk[1], {1, 2, 1, 2, 0, 3, 44, 4});
+
+  // INDEX8, one strip of two tiles (C 67)
+  check::section("strip walk, INDEX8");
+  walk = rotated_layer(kIndex8, 1, 0, 60, 2, 8);
+  expect_image_crop("90", walk, 0, 0, 8, 2);
+  expect_walk("90", walk.walk[0], {0, 1, 1, 2, 0, 2, 60, 60});
+
+  // FIELD_FETCH spans 2 CROP_W columns (C' 7) and charges a strip per line
+  check::section("strip walk, RGB565 with FIELD_FETCH");
+  walk = rotated_layer(kRgb565, 3, 2, 33, 3, 10, true);
+  expect_image_crop("270", walk, 1, 0, 10, 3);
+  check::equal("270 src_h", walk.src_h, 3);
+  expect_walk("270", walk.walk[0], {3, 3, 1, 1, 0, 6, 2, 42});
+  walk.base[0] = 0x8000;
+  walk.pitch[0] = 512;
+  for (int parity : {0, 1}) {
+    plan = fetch_plan(walk, parity);
+    const std::string field = parity ? " field 1" : " field 0";
+    expect_bursts("270" + field, plan.plane[0], {{0x8380, 4}, {0x8300, 4}, {0x8280, 4}});
+    check::equal("270 bytes per output line" + field, plan.bytes_per_line, 128);
+  }
+
+  // Chroma of R by replication, hand-found elements
+  check::section("chroma of the rotated image");
+  rotated_chroma_sample("NV12 90 (1, 2) of C 7", kNv12, 1, 2, 1, 4, 6, 0, 2, 262, 134);
+  rotated_chroma_sample("NV12 270 (2, 2) of C' 5", kNv12, 3, 0, 3, 6, 5, 2, 2, 197, 68);
+  rotated_chroma_sample("P010 90 (1, 2) of C 3", kP010, 1, 3, 0, 4, 3, 1, 2, 322, 128);
+  rotated_chroma_sample("P010 270 (2, 3) of C' 5", kP010, 3, 1, 2, 5, 4, 2, 3, 136, 72);
 
   return check::finish("test_formats");
 }

@@ -55,9 +55,9 @@ int main() {
   setup::write(m, MDP_LAYER_CTRL(0), 0xFFFFFFFF);
   expect_read(m, "G0 CTRL", MDP_LAYER_CTRL(0), 0x00FF03FF);
   setup::write(m, MDP_LAYER_FORMAT(0), 0xFFFFFFFF);
-  expect_read(m, "G0 FORMAT, bits 10:8 read-only zero", MDP_LAYER_FORMAT(0), 0x1F);
+  expect_read(m, "G0 FORMAT, bits 10:8 read-only zero, ROTATION writable", MDP_LAYER_FORMAT(0), 0x301F);
   setup::write(m, MDP_LAYER_FORMAT(2), 0xFFFFFFFF);
-  expect_read(m, "V0 FORMAT", MDP_LAYER_FORMAT(2), 0x71F);
+  expect_read(m, "V0 FORMAT", MDP_LAYER_FORMAT(2), 0x371F);
   setup::write(m, MDP_LAYER_RING(3, 1), 0xFFFFFFFF);
   expect_read(m, "V1 RING1", MDP_LAYER_RING(3, 1), 0x3F3F);
   setup::write(m, MDP_LAYER_VSTEP(3), 0xFFFFFFFF);

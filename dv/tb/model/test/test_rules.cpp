@@ -47,6 +47,45 @@ void expect_known(Model& m, const std::string& what, uint32_t addr, bool known, 
   if (known) check::equal(what + " data", r.data, data);
 }
 
+
+// Output 0 of hact x vact with a line budget, and one rotated layer alone
+Model rotated_model(int layer, const setup::Layer& c, int hact, int vact, int line_budget) {
+  Model m;
+  setup::Timing t;
+  t.hact = hact;
+  t.htotal = hact + 176;
+  t.hsync_start = hact + 16;
+  t.hsync_end = hact + 60;
+  t.vact = vact;
+  t.vtotal0 = vact + 14;
+  t.vsync_start = vact + 4;
+  t.vsync_end = vact + 6;
+  t.commit_line = vact + 8;
+  t.line_budget = line_budget;
+  setup::output(m, 0, t);
+  setup::layer(m, layer, c);
+  return m;
+}
+
+// ARGB8888 rotated 90 degrees: crop 4 x 256 from the origin, a strip of 16
+// tiles (2 KB), its two strips in a 2-segment ring
+setup::Layer strip_layer(int rotation) {
+  setup::Layer c;
+  c.format_extra = uint32_t(rotation) << MDP_LAYER_FORMAT_ROTATION_SHIFT;
+  c.base0 = 0x10000;
+  c.pitch0 = 256;
+  c.crop_w = 4;
+  c.crop_h = 256;
+  c.win_w = 256;
+  c.win_h = 4;
+  c.ring0_size = 2;
+  c.low = 8;
+  c.high = 8;
+  c.urgent = 4;
+  c.fetch_budget = 1024;
+  return c;
+}
+
 }  // namespace
 
 int main() {
@@ -120,6 +159,177 @@ int main() {
   setup::verdict("V0 code 31 on G0's ring, BASE0 and pitch 4", m.check(0), MDP_RULE_FORMAT, 0x4);
   setup::write(m, MDP_LAYER_FORMAT(2), MDP_FMT_YUY2);
   setup::verdict("V0 YUY2 on the same planes", m.check(0), MDP_RULE_PITCH | MDP_RULE_ALIGN | MDP_RULE_RINGS, 0x5);
+
+
+  // Rotated rules at their boundaries
+  check::section("rotation, strips and alignment");
+  m = rotated_model(0, strip_layer(MDP_ROT_90), 256, 8, 200);
+  Verdict turned = m.check(0);
+  setup::verdict("G0 4 x 256 rotated 90, ring of two strips", turned, 0, 0);
+  check::equal("G0 4 x 256 rotated 90, tiles", turned.layer[0].walk[0].tiles, 16);
+  check::equal("G0 4 x 256 rotated 90, bytes per line", turned.fetch_bytes[0], 1024);
+  check::equal("G0 4 x 256 rotated 90, line work of 16 tiles of 16 rows", turned.line_work[0], 128);
+  setup::write(m, MDP_LAYER_RING(0, 0), MDP_RING(0, 1));
+  setup::write(m, MDP_LAYER_THRESH(0, 0), MDP_THRESH(4, 4, 2));
+  setup::verdict("G0 ring one segment short of two strips", m.check(0), MDP_RULE_STRIPS, 0x1);
+  m = rotated_model(0, strip_layer(MDP_ROT_270), 256, 8, 200);
+  setup::verdict("G0 rotated 270, ring of two strips", m.check(0), 0, 0);
+  setup::write(m, MDP_LAYER_RING(0, 0), MDP_RING(0, 1));
+  setup::write(m, MDP_LAYER_THRESH(0, 0), MDP_THRESH(4, 4, 2));
+  setup::verdict("G0 rotated 270, ring one segment short", m.check(0), MDP_RULE_STRIPS, 0x1);
+  setup::write(m, MDP_LAYER_WIN_POS(0), MDP_PAIR(300, 0));
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 0);
+  setup::verdict("G0 off screen: no strips, so rules 6, 7 and 13 pass", m.check(0), 0, 0);
+
+  m = rotated_model(0, strip_layer(MDP_ROT_90), 256, 8, 200);
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(128, 0));
+  setup::verdict("G0 pitch one tile short of the crop's two tile columns", m.check(0), MDP_RULE_PITCH, 0x1);
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(288, 0));
+  setup::verdict("G0 pitch 288, a multiple of 32 but not of 128", m.check(0), MDP_RULE_ALIGN, 0x1);
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(384, 0));
+  setup::verdict("G0 pitch 384", m.check(0), 0, 0);
+  setup::write(m, MDP_LAYER_BASE0(0), 0x10040);
+  setup::verdict("G0 base 0x10040", m.check(0), MDP_RULE_ALIGN, 0x1);
+  setup::write(m, MDP_LAYER_BASE0(0), 0x10080);
+  setup::verdict("G0 base 0x10080", m.check(0), 0, 0);
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 1023);
+  setup::verdict("G0 fetch budget one byte short of 64 x 16", m.check(0), MDP_RULE_FETCH_BUDGET, 0x1);
+  setup::write(m, MDP_LAYER_WIN_SIZE(0), MDP_PAIR(4, 256));
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 1024);
+  setup::verdict("G0 window of the crop's size, not the rotated image's", m.check(0), MDP_RULE_SCALE, 0x1);
+
+  // Rotation codes and formats that cannot be rotated
+  check::section("rotation codes and formats");
+  m = rotated_model(0, strip_layer(MDP_ROT_90), 256, 8, 200);
+  setup::write(m, MDP_LAYER_FORMAT(0), MDP_FMT_RGB888 | (MDP_ROT_90 << MDP_LAYER_FORMAT_ROTATION_SHIFT));
+  setup::verdict("G0 RGB888 rotated 90", m.check(0), MDP_RULE_ROTATION, 0x1);
+  setup::write(m, MDP_LAYER_FORMAT(0), MDP_FMT_RGB888);
+  setup::verdict("G0 RGB888 unrotated on the crop of 4 x 256", m.check(0), MDP_RULE_SCALE, 0x1);
+  for (int fmt : {MDP_FMT_UYVY, MDP_FMT_YUY2}) {
+    setup::Layer packed = strip_layer(MDP_ROT_270);
+    packed.fmt = fmt;
+    m = rotated_model(2, packed, 256, 8, 200);
+    setup::verdict(std::string("V0 ") + (fmt == MDP_FMT_UYVY ? "UYVY" : "YUY2") + " rotated 270", m.check(0),
+                   MDP_RULE_ROTATION, 0x4);
+    packed.fmt = MDP_FMT_RGB565;
+    m = rotated_model(2, packed, 256, 8, 200);
+    setup::verdict("V0 RGB565 rotated 270 on the same planes", m.check(0), 0, 0);
+  }
+  setup::Layer square = strip_layer(MDP_ROT_180);
+  square.pitch0 = 1024;
+  square.crop_w = 16;
+  square.crop_h = 16;
+  square.win_w = 16;
+  square.win_h = 16;
+  m = rotated_model(0, square, 256, 16, 200);
+  setup::verdict("G0 16 x 16 with code 2", m.check(0), MDP_RULE_ROTATION, 0x1);
+  setup::write(m, MDP_LAYER_FORMAT(0), MDP_FMT_ARGB8888 | (MDP_ROT_90 << MDP_LAYER_FORMAT_ROTATION_SHIFT));
+  setup::verdict("G0 16 x 16 with code 1", m.check(0), 0, 0);
+
+  // Rotated window rule on CROP_H, and the full-width budget with an odd CROP_X
+  check::section("rotated crop height and full-width budget");
+  setup::Layer tall = strip_layer(MDP_ROT_90);
+  tall.pitch0 = 128;
+  tall.crop_w = 2;
+  tall.crop_h = 3840;
+  tall.win_w = 3840;
+  tall.win_h = 2;
+  tall.ring0_size = 31;
+  tall.low = 124;
+  tall.high = 124;
+  tall.urgent = 60;
+  tall.fetch_budget = 0xFFFFF;
+  m = rotated_model(0, tall, 3840, 4, 2200);
+  setup::verdict("G0 rotated CROP_H 3840", m.check(0), 0, 0);
+  setup::write(m, MDP_LAYER_CROP_SIZE(0), MDP_PAIR(2, 3841));
+  setup::write(m, MDP_LAYER_WIN_SIZE(0), MDP_PAIR(3841, 2));
+  turned = m.check(0);
+  setup::verdict("G0 rotated CROP_H 3841", turned, MDP_RULE_WINDOW, 0x1);
+  check::equal("G0 rotated CROP_H 3841, tiles of the 3840 visible samples", turned.layer[0].walk[0].tiles, 241);
+  setup::write(m, MDP_LAYER_CROP_SIZE(0), MDP_PAIR(3841, 2));
+  setup::write(m, MDP_LAYER_WIN_SIZE(0), MDP_PAIR(2, 3841));
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(0xFF80, 0));
+  setup::rule("G0 rotated CROP_W 3841 is not limited", m.check(0), 8, false);
+
+  setup::Layer wide = tall;
+  wide.crop_x = 1;
+  wide.crop_w = 16;
+  wide.win_h = 16;
+  wide.pitch0 = 1152;
+  wide.ring0_size = 30;
+  wide.low = 120;
+  wide.high = 120;
+  wide.fetch_budget = 15360;
+  m = rotated_model(0, wide, 3840, 16, 2200);
+  turned = m.check(0);
+  setup::verdict("G0 3840 rows rotated 90, CROP_X 1, budget 15360", turned, 0, 0);
+  check::equal("G0 CROP_X 1, strips", turned.layer[0].walk[0].strips, 9);
+  check::equal("G0 CROP_X 1, first line in the second column", turned.layer[0].walk[0].line_first, 1);
+  check::equal("G0 CROP_X 1, tiles", turned.layer[0].walk[0].tiles, 240);
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 15359);
+  setup::verdict("G0 CROP_X 1, budget one byte short", m.check(0), MDP_RULE_FETCH_BUDGET, 0x1);
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 15360);
+  setup::write(m, MDP_LAYER_RING(0, 0), MDP_RING(0, 29));
+  setup::write(m, MDP_LAYER_THRESH(0, 0), MDP_THRESH(116, 116, 60));
+  setup::verdict("G0 CROP_X 1, 29 segments for two 30 KB strips", m.check(0), MDP_RULE_STRIPS, 0x1);
+  setup::write(m, MDP_LAYER_RING(0, 0), MDP_RING(0, 30));
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(1024, 0));
+  setup::verdict("G0 CROP_X 1, pitch one tile short of columns 1 to 16", m.check(0), MDP_RULE_PITCH, 0x1);
+
+  // Both planes of NV12: 16 luma and 16 chroma tiles per strip
+  check::section("rotated NV12 planes");
+  setup::Layer nv12 = strip_layer(MDP_ROT_90);
+  nv12.fmt = MDP_FMT_NV12;
+  nv12.base0 = 0x100000;
+  nv12.base1 = 0x200000;
+  nv12.pitch0 = 256;
+  nv12.pitch1 = 128;
+  nv12.crop_h = 1024;
+  nv12.win_w = 1024;
+  nv12.ring1_base = 2;
+  nv12.ring1_size = 2;
+  nv12.fetch_budget = 2048;
+  m = rotated_model(2, nv12, 1024, 8, 600);
+  turned = m.check(0);
+  setup::verdict("V0 NV12 4 x 1024 rotated 90", turned, 0, 0);
+  check::equal("V0 luma tiles", turned.layer[2].walk[0].tiles, 16);
+  check::equal("V0 chroma tiles", turned.layer[2].walk[1].tiles, 16);
+  check::equal("V0 line work", turned.line_work[2], 512);
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(2), 2047);
+  setup::verdict("V0 budget one byte short of 64 x (16 + 16)", m.check(0), MDP_RULE_FETCH_BUDGET, 0x4);
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(2), 2048);
+  setup::write(m, MDP_LAYER_RING(2, 1), MDP_RING(2, 1));
+  setup::write(m, MDP_LAYER_THRESH(2, 1), MDP_THRESH(4, 4, 2));
+  setup::verdict("V0 chroma ring one segment short", m.check(0), MDP_RULE_STRIPS, 0x4);
+  setup::write(m, MDP_LAYER_RING(2, 1), MDP_RING(2, 2));
+  setup::write(m, MDP_LAYER_PITCH(2), MDP_PAIR(256, 0));
+  setup::verdict("V0 PITCH1 one tile short", m.check(0), MDP_RULE_PITCH, 0x4);
+  setup::write(m, MDP_LAYER_PITCH(2), MDP_PAIR(256, 128));
+  setup::write(m, MDP_LAYER_BASE1(2), 0x200020);
+  setup::verdict("V0 BASE1 off 128 bytes", m.check(0), MDP_RULE_ALIGN, 0x4);
+
+  // FIELD_FETCH charges a strip to one line
+  check::section("rotated FIELD_FETCH budget");
+  setup::Layer fields;
+  fields.fmt = MDP_FMT_RGB565;
+  fields.format_extra = MDP_ROT_270 << MDP_LAYER_FORMAT_ROTATION_SHIFT;
+  fields.ctrl_extra = MDP_LAYER_CTRL_FIELD_FETCH;
+  fields.base0 = 0x8000;
+  fields.pitch0 = 512;
+  fields.crop_x = 2;
+  fields.crop_y = 33;
+  fields.crop_w = 3;
+  fields.crop_h = 10;
+  fields.win_w = 10;
+  fields.win_h = 3;
+  fields.fetch_budget = 128;
+  m = rotated_model(0, fields, 64, 8, 200);
+  setup::verdict("G0 RGB565 270 with FIELD_FETCH, budget 128", m.check(0), 0, 0);
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 127);
+  setup::verdict("G0 RGB565 270 with FIELD_FETCH, budget 127", m.check(0), MDP_RULE_FETCH_BUDGET, 0x1);
+  setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 128);
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(384, 0));
+  setup::verdict("G0 FIELD_FETCH pitch one tile short of columns 2 to 7", m.check(0), MDP_RULE_PITCH, 0x1);
 
   // Write-back's size and alignment rules hold apart from its source and format rules
   check::section("write-back rules apart");
