@@ -5,7 +5,8 @@ Design review
 The architecture plan was reviewed before any design work by reviewers who had no part in it and who
 had only the requirements and the plan. They worked concrete cases through it by reading. A second
 reading of the plan found five more cases (DR-14 to DR-18), and later reviews of the specification, the
-RTL and the testbenches found the cases from DR-19 on. The table gives each failing case, its severity,
+RTL and the testbenches found the cases from DR-19 to DR-29. The rotation plan was reviewed in the same way before its design
+work, which gave DR-30 to DR-32. The table gives each failing case, its severity,
 the fix that the specification now carries, and the test or run that covers it. A test named here is an
 entry of the project's test list.
 
@@ -267,3 +268,32 @@ entry of the project's test list.
        stored and a header pushed only for a line that the count of the previous cycle had not passed.
      - ``vp_stall_wrap``, ``vp_stall_field``, ``vp_stall_tall``, and every ``vp_*`` test (assertions
        ``writer_store_live``, ``writer_header_live``)
+   * - DR-30
+     - In interlaced output with V0 NV12 rotated by 90 degrees, one pass per strip would give each field
+       only one chroma column of each chroma strip, although the field's luma lines need both, so lines
+       take the wrong chroma and the interpolation loses a neighbour. A layer upscaled 2x needs both
+       columns of every strip in each field, and one pass per strip stretches the image and runs out of
+       strips halfway through the field.
+     - Serious
+     - Passes follow the lines that the frame or field needs: without ``FIELD_FETCH`` every line of the
+       plane in every field, with it the lines of the field's parity. A strip is released by its last
+       needed pass, which is known when the pass starts, and a strip with no needed line is released
+       without being read.
+     - ``top_rot_interlaced``, ``top_rot_interlaced_scaled``, ``top_rot_field_fetch``
+   * - DR-31
+     - The fetch budget charged a strip that one pass reads (an odd ``CROP_X`` or an odd right edge) as a
+       whole strip per line, so a full-width ARGB8888 layer rotated by 90 degrees with ``CROP_X`` = 1 was
+       rejected at its real budget of 15,360 bytes per line.
+     - Minor
+     - Rule 6 charges every strip over the two lines it serves, edge strips included, and a strip per
+       line only with ``FIELD_FETCH``.
+     - ``regs_rot_budget``, ``top_rot_rule_budget``, ``top_rot_uc1_odd_crop``
+   * - DR-32
+     - Two strips do not cover a memory stall when passes are fast. A rotated NV12 source of 1,024 rows
+       downscaled by 1/4 vertically on a 4K60 line needs the strip after next 5.6 us after it releases a
+       strip, which a 4 us stall and 1.5 us of latency use up.
+     - Minor
+     - The checker keeps two strips as the minimum (rule 13), and the specification gives the rule for
+       the stall cover of a rotated plane's ring and for its thresholds (Rotation, Budgets and driver
+       rules).
+     - ``top_rot_quarter``, ``top_rot_rule_strips``
