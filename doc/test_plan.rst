@@ -1468,9 +1468,18 @@ with the layer visible.
      - every alpha mode, and straight and premultiplied color
    * - ``wb_FORMAT`` (7 points), ``wb_scale_down``, ``wb_scale_up``
      - a write-back frame in each write-back format, and scaled down and up
-   * - ``reject_RULE`` (12 points), ``wb_reject_RULE`` (5 points)
+   * - ``reject_RULE`` (14 points), ``wb_reject_RULE`` (5 points)
      - a rejection of an output with each checker rule in its cause, and of write-back with each of its
        own rules
+   * - ``rot_90``, ``rot_270``, ``rot_FORMAT`` (12 points)
+     - a rotated layer in each direction, and in every format that can be rotated
+   * - ``rot_one_pass_first``, ``rot_one_pass_last``
+     - a rotated layer whose first (last) strip is read by one pass only
+   * - ``rot_skip_first``, ``rot_skip_last``
+     - a rotated layer with ``FIELD_FETCH`` whose first (last) strip has no line of the field
+   * - ``rot_head_trim``, ``rot_tail_trim``, ``rot_head_word``, ``rot_tail_word``
+     - a rotated plane whose passes skip bytes before the first (after the last) sample, and one that skips
+       a whole word there
 
 Results
 -------

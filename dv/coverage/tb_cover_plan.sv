@@ -11,6 +11,7 @@ module tb_cover_plan
     input wb_cfg_t                                 i_wb_cfg,
     input logic       [NUM_OUTPUTS-1:0]            i_frame_start,
     input logic       [ NUM_LAYERS-1:0]            i_layer_start,
+    input logic       [ NUM_LAYERS-1:0]            i_layer_field,
     input logic                                    i_wb_start,
     input logic                                    i_go_write,
     input logic       [ NUM_OWNERS-1:0]            i_go_bits,
@@ -42,6 +43,9 @@ module tb_cover_plan
   logic output_reject;
   logic [RULE_W-1:0] output_cause;
   logic [RULE_W-1:0] wb_cause;
+  logic [NUM_LAYERS-1:0] rotated;
+  logic [NUM_LAYERS-1:0][1:0] walk_used;
+  logic [NUM_LAYERS-1:0] last_strip_one_pass;
 
   // Layers starting a frame on an output
   always_comb begin
@@ -59,6 +63,17 @@ module tb_cover_plan
       right_edge[l] = right == (COORD_W + 2)'({2'b0, port.hact});
       bottom_edge[l] = bottom == (COORD_W + 2)'({2'b0, port.vact});
       layer_fmt[l] = i_layer_cfg[l].fmt;
+    end
+  end
+
+  // Rotated layers starting a frame on an output
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      rotated[l] = started[l] && (i_layer_cfg[l].rotation == ROT_90 || i_layer_cfg[l].rotation == ROT_270);
+      for (int p = 0; p < 2; p++) begin
+        walk_used[l][p] = rotated[l] && (i_layer_cfg[l].walk[p].tiles != '0);
+      end
+      last_strip_one_pass[l] = i_layer_cfg[l].walk[0].line_first ^ i_layer_cfg[l].walk[0].lines[0];
     end
   end
 
@@ -152,6 +167,32 @@ module tb_cover_plan
   `TB_COVER(wb_reject_pitch, i_reject[OWNER_WB_INDEX] && wb_cause[4])
   `TB_COVER(wb_reject_align, i_reject[OWNER_WB_INDEX] && wb_cause[5])
 
+  // Rotation
+  `TB_COVER(rot_90, (rotated[0] && i_layer_cfg[0].rotation == ROT_90) || (rotated[1] && i_layer_cfg[1].rotation == ROT_90) || (rotated[2] && i_layer_cfg[2].rotation == ROT_90) || (rotated[3] && i_layer_cfg[3].rotation == ROT_90))
+  `TB_COVER(rot_270, (rotated[0] && i_layer_cfg[0].rotation == ROT_270) || (rotated[1] && i_layer_cfg[1].rotation == ROT_270) || (rotated[2] && i_layer_cfg[2].rotation == ROT_270) || (rotated[3] && i_layer_cfg[3].rotation == ROT_270))
+  `TB_COVER(rot_argb8888, (rotated[0] && layer_fmt[0] == FMT_ARGB8888) || (rotated[1] && layer_fmt[1] == FMT_ARGB8888) || (rotated[2] && layer_fmt[2] == FMT_ARGB8888) || (rotated[3] && layer_fmt[3] == FMT_ARGB8888))
+  `TB_COVER(rot_abgr8888, (rotated[0] && layer_fmt[0] == FMT_ABGR8888) || (rotated[1] && layer_fmt[1] == FMT_ABGR8888) || (rotated[2] && layer_fmt[2] == FMT_ABGR8888) || (rotated[3] && layer_fmt[3] == FMT_ABGR8888))
+  `TB_COVER(rot_rgba8888, (rotated[0] && layer_fmt[0] == FMT_RGBA8888) || (rotated[1] && layer_fmt[1] == FMT_RGBA8888) || (rotated[2] && layer_fmt[2] == FMT_RGBA8888) || (rotated[3] && layer_fmt[3] == FMT_RGBA8888))
+  `TB_COVER(rot_bgra8888, (rotated[0] && layer_fmt[0] == FMT_BGRA8888) || (rotated[1] && layer_fmt[1] == FMT_BGRA8888) || (rotated[2] && layer_fmt[2] == FMT_BGRA8888) || (rotated[3] && layer_fmt[3] == FMT_BGRA8888))
+  `TB_COVER(rot_rgb565, (rotated[0] && layer_fmt[0] == FMT_RGB565) || (rotated[1] && layer_fmt[1] == FMT_RGB565) || (rotated[2] && layer_fmt[2] == FMT_RGB565) || (rotated[3] && layer_fmt[3] == FMT_RGB565))
+  `TB_COVER(rot_argb1555, (rotated[0] && layer_fmt[0] == FMT_ARGB1555) || (rotated[1] && layer_fmt[1] == FMT_ARGB1555) || (rotated[2] && layer_fmt[2] == FMT_ARGB1555) || (rotated[3] && layer_fmt[3] == FMT_ARGB1555))
+  `TB_COVER(rot_argb4444, (rotated[0] && layer_fmt[0] == FMT_ARGB4444) || (rotated[1] && layer_fmt[1] == FMT_ARGB4444) || (rotated[2] && layer_fmt[2] == FMT_ARGB4444) || (rotated[3] && layer_fmt[3] == FMT_ARGB4444))
+  `TB_COVER(rot_argb2101010, (rotated[0] && layer_fmt[0] == FMT_ARGB2101010) || (rotated[1] && layer_fmt[1] == FMT_ARGB2101010) || (rotated[2] && layer_fmt[2] == FMT_ARGB2101010) || (rotated[3] && layer_fmt[3] == FMT_ARGB2101010))
+  `TB_COVER(rot_index8, (rotated[0] && layer_fmt[0] == FMT_INDEX8) || (rotated[1] && layer_fmt[1] == FMT_INDEX8) || (rotated[2] && layer_fmt[2] == FMT_INDEX8) || (rotated[3] && layer_fmt[3] == FMT_INDEX8))
+  `TB_COVER(rot_nv12, (rotated[0] && layer_fmt[0] == FMT_NV12) || (rotated[1] && layer_fmt[1] == FMT_NV12) || (rotated[2] && layer_fmt[2] == FMT_NV12) || (rotated[3] && layer_fmt[3] == FMT_NV12))
+  `TB_COVER(rot_nv21, (rotated[0] && layer_fmt[0] == FMT_NV21) || (rotated[1] && layer_fmt[1] == FMT_NV21) || (rotated[2] && layer_fmt[2] == FMT_NV21) || (rotated[3] && layer_fmt[3] == FMT_NV21))
+  `TB_COVER(rot_p010, (rotated[0] && layer_fmt[0] == FMT_P010) || (rotated[1] && layer_fmt[1] == FMT_P010) || (rotated[2] && layer_fmt[2] == FMT_P010) || (rotated[3] && layer_fmt[3] == FMT_P010))
+  `TB_COVER(rot_one_pass_first, (rotated[0] && i_layer_cfg[0].walk[0].line_first) || (rotated[1] && i_layer_cfg[1].walk[0].line_first) || (rotated[2] && i_layer_cfg[2].walk[0].line_first) || (rotated[3] && i_layer_cfg[3].walk[0].line_first))
+  `TB_COVER(rot_one_pass_last, (rotated[0] && last_strip_one_pass[0]) || (rotated[1] && last_strip_one_pass[1]) || (rotated[2] && last_strip_one_pass[2]) || (rotated[3] && last_strip_one_pass[3]))
+  `TB_COVER(rot_skip_first, (rotated[0] && i_layer_cfg[0].field_fetch && i_layer_cfg[0].walk[0].line_first && i_layer_field[0]) || (rotated[1] && i_layer_cfg[1].field_fetch && i_layer_cfg[1].walk[0].line_first && i_layer_field[1]) || (rotated[2] && i_layer_cfg[2].field_fetch && i_layer_cfg[2].walk[0].line_first && i_layer_field[2]) || (rotated[3] && i_layer_cfg[3].field_fetch && i_layer_cfg[3].walk[0].line_first && i_layer_field[3]))
+  `TB_COVER(rot_skip_last, (rotated[0] && i_layer_cfg[0].field_fetch && last_strip_one_pass[0] && !i_layer_field[0]) || (rotated[1] && i_layer_cfg[1].field_fetch && last_strip_one_pass[1] && !i_layer_field[1]) || (rotated[2] && i_layer_cfg[2].field_fetch && last_strip_one_pass[2] && !i_layer_field[2]) || (rotated[3] && i_layer_cfg[3].field_fetch && last_strip_one_pass[3] && !i_layer_field[3]))
+  `TB_COVER(rot_head_trim, (walk_used[0][0] && i_layer_cfg[0].walk[0].head != '0) || (walk_used[0][1] && i_layer_cfg[0].walk[1].head != '0) || (walk_used[1][0] && i_layer_cfg[1].walk[0].head != '0) || (walk_used[1][1] && i_layer_cfg[1].walk[1].head != '0) || (walk_used[2][0] && i_layer_cfg[2].walk[0].head != '0) || (walk_used[2][1] && i_layer_cfg[2].walk[1].head != '0) || (walk_used[3][0] && i_layer_cfg[3].walk[0].head != '0) || (walk_used[3][1] && i_layer_cfg[3].walk[1].head != '0))
+  `TB_COVER(rot_head_word, (walk_used[0][0] && i_layer_cfg[0].walk[0].head[TILE_OFFSET_W-1]) || (walk_used[0][1] && i_layer_cfg[0].walk[1].head[TILE_OFFSET_W-1]) || (walk_used[1][0] && i_layer_cfg[1].walk[0].head[TILE_OFFSET_W-1]) || (walk_used[1][1] && i_layer_cfg[1].walk[1].head[TILE_OFFSET_W-1]) || (walk_used[2][0] && i_layer_cfg[2].walk[0].head[TILE_OFFSET_W-1]) || (walk_used[2][1] && i_layer_cfg[2].walk[1].head[TILE_OFFSET_W-1]) || (walk_used[3][0] && i_layer_cfg[3].walk[0].head[TILE_OFFSET_W-1]) || (walk_used[3][1] && i_layer_cfg[3].walk[1].head[TILE_OFFSET_W-1]))
+  `TB_COVER(rot_tail_trim, (walk_used[0][0] && i_layer_cfg[0].walk[0].tail != '0) || (walk_used[0][1] && i_layer_cfg[0].walk[1].tail != '0) || (walk_used[1][0] && i_layer_cfg[1].walk[0].tail != '0) || (walk_used[1][1] && i_layer_cfg[1].walk[1].tail != '0) || (walk_used[2][0] && i_layer_cfg[2].walk[0].tail != '0) || (walk_used[2][1] && i_layer_cfg[2].walk[1].tail != '0) || (walk_used[3][0] && i_layer_cfg[3].walk[0].tail != '0) || (walk_used[3][1] && i_layer_cfg[3].walk[1].tail != '0))
+  `TB_COVER(rot_tail_word, (walk_used[0][0] && i_layer_cfg[0].walk[0].tail[TILE_OFFSET_W-1]) || (walk_used[0][1] && i_layer_cfg[0].walk[1].tail[TILE_OFFSET_W-1]) || (walk_used[1][0] && i_layer_cfg[1].walk[0].tail[TILE_OFFSET_W-1]) || (walk_used[1][1] && i_layer_cfg[1].walk[1].tail[TILE_OFFSET_W-1]) || (walk_used[2][0] && i_layer_cfg[2].walk[0].tail[TILE_OFFSET_W-1]) || (walk_used[2][1] && i_layer_cfg[2].walk[1].tail[TILE_OFFSET_W-1]) || (walk_used[3][0] && i_layer_cfg[3].walk[0].tail[TILE_OFFSET_W-1]) || (walk_used[3][1] && i_layer_cfg[3].walk[1].tail[TILE_OFFSET_W-1]))
+  `TB_COVER(reject_rotation, output_reject && output_cause[RULE_ROTATION])
+  `TB_COVER(reject_strips, output_reject && output_cause[RULE_STRIPS])
+
 `undef TB_COVER
 
 endmodule
@@ -164,6 +205,7 @@ bind mdp_top tb_cover_plan u_cover_plan (
     .i_wb_cfg      (wb_cfg),
     .i_frame_start (frame_start),
     .i_layer_start (layer_start),
+    .i_layer_field (layer_field),
     .i_wb_start    (wb_start),
     .i_go_write    (u_regs.u_commit.i_go_write),
     .i_go_bits     (u_regs.u_commit.i_go_bits),
