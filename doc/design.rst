@@ -110,6 +110,34 @@ pixels unchanged, and invalid pixels leave as zero.
 The output stage (``mdp_layer_out``) then aligns the pairs to the screen and fills after a hit, as in a
 graphics layer. A layer start flushes every stage, so nothing of an older frame or epoch passes it.
 
+Rotation
+========
+
+A rotated layer reaches the layer pipeline as an ordinary source: the checker computes the derived values
+on the rotated image R, so ``src_x``, ``src_y``, ``src_w``, ``src_h``, the phases and the visible window
+of the active bank are those of R, and ``vcrop_x`` to ``vcrop_h`` hold R's crop (the crop itself without
+rotation). ``walk`` holds the strip walk of each used plane of a visible rotated layer and is zero
+otherwise. The scaler, the upsampler, the CSC and the output stage need nothing else.
+
+The address generator of a rotated plane walks ``strips`` strips from ``strip_first`` and ``tiles`` tiles
+from ``tile_first`` in each, stepping the tile address by the pitch and the strip address by 128 bytes,
+and issues one four-beat burst per tile. The walk is the same in both fields. Each burst reserves four
+words, as any burst does, so the ring holds the strips in walk order, 4 x ``tiles`` words each.
+
+The buffer hands out a rotated plane by passes. Its pass sequencer steps through the walk positions
+``line_first`` to ``line_first`` + ``lines`` - 1, two per strip, and keeps a position when the layer has
+no ``FIELD_FETCH`` or the position's line has the field's parity. A pass of column c reads the words at 4t
++ 2c and 4t + 2c + 1 from the strip's start for each tile t, one read slot a tile, and only once the
+tile is published. For 90 degrees it pushes the two words swapped and with their elements reversed, so
+the bytes follow sample order. It drops the first pushed word of the first tile when ``head`` is 32 or
+more, and the last one of the last tile when ``tail`` is. The ring's read pointer stays at the strip's
+start until the last pass that keeps a position in the strip, which releases each tile as it reads it, and
+a strip without a kept position is released tile by tile as its tiles are published. The data level
+counts the words from the read pointer to the published pointer, so it includes the strip being read.
+
+The unpacker therefore sees each pass as a linear row whose first byte lies at ``head`` mod 32 in its
+first word, and takes its crop limits from ``vcrop_x`` to ``vcrop_h``.
+
 Pulses and banks
 ================
 
