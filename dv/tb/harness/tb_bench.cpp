@@ -62,7 +62,7 @@ bool same_port(const mdp::PortCfg& a, const mdp::PortCfg& b) {
 // the end of the crop's bytes in its last row, rounded up to 32 bytes; with
 // FIELD_FETCH the crop spans twice CROP_H rows
 bool packed_window(const mdp::LayerCfg& cfg, uint32_t* low, uint32_t* high) {
-  if (mdp::format_is_yuv(cfg.fmt) || mdp::format_two_plane(cfg.fmt)) return false;
+  if (mdp::format_is_yuv(cfg.fmt) || mdp::format_two_plane(cfg.fmt) || cfg.rotated()) return false;
   int64_t rows = cfg.field_fetch ? 2 * cfg.crop_h : cfg.crop_h;
   int64_t bpp = mdp::format_bytes(cfg.fmt);
   int64_t start = int64_t(cfg.base[0]) + cfg.crop_y * int64_t(cfg.pitch[0]);
@@ -1599,9 +1599,9 @@ uint64_t Bench::on_ar(const ReadBurst& burst) {
           expected += strf(" frame %" PRIu64 " plane %d burst %zu at 0x%08x (%d beats);", candidate->serial, p, at,
                            list[at].addr, list[at].beats);
         const auto& plan = candidate->plan.plane[p];
-        if (plan.used && (burst.addr < plan.window_lo || burst.addr + 32u * uint32_t(burst.beats) > plan.window_hi))
-          expected += strf(" outside the window 0x%08x-0x%08x of frame %" PRIu64 " plane %d;", plan.window_lo,
-                           plan.window_hi, candidate->serial, p);
+        if (plan.used && !mdp::burst_in_window(plan, burst.addr, burst.beats))
+          expected += strf(" outside the %swindow 0x%08x-0x%08x of frame %" PRIu64 " plane %d;",
+                           plan.tiled ? "tiled " : "", plan.window_lo, plan.window_hi, candidate->serial, p);
       }
     }
     log().error("AR 0x%08x (%d beats) of layer %d is not the next burst of its plane:%s", burst.addr, burst.beats,
@@ -1617,9 +1617,17 @@ uint64_t Bench::on_ar(const ReadBurst& burst) {
   const auto& window = seq->plan.plane[plane];
   if ((burst.addr & 0xFFFu) + 32u * uint32_t(burst.beats) > 0x1000u)
     log().error("AR 0x%08x (%d beats) of layer %d crosses a 4 KB boundary", burst.addr, burst.beats, layer);
-  if (burst.addr < window.window_lo || burst.addr + 32u * uint32_t(burst.beats) > window.window_hi)
-    log().error("AR 0x%08x of layer %d outside its surface window 0x%08x-0x%08x", burst.addr, layer,
-                window.window_lo, window.window_hi);
+  if (!mdp::burst_in_window(window, burst.addr, burst.beats)) {
+    if (window.tiled) {
+      log().error("AR 0x%08x (%d beats) of layer %d is not a whole tile of its window, tiles %" PRId64 " to %" PRId64
+                  " by rows %" PRId64 " to %" PRId64 " from 0x%08x, pitch %u",
+                  burst.addr, burst.beats, layer, window.tile_x0, window.tile_x1, window.tile_y0, window.tile_y1,
+                  window.base, window.pitch);
+    } else {
+      log().error("AR 0x%08x of layer %d outside its surface window 0x%08x-0x%08x", burst.addr, layer,
+                  window.window_lo, window.window_hi);
+    }
+  }
   if (!seq->read_any) {
     seq->read_any = true;
     seq->first_read_cycle = burst.accept_cycle;
@@ -1645,6 +1653,20 @@ int64_t Bench::first_missing_pixel(const FetchSeq& seq) const {
   if (!cfg.vis || mdp::format_is_yuv(cfg.fmt) || cfg.scale_en) return pixels;
   const auto& bursts = seq.plan.plane[0].bursts;
   if (seq.done[0] >= bursts.size()) return pixels;
+
+  // A rotated window row is a line: the first row whose strip lacks the
+  // burst, from the first sample of the missing tile
+  if (cfg.rotated()) {
+    const mdp::StripWalk& walk = cfg.walk[0];
+    if (cfg.field_fetch || walk.tiles <= 0) return pixels;
+    const int64_t strip = int64_t(seq.done[0]) / walk.tiles;
+    const int64_t tile = int64_t(seq.done[0]) % walk.tiles;
+    const int64_t row = std::max<int64_t>(0, 2 * strip - walk.line_first);
+    if (row >= cfg.vis_h()) return pixels;
+    const int64_t t = mdp::tile_rows(cfg.fmt, 0);
+    const int64_t column = tile == 0 ? 0 : tile * t - walk.head / mdp::tile_element(cfg.fmt, 0);
+    return row * cfg.vis_w() + std::min(column, cfg.vis_w());
+  }
   int64_t addr = bursts[seq.done[0]].addr;
   int64_t bpp = mdp::format_bytes(cfg.fmt);
   for (int64_t row = 0; row < cfg.vis_h(); ++row) {

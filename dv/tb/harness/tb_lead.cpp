@@ -34,6 +34,13 @@ void first_rows(const mdp::PlaneFetch& plane, uint32_t base, uint32_t pitch, int
   }
 }
 
+// Bursts and bytes of the strips that hold the first lines of a tiled plane
+void first_strips(const mdp::StripWalk& walk, int64_t lines, int64_t* bursts, int64_t* bytes) {
+  int64_t strips = std::min<int64_t>(walk.strips, (walk.line_first + lines - 1) / 2 + 1);
+  *bursts += strips * walk.tiles;
+  *bytes += 128 * strips * walk.tiles;
+}
+
 }  // namespace
 
 std::string LeadRule::str() const {
@@ -95,7 +102,11 @@ LeadRule lead_rule(const mdp::Model& model, int port, int parity, int64_t copy_c
       int64_t rows = p == 0 ? last + 1 : floor_div(c.src_y + last + 1, 2) - floor_div(c.src_y, 2) + 1;
       int64_t bursts = 0;
       int64_t bytes = 0;
-      first_rows(plan.plane[p], c.base[p], c.pitch[p], rows, &bursts, &bytes);
+      if (plan.plane[p].tiled) {
+        first_strips(c.walk[p], c.field_fetch ? 2 * rows : rows, &bursts, &bytes);
+      } else {
+        first_rows(plan.plane[p], c.base[p], c.pitch[p], rows, &bursts, &bytes);
+      }
       item.bursts += bursts;
       item.bytes += bytes;
       most_bursts = std::max(most_bursts, bursts);

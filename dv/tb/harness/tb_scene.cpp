@@ -78,10 +78,106 @@ void random_alpha(Rng& rng, LayerSetup& s, double premult_chance, double opaque_
   s.fill_color = MDP_COLOR(rng.range(0, 1023), rng.range(0, 1023), rng.range(0, 1023));
 }
 
+namespace {
+
+// Tiles of a plane over rows from to to of the plane
+int64_t tiles_over(int fmt, int plane, int64_t from, int64_t to) {
+  const int64_t t = mdp::tile_rows(fmt, plane);
+  return t ? to / t - from / t + 1 : 0;
+}
+
+// Thresholds of a rotated plane by the driver rules over its ring
+void strip_thresholds(RingSetup& ring, int64_t strip) {
+  ring.high = std::min(255, 4 * ring.size);
+  ring.low = ring.high;
+  ring.urgent = int(std::min<int64_t>(ring.low, (strip + 511) / 512));
+}
+
+// Break one rule of a rotated layer now and then: a ring one segment short of
+// two strips, a base off 128 bytes or a pitch one tile short
+void break_rotation_rule(Rng& rng, LayerSetup& s) {
+  int pick = int(rng.range(0, 2));
+  if (pick == 0 && s.ring[0].size > 1) {
+    s.ring[0].size -= 1;
+    s.ring[0].high = std::min(s.ring[0].high, 4 * s.ring[0].size);
+    s.ring[0].low = s.ring[0].high;
+    s.ring[0].urgent = std::min(s.ring[0].urgent, s.ring[0].low);
+  } else if (pick == 1) {
+    s.base0 += 64;
+  } else {
+    s.pitch0 -= 128;
+  }
+}
+
+// A rotated graphics layer over a tiled surface of noise
+void rotated_graphics_layer(Bench& bench, RandomLayer& result, const OutputSetup& out, RingSetup ring,
+                            Placement placement, int min_width) {
+  Rng& rng = bench.rng;
+  static const std::vector<int> formats = {MDP_FMT_ARGB8888, MDP_FMT_ABGR8888, MDP_FMT_RGBA8888, MDP_FMT_BGRA8888,
+                                           MDP_FMT_RGB565,   MDP_FMT_ARGB1555, MDP_FMT_ARGB4444, MDP_FMT_ARGB2101010,
+                                           MDP_FMT_INDEX8};
+  LayerSetup& s = result.setup;
+  s.fmt = rng.pick(formats);
+  s.rotation = rng.chance(0.5) ? int(MDP_ROT_90) : int(MDP_ROT_270);
+  const int t = mdp::tile_rows(s.fmt, 0);
+
+  // Rotated image within two strips of the ring and the line work
+  int cap = std::min({out.hact + 48, 1024, (8 * ring.size - 1) * t, 2 * out.line_budget - 2 * t});
+  cap = std::max(1, cap);
+  int image_w = int(rng.range(std::min(min_width, cap), cap));
+  int image_h = int(rng.range(min_width > 4 ? out.vact : 1, out.vact + 3));
+  s.crop_x = int(rng.range(0, 5));
+  s.crop_y = int(rng.range(0, 5));
+  s.crop_w = image_h;
+  s.crop_h = image_w;
+  s.win_w = image_w;
+  s.win_h = image_h;
+  int columns = s.crop_x + s.crop_w + int(rng.range(0, 3));
+  int rows = s.crop_y + s.crop_h + int(rng.range(0, 3));
+  TiledSurface surface = tiled_surface(bench, s.fmt, columns, rows, Pattern::kNoise, int(rng.range(0, 1)));
+  use_tiled(s, surface, s.rotation);
+  result.surface_w = columns;
+  result.surface_h = rows;
+
+  // Screen position, alpha and keys
+  place_window(rng, s, out, placement, 6);
+  random_alpha(rng, s, 0.3, 0.3);
+  if (rng.chance(0.3)) {
+    s.src_key_en = true;
+    int row = int(rng.range(s.crop_y, s.crop_y + s.crop_h - 1));
+    int column = int(rng.range(s.crop_x, s.crop_x + s.crop_w - 1));
+    uint8_t bytes[4] = {};
+    uint32_t at = tiled_address(surface, 0, column, row);
+    for (int i = 0; i < mdp::format_bytes(s.fmt); ++i) bytes[i] = bench.axi.mem.read8(at + uint32_t(i));
+    uint32_t clut[256] = {};
+    mdp::Pixel pixel = mdp::decode_rgb(s.fmt, bytes, clut);
+    s.src_key = MDP_KEY(pixel.c0 >> 4, pixel.c1 >> 4, pixel.c2 >> 4);
+    if (s.fmt == MDP_FMT_INDEX8) s.src_key = uint32_t(rng.next()) & 0xFFFFFF;
+  }
+  if (rng.chance(0.2)) {
+    s.dst_key_en = true;
+    s.dst_key = MDP_KEY((out.bg_color >> 22) & 0xFF, (out.bg_color >> 12) & 0xFF, (out.bg_color >> 2) & 0xFF);
+  }
+
+  // Ring of the caller with the thresholds of a rotated plane
+  s.ring[0] = ring;
+  strip_thresholds(s.ring[0], 128 * tiles_over(s.fmt, 0, s.crop_y, s.crop_y + s.crop_h - 1));
+  if (rng.chance(1.0 / 16)) break_rotation_rule(rng, s);
+}
+
+}  // namespace
+
 RandomLayer random_graphics_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, RingSetup ring,
-                                  Placement placement, int min_width) {
+                                  Placement placement, int min_width, double rotation_chance) {
   Rng& rng = bench.rng;
   RandomLayer result;
+  if (rotation_chance > 0.0 && rng.chance(rotation_chance)) {
+    result.setup.owner = owner;
+    result.setup.zorder = zorder;
+    rotated_graphics_layer(bench, result, out, ring, placement, min_width);
+    result.text = describe(result.setup);
+    return result;
+  }
   static const std::vector<int> formats = {MDP_FMT_ARGB8888, MDP_FMT_ABGR8888, MDP_FMT_RGBA8888, MDP_FMT_BGRA8888,
                                            MDP_FMT_RGB888,   MDP_FMT_RGB565,   MDP_FMT_ARGB1555, MDP_FMT_ARGB4444,
                                            MDP_FMT_ARGB2101010, MDP_FMT_INDEX8};
@@ -190,10 +286,10 @@ std::vector<uint32_t> random_clut(Rng& rng) {
 }
 
 std::string describe(const LayerSetup& s) {
-  return strf("owner %d z %d fmt %d crop %d,%d %dx%d win %d,%d alpha %d%s ga %d%s%s ring %d+%d", s.owner, s.zorder,
-              s.fmt, s.crop_x, s.crop_y, s.crop_w, s.crop_h, s.win_x, s.win_y, s.alpha_mode,
-              s.premult ? " premult" : "", s.global_alpha, s.src_key_en ? " srckey" : "", s.dst_key_en ? " dstkey" : "",
-              s.ring[0].base, s.ring[0].size);
+  return strf("owner %d z %d fmt %d%s crop %d,%d %dx%d win %d,%d alpha %d%s ga %d%s%s ring %d+%d", s.owner, s.zorder,
+              s.fmt, s.rotation ? strf(" rotation %d", s.rotation).c_str() : "", s.crop_x, s.crop_y, s.crop_w,
+              s.crop_h, s.win_x, s.win_y, s.alpha_mode, s.premult ? " premult" : "", s.global_alpha,
+              s.src_key_en ? " srckey" : "", s.dst_key_en ? " dstkey" : "", s.ring[0].base, s.ring[0].size);
 }
 
 std::string describe(const OutputSetup& s) {
@@ -316,6 +412,101 @@ std::pair<int, int> video_chroma(const Bench& bench, const VideoSurface& v, int 
   return v.fmt == MDP_FMT_NV21 ? std::make_pair(second, first) : std::make_pair(first, second);
 }
 
+// Tiled surfaces
+
+TiledSurface tiled_surface(Bench& bench, int fmt, int width, int height, Pattern pattern, int pitch_slack_tiles) {
+  Rng& rng = bench.rng;
+  TiledSurface t;
+  t.fmt = fmt;
+  t.width = width;
+  t.height = height;
+  const int planes = mdp::format_two_plane(fmt) ? 2 : 1;
+  for (int p = 0; p < planes; ++p) {
+    const int columns = p == 0 ? width : (width + 1) / 2;
+    const int rows = p == 0 ? height : (height + 1) / 2;
+    const int tile_rows = (rows + mdp::tile_rows(fmt, p) - 1) / mdp::tile_rows(fmt, p);
+    t.pitch[p] = 128u * uint32_t((columns + 1) / 2 + pitch_slack_tiles);
+    const uint32_t bytes = t.pitch[p] * uint32_t(tile_rows);
+    t.base[p] = bench.alloc(bytes + 1024u) + 128u * uint32_t(rng.range(0, 7));
+    bench.axi.mem.fill_random(t.base[p], bytes, rng);
+  }
+  if (pattern == Pattern::kNoise || !mdp::format_is_yuv(fmt)) return t;
+
+  // Copy the smooth ramps of a linear surface element by element
+  const VideoSurface linear = video_surface(bench, fmt, width, height, Pattern::kSmooth);
+  for (int p = 0; p < planes; ++p) {
+    const int e = mdp::tile_element(fmt, p);
+    const int columns = p == 0 ? width : (width + 1) / 2;
+    const int rows = p == 0 ? height : (height + 1) / 2;
+    const uint32_t base = p == 0 ? linear.base0 : linear.base1;
+    const uint32_t pitch = p == 0 ? linear.pitch0 : linear.pitch1;
+    for (int y = 0; y < rows; ++y) {
+      for (int x = 0; x < columns; ++x) {
+        const uint32_t from = base + uint32_t(y) * pitch + uint32_t(x * e);
+        const uint32_t to = tiled_address(t, p, x, y);
+        for (int b = 0; b < e; ++b) bench.axi.mem.write8(to + uint32_t(b), bench.axi.mem.read8(from + uint32_t(b)));
+      }
+    }
+  }
+  return t;
+}
+
+uint32_t tiled_address(const TiledSurface& surface, int plane, int x, int y) {
+  return surface.base[plane] + uint32_t(mdp::tiled_offset(surface.fmt, plane, surface.pitch[plane], x, y));
+}
+
+void use_tiled(LayerSetup& setup, const TiledSurface& surface, int rotation) {
+  setup.fmt = surface.fmt;
+  setup.rotation = rotation;
+  setup.base0 = surface.base[0];
+  setup.base1 = surface.base[1];
+  setup.pitch0 = surface.pitch[0];
+  setup.pitch1 = surface.pitch[1];
+  if (setup.crop_w == 0 || setup.crop_h == 0) {
+    setup.crop_x = 0;
+    setup.crop_y = 0;
+    setup.crop_w = surface.width;
+    setup.crop_h = surface.height;
+    setup.win_w = surface.height;
+    setup.win_h = surface.width;
+  }
+}
+
+mdp::LayerCfg preview_layer(int layer, const LayerSetup& setup, int64_t area_w, int64_t area_h) {
+  mdp::Model scratch;
+  for (const auto& write_op : layer_writes(layer, setup)) scratch.apb_write(write_op.first, write_op.second);
+  mdp::LayerCfg cfg = scratch.shadow_layer(layer);
+  mdp::derive_layer(cfg, area_w, area_h, false);
+  return cfg;
+}
+
+int64_t strip_bytes(const mdp::LayerCfg& cfg, int plane) { return 128 * cfg.walk[plane].tiles; }
+
+RingSetup strip_ring(int base, int64_t strip_bytes, int count) {
+  RingSetup ring;
+  ring.base = base;
+  ring.size = int(std::max<int64_t>(1, (int64_t(count) * strip_bytes + 2047) / 2048));
+  ring.high = std::min(255, 4 * ring.size);
+  ring.low = ring.high;
+  ring.urgent = int(std::min<int64_t>(ring.low, (strip_bytes + 511) / 512));
+  return ring;
+}
+
+int stall_cover_strips(int passes, double stall_ns, double line_ns) {
+  return 2 + int(std::ceil(double(passes) * stall_ns / (2.0 * line_ns)));
+}
+
+int size_rotated_rings(LayerSetup& setup, int layer, int64_t area_w, int64_t area_h, int first, const int strips[2]) {
+  const mdp::LayerCfg cfg = preview_layer(layer, setup, area_w, area_h);
+  int at = first;
+  for (int p = 0; p < cfg.planes(); ++p) {
+    setup.ring[p] = strip_ring(at, strip_bytes(cfg, p), strips[p]);
+    at += setup.ring[p].size;
+  }
+  setup.fetch_budget = uint32_t(mdp::fetch_plan(cfg, 0, false).bytes_per_line);
+  return at - first;
+}
+
 void write_scaler(Bench& bench, int scaler, const mdp::ScalerTable& table) {
   uint32_t s = uint32_t(scaler);
   for (uint32_t p = 0; p < uint32_t(mdp::kScalePhases); ++p) {
@@ -354,8 +545,75 @@ mdp::ScalerTable random_scaler(Rng& rng, std::string* name) {
   return table;
 }
 
+namespace {
+
+// Chroma, range mapping, matrix, alpha and keys of a random video layer
+void video_post(Rng& rng, LayerSetup& s, const OutputSetup& out) {
+  // Chroma, range mapping and matrix
+  s.chroma_interp = rng.chance(0.5);
+  s.csc_en = rng.chance(0.7);
+  if (s.csc_en) {
+    if (mdp::format_is_yuv(s.fmt) && rng.chance(0.6)) {
+      s.csc = csc_bt709_limited(s.fmt == MDP_FMT_P010 ? 10 : 8);
+    } else {
+      for (int i = 0; i < 9; ++i) s.csc.coef[i] = int16_t((i % 4 == 0 ? 0x1000 : 0) + rng.range(-0x900, 0x900));
+      for (auto& offset : s.csc.offset) offset = int16_t(rng.range(-2048, 2047));
+    }
+    if (rng.chance(0.4)) s.range_map = uint32_t(rng.range(0, 255));
+  } else if (rng.chance(0.2)) {
+    s.range_map = uint32_t(rng.range(0, 255));
+  }
+
+  // Alpha and keys
+  random_alpha(rng, s, 0.2, 0.4);
+  if (rng.chance(0.15)) {
+    s.dst_key_en = true;
+    s.dst_key = MDP_KEY((out.bg_color >> 22) & 0xFF, (out.bg_color >> 12) & 0xFF, (out.bg_color >> 2) & 0xFF);
+  }
+  if (rng.chance(0.1)) {
+    s.src_key_en = true;
+    s.src_key = uint32_t(rng.next()) & 0xFFFFFF;
+  }
+}
+
+// The tiled surface of a rotated random video layer, whose crop is given in
+// the rotated image's terms, and its rings by the driver rules from segment
+// first within span, with a spare segment or more now and then
+void rotated_video_surface(Bench& bench, LayerSetup& s, int image_w, int image_h, int first, int span) {
+  Rng& rng = bench.rng;
+  std::swap(s.crop_x, s.crop_y);
+  std::swap(s.crop_w, s.crop_h);
+  s.rotation = rng.chance(0.5) ? int(MDP_ROT_90) : int(MDP_ROT_270);
+  Pattern pattern = rng.chance(0.5) ? Pattern::kNoise : Pattern::kSmooth;
+  TiledSurface surface = tiled_surface(bench, s.fmt, image_h, image_w, pattern, int(rng.range(0, 1)));
+  use_tiled(s, surface, s.rotation);
+
+  // Rings of two strips of the crop's tile rows, and the spare shared out
+  const int planes = mdp::format_two_plane(s.fmt) ? 2 : 1;
+  int64_t strips[2] = {0, 0};
+  int used = 0;
+  for (int p = 0; p < planes; ++p) {
+    const int64_t y0 = p == 0 ? s.crop_y : s.crop_y / 2;
+    const int64_t y1 = p == 0 ? s.crop_y + s.crop_h - 1 : (s.crop_y + s.crop_h - 1) / 2;
+    strips[p] = 128 * tiles_over(s.fmt, p, y0, y1);
+    s.ring[p] = strip_ring(0, strips[p], 2);
+    used += s.ring[p].size;
+  }
+  int spare = std::max(0, span - used);
+  int at = first;
+  for (int p = 0; p < planes; ++p) {
+    s.ring[p].base = at;
+    s.ring[p].size += int(rng.range(0, spare / 2));
+    strip_thresholds(s.ring[p], strips[p]);
+    at += s.ring[p].size;
+  }
+  if (rng.chance(1.0 / 16)) break_rotation_rule(rng, s);
+}
+
+}  // namespace
+
 RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, int first, int span,
-                               Placement placement, double scale_chance) {
+                               Placement placement, double scale_chance, double rotation_chance) {
   Rng& rng = bench.rng;
   RandomLayer result;
   LayerSetup& s = result.setup;
@@ -363,9 +621,12 @@ RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const Output
                                            MDP_FMT_P010, MDP_FMT_P010, MDP_FMT_UYVY,     MDP_FMT_UYVY,
                                            MDP_FMT_YUY2, MDP_FMT_YUY2, MDP_FMT_ARGB8888, MDP_FMT_RGB565,
                                            MDP_FMT_RGB888, MDP_FMT_ARGB2101010};
+  static const std::vector<int> rotatable = {MDP_FMT_NV12, MDP_FMT_NV12,     MDP_FMT_NV21,   MDP_FMT_P010,
+                                             MDP_FMT_P010, MDP_FMT_ARGB8888, MDP_FMT_RGB565, MDP_FMT_ARGB2101010};
   s.owner = owner;
   s.zorder = zorder;
-  s.fmt = rng.pick(formats);
+  bool rotate = rotation_chance > 0.0 && rng.chance(rotation_chance);
+  s.fmt = rng.pick(rotate ? rotatable : formats);
   bool two_plane = mdp::format_two_plane(s.fmt);
   bool scaled = rng.chance(scale_chance);
 
@@ -404,6 +665,22 @@ RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const Output
     crop_w = std::max(1, crop_w * 3 / 4);
     if (!scaled) win_w = crop_w;
   }
+  // Two strips of each plane within the span, and passes within the line work
+  if (rotate) {
+    auto tiles = [&](int plane, int width) {
+      int samples = plane == 0 ? width : (width + 2) / 2;
+      return samples / mdp::tile_rows(s.fmt, plane) + 2;
+    };
+    auto fits = [&](int width) {
+      int segments = (2 * 128 * tiles(0, width) + 2047) / 2048;
+      if (two_plane) segments += (2 * 128 * tiles(1, width) + 2047) / 2048;
+      return segments <= span && tiles(0, width) * mdp::tile_rows(s.fmt, 0) <= max_src;
+    };
+    while (crop_w > 1 && !fits(crop_w)) {
+      crop_w = std::max(1, crop_w * 3 / 4);
+      if (!scaled) win_w = crop_w;
+    }
+  }
   int surface_w = crop_w + int(rng.range(0, 40));
   int surface_h = crop_h + int(rng.range(0, 6));
   s.crop_x = int(rng.range(0, surface_w - crop_w));
@@ -422,6 +699,16 @@ RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const Output
       s.hphase = (int32_t(hstep) - 0x10000) / 2;
       s.vphase = (int32_t(vstep) - 0x10000) / 2;
     }
+  }
+
+  if (rotate) {
+    rotated_video_surface(bench, s, surface_w, surface_h, first, span);
+    result.surface_w = surface_h;
+    result.surface_h = surface_w;
+    place_window(rng, s, out, placement, 5);
+    video_post(rng, s, out);
+    result.text = describe_video(s);
+    return result;
   }
 
   VideoSurface surface = video_surface(bench, s.fmt, surface_w, surface_h, rng.chance(0.5) ? Pattern::kNoise : Pattern::kSmooth);
@@ -451,39 +738,16 @@ RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const Output
   // Screen position
   place_window(rng, s, out, placement, 5);
 
-  // Chroma, range mapping and matrix
-  s.chroma_interp = rng.chance(0.5);
-  s.csc_en = rng.chance(0.7);
-  if (s.csc_en) {
-    if (mdp::format_is_yuv(s.fmt) && rng.chance(0.6)) {
-      s.csc = csc_bt709_limited(s.fmt == MDP_FMT_P010 ? 10 : 8);
-    } else {
-      for (int i = 0; i < 9; ++i) s.csc.coef[i] = int16_t((i % 4 == 0 ? 0x1000 : 0) + rng.range(-0x900, 0x900));
-      for (auto& offset : s.csc.offset) offset = int16_t(rng.range(-2048, 2047));
-    }
-    if (rng.chance(0.4)) s.range_map = uint32_t(rng.range(0, 255));
-  } else if (rng.chance(0.2)) {
-    s.range_map = uint32_t(rng.range(0, 255));
-  }
-
-  // Alpha and keys
-  random_alpha(rng, s, 0.2, 0.4);
-  if (rng.chance(0.15)) {
-    s.dst_key_en = true;
-    s.dst_key = MDP_KEY((out.bg_color >> 22) & 0xFF, (out.bg_color >> 12) & 0xFF, (out.bg_color >> 2) & 0xFF);
-  }
-  if (rng.chance(0.1)) {
-    s.src_key_en = true;
-    s.src_key = uint32_t(rng.next()) & 0xFFFFFF;
-  }
+  video_post(rng, s, out);
   result.text = describe_video(s);
   return result;
 }
 
 std::string describe_video(const LayerSetup& s) {
-  return strf("owner %d z %d fmt %d%s%s%s crop %d,%d %dx%d win %d,%d %dx%d step 0x%05x 0x%05x phase %d %d range 0x%02x "
+  return strf("owner %d z %d fmt %d%s%s%s%s crop %d,%d %dx%d win %d,%d %dx%d step 0x%05x 0x%05x phase %d %d range 0x%02x "
               "alpha %d%s ga %d rings %d+%d %d+%d",
-              s.owner, s.zorder, s.fmt, s.scale_en ? " scaled" : "", s.chroma_interp ? " linear" : " replicate",
+              s.owner, s.zorder, s.fmt, s.rotation ? strf(" rotation %d", s.rotation).c_str() : "",
+              s.scale_en ? " scaled" : "", s.chroma_interp ? " linear" : " replicate",
               s.csc_en ? " csc" : "", s.crop_x, s.crop_y, s.crop_w, s.crop_h, s.win_x, s.win_y, s.win_w, s.win_h,
               s.hstep, s.vstep, s.hphase, s.vphase, s.range_map, s.alpha_mode, s.premult ? " premult" : "",
               s.global_alpha, s.ring[0].base, s.ring[0].size, s.ring[1].base, s.ring[1].size);

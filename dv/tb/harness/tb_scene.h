@@ -30,9 +30,11 @@ struct RandomLayer {
 // draws of ten, partly off screen in the next ones up to nine, else outside
 void place_window(Rng& rng, LayerSetup& setup, const OutputSetup& out, Placement placement, int inside_in_ten);
 
-// A graphics-layer program over a fresh surface
+// A graphics-layer program over a fresh surface. With rotation_chance a
+// draw may give a rotated layer over a tiled surface instead, with the crop
+// sized so that two strips fit the ring, which keeps its base and size.
 RandomLayer random_graphics_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, RingSetup ring,
-                                  Placement placement, int min_width = 4);
+                                  Placement placement, int min_width = 4, double rotation_chance = 0.0);
 // A progressive timing no wider than max_hact
 OutputSetup random_timing(Rng& rng, int max_hact, int max_vact, uint64_t core_ps, uint64_t port_ps, int min_hact = 16);
 // Background, matrix and dither of an output
@@ -56,6 +58,39 @@ VideoSurface video_surface(Bench& bench, int fmt, int width, int height, Pattern
 int video_luma(const Bench& bench, const VideoSurface& surface, int x, int y);
 std::pair<int, int> video_chroma(const Bench& bench, const VideoSurface& surface, int r, int s);
 
+// Tiled surfaces: base and pitch of each plane are multiples of 128, and
+// the pitch holds the surface's tiles and pitch_slack_tiles more
+struct TiledSurface {
+  int fmt = 0;
+  int width = 0;
+  int height = 0;
+  uint32_t base[2] = {0, 0};
+  uint32_t pitch[2] = {0, 0};
+};
+TiledSurface tiled_surface(Bench& bench, int fmt, int width, int height, Pattern pattern = Pattern::kNoise,
+                           int pitch_slack_tiles = 0);
+// Point a layer at a tiled surface with a rotation code. A layer without a
+// crop gets the whole surface and a window of the rotated image's size.
+void use_tiled(LayerSetup& setup, const TiledSurface& surface, int rotation);
+// Address of element (x, y) of a plane of a tiled surface
+uint32_t tiled_address(const TiledSurface& surface, int plane, int x, int y);
+
+// A layer program as the checker derives it on an active area of
+// area_w x area_h (the crop of its image, its strip walk)
+mdp::LayerCfg preview_layer(int layer, const LayerSetup& setup, int64_t area_w, int64_t area_h);
+// Bytes of one strip of a plane of a rotated layer, or 0
+int64_t strip_bytes(const mdp::LayerCfg& cfg, int plane);
+// The ring of a rotated plane by the driver rules: whole segments for count
+// strips, HIGH = 4 x SIZE, LOW = HIGH and URGENT one strip
+RingSetup strip_ring(int base, int64_t strip_bytes, int count);
+// Strips that cover a stall: 2 + ceil(P x t_stall / (2 x t_line))
+int stall_cover_strips(int passes, double stall_ns, double line_ns);
+// Size the rings of a rotated layer from segment first on, strips[p] strips
+// for plane p, and its fetch budget to its bytes per line; gives the
+// segments used
+int size_rotated_rings(LayerSetup& setup, int layer, int64_t area_w, int64_t area_h, int first,
+                       const int strips[2]);
+
 void write_scaler(Bench& bench, int scaler, const mdp::ScalerTable& table);
 // Lanczos, linear, identity or random coefficients (which may overflow)
 mdp::ScalerTable random_scaler(Rng& rng, std::string* name = nullptr);
@@ -63,8 +98,10 @@ mdp::ScalerTable random_scaler(Rng& rng, std::string* name = nullptr);
 // A video-layer program over a fresh surface: every video format and a few
 // packed RGB ones, scaled or not, both chroma modes, range mapping and
 // matrices; the rings come from segments [first, first + span)
+// A rotated draw (rotation_chance) reads a tiled surface with rings of two
+// strips or more.
 RandomLayer random_video_layer(Bench& bench, int owner, int zorder, const OutputSetup& out, int first, int span,
-                               Placement placement, double scale_chance = 0.6);
+                               Placement placement, double scale_chance = 0.6, double rotation_chance = 0.0);
 std::string describe_video(const LayerSetup& setup);
 
 // Steps of the video-layer tests
