@@ -498,9 +498,25 @@ int stall_cover_strips(int passes, double stall_ns, double line_ns) {
 
 int size_rotated_rings(LayerSetup& setup, int layer, int64_t area_w, int64_t area_h, int first, const int strips[2]) {
   const mdp::LayerCfg cfg = preview_layer(layer, setup, area_w, area_h);
+
+  // Lines of the first output line in either field: rows 0 to m_0 of a scaled layer
+  int64_t last = cfg.field_fetch ? 1 : 0;
+  if (cfg.scale_en) {
+    for (int parity = 0; parity < 2; ++parity) {
+      int64_t position = cfg.src_vphase + (parity ? int64_t(cfg.vstep / 2) : 0);
+      int64_t n = position >= 0 ? position / 65536 : -((-position + 65535) / 65536);
+      last = std::max(last, std::clamp<int64_t>(n + 2, 0, cfg.src_h - 1));
+    }
+  }
+  const int64_t first_lines[2] = {last + 1, (cfg.src_y + last + 1) / 2 - cfg.src_y / 2 + 1};
+
+  // Rings of whole strips, URGENT over the strips of those lines as well
   int at = first;
   for (int p = 0; p < cfg.planes(); ++p) {
+    const mdp::StripWalk& walk = cfg.walk[p];
     setup.ring[p] = strip_ring(at, strip_bytes(cfg, p), strips[p]);
+    const int64_t held = std::clamp<int64_t>((walk.line_first + first_lines[p] - 1) / 2 + 1, 1, std::max<int64_t>(1, walk.strips));
+    setup.ring[p].urgent = int(std::min<int64_t>(setup.ring[p].low, (held * strip_bytes(cfg, p) + 511) / 512));
     at += setup.ring[p].size;
   }
   setup.fetch_budget = uint32_t(mdp::fetch_plan(cfg, 0, false).bytes_per_line);

@@ -86,8 +86,8 @@ RingSetup strip_ring(int base, int64_t strip_bytes, int count);
 // Strips that cover a stall: 2 + ceil(P x t_stall / (2 x t_line))
 int stall_cover_strips(int passes, double stall_ns, double line_ns);
 // Size the rings of a rotated layer from segment first on, strips[p] strips
-// for plane p, and its fetch budget to its bytes per line; gives the
-// segments used
+// for plane p, with URGENT over the strips of the first output line, and its
+// fetch budget to its bytes per line; gives the segments used
 int size_rotated_rings(LayerSetup& setup, int layer, int64_t area_w, int64_t area_h, int first,
                        const int strips[2]);
 
