@@ -29,6 +29,10 @@ module mdp_fetch_agen
   localparam int unsigned ROW_BEATS_W = BYTE_W - BEAT_SHIFT + 1;
   localparam int unsigned STEP_W_BEATS = PITCH_W - BEAT_SHIFT + 1;
   localparam int unsigned SETUP_STEPS = 7;
+  localparam int unsigned TILE_SHIFT = $clog2(TILE_BYTES);
+  localparam int unsigned TILE_ADDR_W = AXI_ADDR_W - TILE_SHIFT;
+  localparam int unsigned PITCH_TILES_W = PITCH_W - TILE_SHIFT;
+  localparam int unsigned TILE_BEATS_SHIFT = TILE_SHIFT - BEAT_SHIFT;
 
   typedef enum logic [1:0] {
     AGEN_IDLE,
@@ -80,7 +84,29 @@ module mdp_fetch_agen
   logic [ROW_BEATS_W-1:0] row_left_r;
   logic [POS_W-1:0] rows_left_r;
 
+  // Strip walk of a rotated plane
+  agen_state_e strip_state_r;
+  logic [1:0] strip_step_r;
+  logic strip_up_r;
+  logic [COORD_W-1:0] strip_first_r;
+  logic [COORD_W-1:0] strips_r;
+  logic [COORD_W-1:0] tile_first_r;
+  logic [COORD_W-1:0] tiles_r;
+  logic [TILE_ADDR_W-1:0] base_tile_r;
+  logic [PITCH_TILES_W-1:0] pitch_tiles_r;
+  logic [TILE_ADDR_W-1:0] tile_offset_r;
+  logic [TILE_ADDR_W-1:0] first_tile_r;
+  logic [TILE_ADDR_W-1:0] tile_r;
+  logic [TILE_ADDR_W-1:0] strip_tile_r;
+  logic [COORD_W-1:0] tiles_left_r;
+  logic [COORD_W-1:0] strips_left_r;
+  logic [TILE_ADDR_W-1:0] tile_next;
+  logic [TILE_ADDR_W-1:0] strip_next;
+  logic tile_last;
+  logic strip_last;
+
   logic plane_used;
+  logic rotated;
   logic [2:0] unit_bytes;
   logic by_sample;
   logic [2:0] to_boundary;
@@ -109,6 +135,8 @@ module mdp_fetch_agen
       endcase
     end
   end
+
+  assign rotated = (i_cfg.rotation == ROT_90) || (i_cfg.rotation == ROT_270);
 
   // Multiply a unit index by 1 to 4 bytes
   function automatic logic [BYTE_W-1:0] unit_to_byte(input logic [POS_W-1:0] unit,
@@ -204,8 +232,8 @@ module mdp_fetch_agen
       row_left_r <= '0;
       rows_left_r <= '0;
     end else if (i_start) begin
-      state_r <= (i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used) ? AGEN_SETUP :
-          AGEN_IDLE;
+      state_r <= (i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used && !rotated) ?
+          AGEN_SETUP : AGEN_IDLE;
       step_r <= '0;
     end else if (i_abort) begin
       state_r <= AGEN_IDLE;
@@ -243,17 +271,114 @@ module mdp_fetch_agen
     end
   end
 
-  assign o_valid = state_r == AGEN_RUN;
-  assign o_beat_addr = cur_r;
-  assign o_beats = burst_beats;
-  assign o_active = state_r != AGEN_IDLE;
+  // Latch the strip walk and find its first tile
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      strip_up_r <= i_cfg.rotation == ROT_90;
+      strip_first_r <= i_cfg.walk[CHROMA].strip_first;
+      strips_r <= i_cfg.walk[CHROMA].strips;
+      tile_first_r <= i_cfg.walk[CHROMA].tile_first;
+      tiles_r <= i_cfg.walk[CHROMA].tiles;
+      base_tile_r <= CHROMA ? i_cfg.base1[AXI_ADDR_W-1:TILE_SHIFT] :
+          i_cfg.base0[AXI_ADDR_W-1:TILE_SHIFT];
+      pitch_tiles_r <= CHROMA ? i_cfg.pitch1[PITCH_W-1:TILE_SHIFT] :
+          i_cfg.pitch0[PITCH_W-1:TILE_SHIFT];
+    end
+    tile_offset_r <= TILE_ADDR_W'(tile_first_r) * TILE_ADDR_W'(pitch_tiles_r);
+    first_tile_r <= base_tile_r + tile_offset_r + TILE_ADDR_W'(strip_first_r);
+  end
+
+  // Step one tile row within a strip and one tile column between strips
+  assign tile_next = strip_up_r ? tile_r - TILE_ADDR_W'(pitch_tiles_r) :
+      tile_r + TILE_ADDR_W'(pitch_tiles_r);
+  assign strip_next = strip_up_r ? strip_tile_r + 1'b1 : strip_tile_r - 1'b1;
+  assign tile_last = tiles_left_r == COORD_W'(1);
+  assign strip_last = strips_left_r == COORD_W'(1);
+
+  // Run the strip setup, then one tile per take
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strip_state_r <= AGEN_IDLE;
+      strip_step_r <= '0;
+      tile_r <= '0;
+      strip_tile_r <= '0;
+      tiles_left_r <= '0;
+      strips_left_r <= '0;
+    end else if (i_start) begin
+      strip_state_r <= (i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used &&
+          rotated && i_cfg.walk[CHROMA].strips != '0 && i_cfg.walk[CHROMA].tiles != '0) ? AGEN_SETUP : AGEN_IDLE;
+      strip_step_r <= '0;
+    end else if (i_abort) begin
+      strip_state_r <= AGEN_IDLE;
+    end else begin
+      unique case (strip_state_r)
+        AGEN_SETUP: begin
+          strip_step_r <= strip_step_r + 1'b1;
+          if (strip_step_r == 2'd2) begin
+            tile_r <= first_tile_r;
+            strip_tile_r <= first_tile_r;
+            tiles_left_r <= tiles_r;
+            strips_left_r <= strips_r;
+            strip_state_r <= AGEN_RUN;
+          end
+        end
+        AGEN_RUN: begin
+          if (i_take) begin
+            if (!tile_last) begin
+              tile_r <= tile_next;
+              tiles_left_r <= tiles_left_r - 1'b1;
+            end else if (strip_last) begin
+              strip_state_r <= AGEN_IDLE;
+            end else begin
+              tile_r <= strip_next;
+              strip_tile_r <= strip_next;
+              tiles_left_r <= tiles_r;
+              strips_left_r <= strips_left_r - 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Offer the row walk's burst or the strip walk's tile
+  always_comb begin
+    if (strip_state_r == AGEN_RUN) begin
+      o_valid = 1'b1;
+      o_beat_addr = {tile_r, TILE_BEATS_SHIFT'(0)};
+      o_beats = 3'(AXI_MAX_BEATS);
+    end else begin
+      o_valid = state_r == AGEN_RUN;
+      o_beat_addr = cur_r;
+      o_beats = burst_beats;
+    end
+  end
+
+  assign o_active = (state_r != AGEN_IDLE) || (strip_state_r != AGEN_IDLE);
 
   take_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
 
   burst_in_128_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> (burst_beats != 3'd0) && ({1'b0, cur_r[1:0]} + burst_beats <= 3'd4));
+      o_valid |-> (o_beats != 3'd0) && ({1'b0, o_beat_addr[1:0]} + o_beats <= 3'd4));
+
+  one_walk_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == AGEN_IDLE) || (strip_state_r == AGEN_IDLE));
+
+  strip_setup_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      strip_state_r == AGEN_SETUP |-> strip_step_r <= 2'd2);
+
+  // Tiled surfaces start and step on whole tiles
+  tiled_surface_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used && rotated |->
+      (CHROMA ? {i_cfg.base1[TILE_SHIFT-1:0], i_cfg.pitch1[TILE_SHIFT-1:0]} :
+       {i_cfg.base0[TILE_SHIFT-1:0], i_cfg.pitch0[TILE_SHIFT-1:0]}) == '0 &&
+      i_cfg.walk[CHROMA].strips != '0 && i_cfg.walk[CHROMA].tiles != '0);
 
 `ifndef SYNTHESIS
   // Surface window of the plane: the crop's rows from its first, up to the
@@ -286,7 +411,101 @@ module mdp_fetch_agen
 
   burst_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> 64'(burst_offset) + (64'(burst_beats) << BEAT_SHIFT) <= window_bytes);
+      state_r == AGEN_RUN |-> 64'(burst_offset) + (64'(burst_beats) << BEAT_SHIFT) <= window_bytes);
+
+  // Window of a tiled plane: the tile columns and rows that hold the crop
+  logic signed [63:0] column_min;
+  logic signed [63:0] column_max;
+  logic signed [63:0] row_min;
+  logic signed [63:0] row_max;
+  logic signed [63:0] window_tx_first;
+  logic signed [63:0] window_tx_last;
+  logic signed [63:0] window_ty_first;
+  logic signed [63:0] window_ty_last;
+  logic [2:0] tile_row_shift;
+
+  always_comb begin
+    column_min = 64'(crop_x_r);
+    column_max = 64'(crop_x_r) + (64'(crop_w_r) << field_fetch_r) - 1;
+    row_min = 64'(crop_y_r);
+    row_max = 64'(crop_y_r) + 64'(crop_h_r) - 1;
+    if (CHROMA) begin
+      column_min = column_min >>> 1;
+      column_max = column_max >>> 1;
+      row_min = row_min >>> 1;
+      row_max = row_max >>> 1;
+    end
+    unique case (unit_bytes_r)
+      3'd1: tile_row_shift = 3'd6;
+      3'd2: tile_row_shift = 3'd5;
+      default: tile_row_shift = 3'd4;
+    endcase
+    window_tx_first = column_min >>> 1;
+    window_tx_last = column_max >>> 1;
+    window_ty_first = row_min >>> tile_row_shift;
+    window_ty_last = row_max >>> tile_row_shift;
+  end
+
+  // Count strips and tiles of the walk apart from the address steps
+  logic [COORD_W:0] walk_strip_r;
+  logic [COORD_W:0] walk_tile_r;
+  logic signed [63:0] walk_tx;
+  logic signed [63:0] walk_ty;
+  logic walk_last;
+  logic [AXI_ADDR_W-1:0] walk_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      walk_strip_r <= '0;
+      walk_tile_r <= '0;
+    end else if (strip_state_r == AGEN_RUN && i_take) begin
+      if (walk_tile_r + 1'b1 == (COORD_W + 1)'(tiles_r)) begin
+        walk_strip_r <= walk_strip_r + 1'b1;
+        walk_tile_r <= '0;
+      end else begin
+        walk_tile_r <= walk_tile_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (strip_up_r) begin
+      walk_tx = 64'(strip_first_r) + 64'(walk_strip_r);
+      walk_ty = 64'(tile_first_r) - 64'(walk_tile_r);
+    end else begin
+      walk_tx = 64'(strip_first_r) - 64'(walk_strip_r);
+      walk_ty = 64'(tile_first_r) + 64'(walk_tile_r);
+    end
+    walk_last = walk_strip_r + 1'b1 == (COORD_W + 1)'(strips_r) &&
+        walk_tile_r + 1'b1 == (COORD_W + 1)'(tiles_r);
+    walk_addr = {base_tile_r, TILE_SHIFT'(0)} +
+        AXI_ADDR_W'(walk_ty * 64'({pitch_tiles_r, TILE_SHIFT'(0)})) +
+        AXI_ADDR_W'(walk_tx * 64'(TILE_BYTES));
+  end
+
+  // Every tile burst is a whole tile of the plane's window
+  tile_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      strip_state_r == AGEN_RUN |-> o_beats == 3'(AXI_MAX_BEATS) &&
+      o_beat_addr[TILE_BEATS_SHIFT-1:0] == '0 && walk_tx >= window_tx_first &&
+      walk_tx <= window_tx_last && walk_ty >= window_ty_first && walk_ty <= window_ty_last);
+
+  // Tiles come strip by strip, each tile once, at the tile's address
+  tile_in_walk_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      strip_state_r == AGEN_RUN |-> walk_strip_r < (COORD_W + 1)'(strips_r) &&
+      walk_tile_r < (COORD_W + 1)'(tiles_r) && {o_beat_addr, BEAT_SHIFT'(0)} == walk_addr);
+
+  // The walk ends after its last tile, and not before
+  walk_ends_after_last_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      strip_state_r == AGEN_RUN && i_take && walk_last && !i_start && !i_abort |=>
+      strip_state_r == AGEN_IDLE);
+
+  walk_runs_to_last_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      strip_state_r == AGEN_RUN && !(i_take && walk_last) && !i_start && !i_abort |=>
+      strip_state_r == AGEN_RUN);
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ memory_map -rom-only
 # not latched for a luma plane, so those are tied to the reference's own copies.
 delete -port w:i_state_*
 connect -set i_state_state u_agen.state_r
+connect -set i_state_strip_state u_agen.strip_state_r
 connect -set i_state_step u_agen.step_r
 connect -set i_state_next_row u_agen.next_row_r
 connect -set i_state_row_left u_agen.row_left_r

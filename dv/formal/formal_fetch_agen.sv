@@ -35,6 +35,7 @@ module formal_fetch_agen
     // Generator state, tied to the generator's own registers by the proof
     // script so that induction can relate it to the reference
     input logic       [             1:0] i_state_state,
+    input logic       [             1:0] i_state_strip_state,
     input logic       [             2:0] i_state_step,
     input logic       [ BEAT_ADDR_W-1:0] i_state_next_row,
     input logic       [ ROW_BEATS_W-1:0] i_state_row_left,
@@ -217,6 +218,10 @@ module formal_fetch_agen
     end
     if (i_rst_n) begin
       assume (!i_take || o_valid);
+    end
+    // Rotated layers walk strips, which fetch_agen_strip proves
+    if (i_start) begin
+      assume (i_cfg.rotation == ROT_NONE);
     end
     if (i_start && i_cfg.owner != OWNER_NONE && i_cfg.vis) begin
       assume (!i_cfg.field_fetch || (!i_cfg.scale_en && !two_plane(i_cfg.fmt)));
@@ -640,7 +645,8 @@ module formal_fetch_agen
   // Active exactly while the reference walks
   active_follows :
   assert property (@(posedge i_clk) !check_walk ||
-      (o_active == active_r && (!running_r || o_valid) && 32'(i_state_state) < 3));
+      (o_active == active_r && (!running_r || o_valid) && 32'(i_state_state) < 3 &&
+       i_state_strip_state == '0));
 
   // The walk issues the beats of each row in order, row after row
   burst_follows :
