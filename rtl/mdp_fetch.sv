@@ -81,6 +81,8 @@ module mdp_fetch
   logic [NUM_PLANES-1:0][BEAT_ADDR_W-1:0] gen_addr;
   logic [NUM_PLANES-1:0][            2:0] gen_beats;
   logic [NUM_PLANES-1:0]                  gen_take;
+  logic [NUM_PLANES-1:0]                  gen_active;
+  logic [NUM_PLANES-1:0]                  in_flight;
   logic [NUM_LAYERS-1:0]                  hit_state;
   logic [NUM_LAYERS-1:0]                  draining;
   logic                                   reads_full;
@@ -91,8 +93,12 @@ module mdp_fetch
   logic                                   pick_valid;
   logic [NUM_LAYERS-1:0]                  layer_walk;
   logic [   PLANE_W-1:0]                  pick;
+  logic [           2:0]                  pick_beats;
   logic [   PLANE_W-1:0]                  rr_r;
   logic                                   arvalid_r;
+  logic                                   issue_valid_r;
+  logic [   PLANE_W-1:0]                  issue_plane_r;
+  logic [           2:0]                  issue_beats_r;
 
   // Walk a frame only at a start of the layer's owner
   // A commit that moves or releases a layer also pulses its start, which
@@ -124,11 +130,20 @@ module mdp_fetch
         .o_beat_addr(gen_addr[p]),
         .o_beats    (gen_beats[p]),
         .i_take     (gen_take[p]),
-        .o_active   (o_plane_active[p])
+        .o_active   (gen_active[p])
     );
   end
 
+  // Keep a plane active until its last reservation has reached the buffer
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_in_flight
+    assign in_flight[p] = issue_valid_r && (issue_plane_r == PLANE_W'(p));
+    assign o_plane_active[p] = gen_active[p] || in_flight[p];
+  end
+
   // Find the planes that may issue now
+  // The buffer sees a reservation one cycle after the pick, so its free space
+  // and request do not count it yet. A plane with a reservation on its way
+  // therefore waits one cycle, and the others issue meanwhile.
   assign ar_free = !arvalid_r || i_arready;
 
   always_comb begin
@@ -136,7 +151,7 @@ module mdp_fetch
       eligible[p] = gen_valid[p] && i_plane_request[p] &&
           (i_plane_free[p] >= FREE_W'(gen_beats[p])) &&
           !hit_state[PLANE_LAYER[p]] && !draining[PLANE_LAYER[p]] &&
-          !i_layer_start[PLANE_LAYER[p]] &&
+          !i_layer_start[PLANE_LAYER[p]] && !in_flight[p] &&
           !reads_full && ar_free;
     end
     urgent_eligible = eligible & i_plane_urgent;
@@ -160,6 +175,8 @@ module mdp_fetch
     end
   end
 
+  assign pick_beats = gen_beats[pick];
+
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_take
     assign gen_take[p] = pick_valid && (pick == PLANE_W'(p));
   end
@@ -180,7 +197,7 @@ module mdp_fetch
     if (pick_valid) begin
       o_arid   <= AXI_ID_W'(PLANE_LAYER[pick]);
       o_araddr <= {gen_addr[pick], BEAT_SHIFT'(0)};
-      o_arlen  <= AXI_LEN_W'(gen_beats[pick] - 1'b1);
+      o_arlen  <= AXI_LEN_W'(pick_beats - 1'b1);
       o_arqos  <= i_plane_urgent[pick] ? i_qos_urgent : i_qos_normal;
     end
   end
@@ -194,12 +211,27 @@ module mdp_fetch
   assign o_arcache = 4'b0011;
   assign o_arprot = 3'b000;
 
-  // Reserve the burst's space in the ring
-  assign o_issue_valid = pick_valid;
-  assign o_issue_plane = pick;
-  assign o_issue_beats = gen_beats[pick];
+  // Reserve the burst's space in the ring in the cycle its AR is first valid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+    end else begin
+      issue_valid_r <= pick_valid;
+    end
+    if (pick_valid) begin
+      issue_plane_r <= pick;
+      issue_beats_r <= pick_beats;
+    end
+  end
+
+  assign o_issue_valid = issue_valid_r;
+  assign o_issue_plane = issue_plane_r;
+  assign o_issue_beats = issue_beats_r;
 
   // Take read data while the staging queue has room
+  // RREADY passes the buffer's registered ready through. A second register
+  // here would let one more beat arrive after the queue fills than the
+  // buffer's staging margin allows.
   assign o_rready = i_stage_ready && i_rst_n;
 
   // Responses, records and layer errors
@@ -210,7 +242,7 @@ module mdp_fetch
       .i_issue_valid (pick_valid),
       .i_issue_layer (PLANE_LAYER[pick]),
       .i_issue_chroma(PLANE_CHROMA[pick]),
-      .i_issue_beats (gen_beats[pick]),
+      .i_issue_beats (pick_beats),
       .o_reads_full  (reads_full),
       .i_rid         (i_rid),
       .i_rdata       (i_rdata),
@@ -239,6 +271,24 @@ module mdp_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_arvalid |-> (o_arlen < AXI_LEN_W'(AXI_MAX_BEATS)) &&
       ({1'b0, o_araddr[6:5]} + o_arlen[2:0] < 3'd4));
+
+  // The reservation and the AR of a burst leave together, before any of its
+  // beats can return through the response registers
+  reservation_with_ar :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid |=> o_issue_valid && o_arvalid && o_issue_plane == $past(
+      pick
+  ) && o_issue_beats == $past(
+      pick_beats
+  ) && 32'(o_arlen) + 1 == 32'(o_issue_beats) && 32'(o_arid) == 32'(PLANE_LAYER[o_issue_plane]));
+
+  reservation_fits_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_issue_valid |-> 32'(o_issue_beats) <= 32'(i_plane_free[o_issue_plane]));
+
+  one_reservation_per_plane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid && o_issue_valid |-> pick != o_issue_plane);
 
   ar_id_is_layer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arvalid |-> 32'(o_arid) < NUM_LAYERS);
