@@ -22,6 +22,7 @@ rtl/mdp_ram_1p.sv
 rtl/mdp_ram_1r1w.sv
 rtl/mdp_unpack_rgb.sv
 rtl/mdp_unpack_align.sv
+rtl/mdp_unpack_frame.sv
 rtl/mdp_csc_upsample.sv
 rtl/mdp_unpack.sv
 rtl/mdp_scale_clamp.sv

@@ -21,12 +21,10 @@ module mdp_unpack
 );
 
   localparam bit IS_VIDEO = OUT_PPC == VIDEO_PPC;
-  localparam int unsigned PPC_SHIFT = $clog2(OUT_PPC);
   localparam int unsigned WINDOW_BYTES = 4 * OUT_PPC;
   localparam int unsigned WINDOW_W = 8 * WINDOW_BYTES;
   localparam int unsigned OFFSET_W = $clog2(AXI_BEAT_BYTES);
   localparam int unsigned SIZE_W = OFFSET_W + 1;
-  localparam int unsigned BYTES_W = COORD_W + 3;
   localparam int unsigned SLOTS = VIDEO_PPC / 2 + 1;
   localparam int unsigned FIFO_DEPTH = 6;
   localparam int unsigned OCC_W = $clog2(FIFO_DEPTH + 1);
@@ -59,209 +57,81 @@ module mdp_unpack
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
   // ---------------------------------------------------------------------------
-  // Frame settings
+  // Frame settings and derived constants
 
-  state_e               state_r;
-  logic   [SETUP_W-1:0] setup_left_r;
-  fmt_e                 fmt_r;
-  logic                 premult_r;
-  logic                 linear_r;
-  logic                 shown_r;
-  logic   [COORD_W-1:0] src_x_r;
-  logic   [COORD_W-1:0] src_y_r;
-  logic   [COORD_W-1:0] src_w_r;
-  logic   [COORD_W-1:0] src_h_r;
-  logic   [COORD_W-1:0] crop_x_r;
-  logic   [COORD_W-1:0] crop_y_r;
-  logic   [COORD_W-1:0] crop_w_r;
-  logic   [COORD_W-1:0] crop_h_r;
+  state_e                state_r;
+  logic   [ SETUP_W-1:0] setup_left_r;
+  fmt_e                  fmt;
+  logic                  premult;
+  logic                  linear;
+  logic                  odd_x;
+  logic                  odd_y;
+  logic   [         2:0] pixel_bytes;
+  logic                  fmt_planar;
+  logic                  fmt_yuv;
+  logic                  fmt_index;
+  logic                  fmt_wide;
+  logic                  fmt_swap;
+  logic                  frame_ok;
+  logic   [OFFSET_W-1:0] head0;
+  logic   [ COORD_W-1:0] last_word0;
+  logic   [ COORD_W-1:0] last_group;
+  logic   [ COORD_W-1:0] last_row;
+  logic   [  SIZE_W-1:0] step0;
+  logic   [  SIZE_W-1:0] window0;
+  logic   [ OUT_PPC-1:0] last_pv;
+  logic   [ COORD_W-1:0] row_max;
+  logic   [ COORD_W-1:0] last_row1;
+  logic   [OFFSET_W-1:0] head1;
+  logic   [ COORD_W-1:0] last_word1;
+  logic   [ COORD_W-1:0] last_group1;
+  logic   [         2:0] edge_slot;
 
-  // Latch the configuration so that a commit never changes a running frame
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      fmt_r     <= i_cfg.fmt;
-      premult_r <= i_cfg.premult;
-      linear_r  <= i_cfg.chroma_interp;
-      shown_r   <= i_cfg.vis && (i_cfg.owner != OWNER_NONE);
-      src_x_r   <= i_cfg.src_x;
-      src_y_r   <= i_cfg.src_y;
-      src_w_r   <= i_cfg.src_w;
-      src_h_r   <= i_cfg.src_h;
-      crop_x_r  <= i_cfg.crop_x;
-      crop_y_r  <= i_cfg.crop_y;
-      crop_w_r  <= i_cfg.crop_w;
-      crop_h_r  <= i_cfg.crop_h;
-    end
-  end
+  mdp_unpack_frame #(
+      .OUT_PPC(OUT_PPC)
+  ) u_frame (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_start      (i_start),
+      .o_fmt        (fmt),
+      .o_premult    (premult),
+      .o_linear     (linear),
+      .o_odd_x      (odd_x),
+      .o_odd_y      (odd_y),
+      .o_pixel_bytes(pixel_bytes),
+      .o_planar     (fmt_planar),
+      .o_yuv        (fmt_yuv),
+      .o_index      (fmt_index),
+      .o_wide       (fmt_wide),
+      .o_swap       (fmt_swap),
+      .o_frame_ok   (frame_ok),
+      .o_head0      (head0),
+      .o_last_word0 (last_word0),
+      .o_last_group (last_group),
+      .o_last_row   (last_row),
+      .o_step0      (step0),
+      .o_window0    (window0),
+      .o_last_pv    (last_pv),
+      .o_row_max    (row_max),
+      .o_last_row1  (last_row1),
+      .o_head1      (head1),
+      .o_last_word1 (last_word1),
+      .o_last_group1(last_group1),
+      .o_edge_slot  (edge_slot)
+  );
 
-  // Only the format, geometry and flags of the bank matter here
   // The fetch alone picks the rows of a field, and the checker never pairs
   // FIELD_FETCH with a two-plane format, so the parity is not needed.
-  logic unused_cfg;
-  assign unused_cfg = ^{
-    i_field,
-    i_cfg.field_fetch,
-    i_cfg.zorder,
-    i_cfg.alpha_mode,
-    i_cfg.src_key_en,
-    i_cfg.dst_key_en,
-    i_cfg.global_alpha,
-    i_cfg.csc_en,
-    i_cfg.scale_en,
-    i_cfg.base0,
-    i_cfg.base1,
-    i_cfg.pitch0,
-    i_cfg.pitch1,
-    i_cfg.win_x,
-    i_cfg.win_y,
-    i_cfg.win_w,
-    i_cfg.win_h,
-    i_cfg.src_key,
-    i_cfg.dst_key,
-    i_cfg.fill_color,
-    i_cfg.ring,
-    i_cfg.fetch_budget,
-    i_cfg.hstep,
-    i_cfg.vstep,
-    i_cfg.hphase,
-    i_cfg.vphase,
-    i_cfg.csc,
-    i_cfg.range_map,
-    i_cfg.vis_x0,
-    i_cfg.vis_x1,
-    i_cfg.vis_y0,
-    i_cfg.vis_y1,
-    i_cfg.src_hphase,
-    i_cfg.src_vphase,
-    i_cfg.rotation,
-    i_cfg.vcrop_x,
-    i_cfg.vcrop_y,
-    i_cfg.vcrop_w,
-    i_cfg.vcrop_h,
-    i_cfg.walk
-  };
-
-  // Classify the format
-  logic       fmt_packed422;
-  logic       fmt_planar;
-  logic       fmt_yuv;
-  logic       fmt_index;
-  logic       fmt_wide;
-  logic       fmt_swap;
-  logic       fmt_supported;
-  logic [2:0] pixel_bytes;
-
-  assign fmt_packed422 = (fmt_r == FMT_UYVY) || (fmt_r == FMT_YUY2);
-  assign fmt_planar = (fmt_r == FMT_NV12) || (fmt_r == FMT_NV21) || (fmt_r == FMT_P010);
-  assign fmt_yuv = fmt_packed422 || fmt_planar;
-  assign fmt_index = fmt_r == FMT_INDEX8;
-  assign fmt_wide = fmt_r == FMT_P010;
-  assign fmt_swap = fmt_r == FMT_NV21;
-
-  always_comb begin
-    case (fmt_r)
-      FMT_ARGB8888, FMT_ABGR8888, FMT_RGBA8888, FMT_BGRA8888, FMT_ARGB2101010: pixel_bytes = 3'd4;
-      FMT_RGB888: pixel_bytes = 3'd3;
-      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_UYVY, FMT_YUY2, FMT_P010: pixel_bytes = 3'd2;
-      default: pixel_bytes = 3'd1;
-    endcase
-    if (IS_VIDEO) begin
-      fmt_supported = (fmt_r <= FMT_P010) && !fmt_index;
-    end else begin
-      fmt_supported = fmt_r <= FMT_INDEX8;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Derived frame constants
-  // Each register below takes at most one add from registers before it. The
-  // inputs are constant from the start on and the longest chain is seven
-  // registers deep, so every value has settled when SETUP_CYCLES have passed
-  // and stays stable while the frame runs.
-
-  logic [OFFSET_W-1:0] x_head_r;
-  logic [ BYTES_W-1:0] w_bytes_r;
-  logic [   COORD_W:0] x_limit_r;
-  logic [   COORD_W:0] y_limit_r;
-  logic [   COORD_W:0] x_end_r;
-  logic [ COORD_W-1:0] last_group_r;
-  logic [ COORD_W-1:0] last_row_r;
-  logic [ OUT_PPC-1:0] last_pv_r;
-  logic                frame_ok_r;
-  logic [ COORD_W-1:0] chroma_first_r;
-  logic [ COORD_W-1:0] chroma_limit_r;
-  logic [ COORD_W-1:0] row_limit_r;
-  logic [ COORD_W-1:0] row_first_r;
-  logic [   COORD_W:0] y_end_r;
-  logic [ COORD_W-1:0] chroma_last_r;
-  logic [ COORD_W-1:0] row_last_r;
-  logic [ COORD_W-1:0] sample_last_r;
-  logic [ BYTES_W-1:0] len0_r;
-  logic [ BYTES_W-1:0] head_len0_r;
-  logic [OFFSET_W-1:0] head0_r;
-  logic [ COORD_W-1:0] last_word0_r;
-  logic [  SIZE_W-1:0] step0_r;
-  logic [  SIZE_W-1:0] window0_r;
-
-  always_ff @(posedge i_clk) begin
-    // Multiply by the pixel size, keeping only the offset of the first byte
-    case (pixel_bytes)
-      3'd4: begin
-        x_head_r  <= {src_x_r[OFFSET_W-3:0], 2'b00};
-        w_bytes_r <= BYTES_W'({src_w_r, 2'b00});
-      end
-      3'd3: begin
-        x_head_r  <= {src_x_r[OFFSET_W-2:0], 1'b0} + src_x_r[OFFSET_W-1:0];
-        w_bytes_r <= BYTES_W'({src_w_r, 1'b0}) + BYTES_W'(src_w_r);
-      end
-      3'd2: begin
-        x_head_r  <= {src_x_r[OFFSET_W-2:0], 1'b0};
-        w_bytes_r <= BYTES_W'({src_w_r, 1'b0});
-      end
-      default: begin
-        x_head_r  <= src_x_r[OFFSET_W-1:0];
-        w_bytes_r <= BYTES_W'(src_w_r);
-      end
-    endcase
-
-    // Bound the crop and the source rectangle
-    x_limit_r <= {1'b0, crop_x_r} + {1'b0, crop_w_r};
-    y_limit_r <= {1'b0, crop_y_r} + {1'b0, crop_h_r};
-    x_end_r <= {1'b0, src_x_r} + {1'b0, src_w_r};
-    y_end_r <= {1'b0, src_y_r} + {1'b0, src_h_r};
-    last_group_r <= (src_w_r - 1'b1) >> PPC_SHIFT;
-    last_row_r <= src_h_r - 1'b1;
-    frame_ok_r <= shown_r && fmt_supported && (src_w_r != '0) && (src_h_r != '0);
-    if (src_w_r[PPC_SHIFT-1:0] == '0) begin
-      last_pv_r <= '1;
-    end else begin
-      last_pv_r <= OUT_PPC'((1 << src_w_r[PPC_SHIFT-1:0]) - 1);
-    end
-
-    // Find the chroma samples and rows in use
-    chroma_limit_r <= COORD_W'((x_limit_r - 1'b1) >> 1);
-    row_limit_r <= COORD_W'((y_limit_r - 1'b1) >> 1);
-    chroma_first_r <= src_x_r >> 1;
-    row_first_r <= src_y_r >> 1;
-    chroma_last_r <= (COORD_W'(x_end_r >> 1) < chroma_limit_r) ? COORD_W'(x_end_r >> 1) : chroma_limit_r;
-    row_last_r <= (COORD_W'(y_end_r >> 1) < row_limit_r) ? COORD_W'(y_end_r >> 1) : row_limit_r;
-    sample_last_r <= chroma_last_r - chroma_first_r;
-
-    // Place the row of plane 0 in its words
-    head0_r <= fmt_packed422 ? {chroma_first_r[OFFSET_W-3:0], 2'b00} : x_head_r;
-    len0_r <= fmt_packed422 ? BYTES_W'({sample_last_r, 2'b00}) + BYTES_W'(4) : w_bytes_r;
-    head_len0_r <= BYTES_W'(head0_r) + len0_r - 1'b1;
-    last_word0_r <= COORD_W'(head_len0_r >> OFFSET_W);
-    step0_r <= SIZE_W'(OUT_PPC) * SIZE_W'(pixel_bytes);
-    window0_r <= SIZE_W'(OUT_PPC) * SIZE_W'(pixel_bytes) + (fmt_packed422 ? SIZE_W'(4) : '0);
-  end
+  logic unused_field;
+  assign unused_field = i_field;
 
   // Walk the setup and the frame
   logic issue;
   logic issue_last;
   logic go;
 
-  assign go = (state_r == ST_SETUP) && (setup_left_r == '0) && frame_ok_r;
+  assign go = (state_r == ST_SETUP) && (setup_left_r == '0) && frame_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -276,7 +146,7 @@ module mdp_unpack
           if (setup_left_r != '0) begin
             setup_left_r <= setup_left_r - 1'b1;
           end else begin
-            state_r <= frame_ok_r ? ST_RUN : ST_IDLE;
+            state_r <= frame_ok ? ST_RUN : ST_IDLE;
           end
         end
         ST_RUN: begin
@@ -306,12 +176,12 @@ module mdp_unpack
       .i_rst_n      (i_rst_n),
       .i_flush      (i_start),
       .i_go         (go),
-      .i_head       (head0_r),
-      .i_last_word  (last_word0_r),
-      .i_last_group (last_group_r),
-      .i_last_row   (last_row_r),
-      .i_step       (step0_r),
-      .i_window     (window0_r),
+      .i_head       (head0),
+      .i_last_word  (last_word0),
+      .i_last_group (last_group),
+      .i_last_row   (last_row),
+      .i_step       (step0),
+      .i_window     (window0),
       .i_word_valid (i_word_valid[0]),
       .o_word_ready (o_word_ready[0]),
       .i_word       (i_word[0]),
@@ -338,7 +208,7 @@ module mdp_unpack
       && rows_ready && clut_free;
   assign issue_last = align_last_group && align_last_row;
   assign issue_tag = '{
-          pv: align_last_group ? last_pv_r : '1,
+          pv: align_last_group ? last_pv : '1,
           sol: align_first,
           eol: align_last_group,
           eof: issue_last
@@ -394,7 +264,7 @@ module mdp_unpack
   mdp_unpack_rgb #(
       .PIXELS(OUT_PPC)
   ) u_rgb (
-      .i_fmt        (fmt_r),
+      .i_fmt        (fmt),
       .i_pixel_bytes(pixel_bytes),
       .i_bytes      (s1_bytes_r),
       .o_pix        (s1_rgb)
@@ -417,37 +287,14 @@ module mdp_unpack
   logic [VIDEO_PPC-1:0][COMP_W-1:0] chroma_cr;
 
   if (IS_VIDEO) begin : g_video
-    logic [   SLOTS-1:0][1:0][COMP_W-1:0] pair_chroma;
-    logic [ COORD_W-1:0]                  row_max_r;
-    logic [ COORD_W-1:0]                  last_row1_r;
-    logic [ BYTES_W-1:0]                  len1_r;
-    logic [OFFSET_W-1:0]                  head1_r;
-    logic [ BYTES_W-1:0]                  head_len1_r;
-    logic [ COORD_W-1:0]                  last_word1_r;
-    logic [ COORD_W-1:0]                  last_group1_r;
-    logic [   COORD_W:0]                  edge_r;
-    logic [         2:0]                  edge_slot_r;
-
-    // Place the chroma rows and find the one-past-last chroma slot
-    always_ff @(posedge i_clk) begin
-      row_max_r <= row_limit_r - row_first_r;
-      last_row1_r <= row_last_r - row_first_r;
-      len1_r <= fmt_wide ? BYTES_W'({sample_last_r, 2'b00}) + BYTES_W'(4) :
-          BYTES_W'({sample_last_r, 1'b0}) + BYTES_W'(2);
-      head1_r <= fmt_wide ? {chroma_first_r[OFFSET_W-3:0], 2'b00} : {chroma_first_r[OFFSET_W-2:0], 1'b0};
-      head_len1_r <= BYTES_W'(head1_r) + len1_r - 1'b1;
-      last_word1_r <= COORD_W'(head_len1_r >> OFFSET_W);
-      last_group1_r <= sample_last_r >> 3;
-      edge_r <= {1'b0, sample_last_r} + 1'b1 - {last_group_r[COORD_W-3:0], 2'b00};
-      edge_slot_r <= (edge_r != '0 && edge_r < (COORD_W + 1)'(SLOTS)) ? edge_r[2:0] : 3'd0;
-    end
+    logic [SLOTS-1:0][1:0][COMP_W-1:0] pair_chroma;
 
     // Decode luma of YUV pixels
     always_comb begin
       for (int i = 0; i < OUT_PPC; i++) begin
         int unsigned position;
-        position = i + 32'(src_x_r[0]);
-        case (fmt_r)
+        position = i + 32'(odd_x);
+        case (fmt)
           FMT_UYVY: s1_luma[i] = expand8(s1_bytes_r[8*(4*(position/2)+1+2*(position%2))+:8]);
           FMT_YUY2: s1_luma[i] = expand8(s1_bytes_r[8*(4*(position/2)+2*(position%2))+:8]);
           FMT_P010: s1_luma[i] = expand10(s1_bytes_r[16*i+6+:10]);
@@ -459,7 +306,7 @@ module mdp_unpack
     // Pick the chroma of packed 4:2:2 pairs
     always_comb begin
       for (int j = 0; j < SLOTS; j++) begin
-        if (fmt_r == FMT_UYVY) begin
+        if (fmt == FMT_UYVY) begin
           pair_chroma[j][0] = expand8(s1_bytes_r[8*(4*j)+:8]);
           pair_chroma[j][1] = expand8(s1_bytes_r[8*(4*j+2)+:8]);
         end else begin
@@ -477,15 +324,15 @@ module mdp_unpack
         .i_planar     (fmt_planar),
         .i_wide       (fmt_wide),
         .i_swap       (fmt_swap),
-        .i_linear     (linear_r),
-        .i_odd_x      (src_x_r[0]),
-        .i_odd_y      (src_y_r[0]),
-        .i_row_max    (row_max_r),
-        .i_head       (head1_r),
-        .i_last_word  (last_word1_r),
-        .i_last_group (last_group1_r),
-        .i_last_row   (last_row1_r),
-        .i_edge_slot  (edge_slot_r),
+        .i_linear     (linear),
+        .i_odd_x      (odd_x),
+        .i_odd_y      (odd_y),
+        .i_row_max    (row_max),
+        .i_head       (head1),
+        .i_last_word  (last_word1),
+        .i_last_group (last_group1),
+        .i_last_row   (last_row1),
+        .i_edge_slot  (edge_slot),
         .i_word_valid (i_word_valid[1]),
         .o_word_ready (o_word_ready[1]),
         .i_word       (i_word[1]),
@@ -567,13 +414,18 @@ module mdp_unpack
     assign unused_video = ^{
       i_word_valid[1],
       i_word[1],
-      linear_r,
+      linear,
+      odd_x,
+      odd_y,
       fmt_wide,
       fmt_swap,
       fmt_planar,
-      row_limit_r,
-      row_last_r,
-      row_first_r,
+      row_max,
+      last_row1,
+      head1,
+      last_word1,
+      last_group1,
+      edge_slot,
       s1_luma
     };
 
@@ -638,12 +490,12 @@ module mdp_unpack
 
     // The premultiplied flag travels with graphics beats only
     logic unused_premult;
-    assign unused_premult = premult_r;
+    assign unused_premult = premult;
   end else begin : g_graphics_out
     assign o_beat = '{
             pix: fifo_out.pix,
             pv: fifo_out.tag.pv,
-            premult: premult_r,
+            premult: premult,
             sol: fifo_out.tag.sol,
             eol: fifo_out.tag.eol,
             eof: fifo_out.tag.eof
@@ -675,7 +527,7 @@ module mdp_unpack
 
   unpack_settings_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) state_r == ST_RUN |-> $stable(
-      {head0_r, last_word0_r, last_group_r, last_row_r, step0_r, window0_r, last_pv_r}
+      {head0, last_word0, last_group, last_row, step0, window0, last_pv}
   ));
 
 endmodule

@@ -22,7 +22,7 @@ flock "$build.lock" verilator "${coverage_build[@]}" --binary --timing --assert 
   --build-jobs 2 -j 2 -Wno-fatal --timescale 1ns/1ps \
   -Mdir "$build" --top-module tb_unpack -GOUT_PPC="$ppc" -o tb_unpack \
   rtl/mdp_pkg.sv rtl/mdp_fifo.sv rtl/mdp_ram_1p.sv rtl/mdp_unpack_rgb.sv rtl/mdp_unpack_align.sv \
-  rtl/mdp_csc_upsample.sv rtl/mdp_unpack.sv dv/unit/unpack/tb_unpack.sv \
+  rtl/mdp_csc_upsample.sv rtl/mdp_unpack_frame.sv rtl/mdp_unpack.sv dv/unit/unpack/tb_unpack.sv \
   >"$build.build.log" 2>&1 || {
   cat "$build.build.log"
   echo "FAIL: unpacker testbench did not build"

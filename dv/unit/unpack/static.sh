@@ -9,7 +9,7 @@ out=build/unpack/static
 mkdir -p "$out"
 export TMPDIR=/tmp
 files=(rtl/mdp_pkg.sv rtl/mdp_fifo.sv rtl/mdp_ram_1p.sv rtl/mdp_unpack_rgb.sv rtl/mdp_unpack_align.sv
-  rtl/mdp_csc_upsample.sv rtl/mdp_unpack.sv)
+  rtl/mdp_csc_upsample.sv rtl/mdp_unpack_frame.sv rtl/mdp_unpack.sv)
 status=0
 
 for ppc in 2 8; do

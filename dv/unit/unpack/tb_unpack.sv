@@ -49,6 +49,13 @@ module tb_unpack
     int words0;
     int words1;
     int beats;
+    int rotation;
+    int vcrop_x;
+    int vcrop_y;
+    int vcrop_w;
+    int vcrop_h;
+    int head0;
+    int head1;
   } frame_t;
 
   logic                             clk;
@@ -117,9 +124,10 @@ module tb_unpack
     frame_t f;
     f = frames[k];
     return $sformatf(
-        "frame %0d: fmt %0d crop %0d,%0d %0dx%0d src %0d,%0d %0dx%0d interp %0d field %0d/%0d",
+        "frame %0d: fmt %0d rot %0d crop %0d,%0d %0dx%0d src %0d,%0d %0dx%0d interp %0d field %0d/%0d",
         k,
         f.fmt,
+        f.rotation,
         f.crop_x,
         f.crop_y,
         f.crop_w,
@@ -152,7 +160,7 @@ module tb_unpack
       frame_t f;
       count = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           f.fmt,
           f.premult,
           f.interp,
@@ -176,9 +184,16 @@ module tb_unpack
           f.table_writes,
           f.words0,
           f.words1,
-          f.beats
+          f.beats,
+          f.rotation,
+          f.vcrop_x,
+          f.vcrop_y,
+          f.vcrop_w,
+          f.vcrop_h,
+          f.head0,
+          f.head1
       );
-      if (count != 24) fail($sformatf("bad frame list line %0d", k));
+      if (count != 31) fail($sformatf("bad frame list line %0d", k));
       if (f.words0 > MAX_WORDS || f.words1 > MAX_WORDS || f.beats > MAX_BEATS) begin
         fail($sformatf("frame %0d is larger than the testbench arrays", k));
       end
@@ -220,6 +235,8 @@ module tb_unpack
   endtask
 
   // Layer settings as the derived values of an active bank
+  // The crop of a rotated frame is the surface's, and vcrop is the rotated
+  // image's, so the two differ and the unpacker must take the latter.
   function automatic layer_cfg_t frame_cfg(frame_t f);
     layer_cfg_t c;
     c = '0;
@@ -237,6 +254,13 @@ module tb_unpack
     c.src_y = COORD_W'(f.src_y);
     c.src_w = COORD_W'(f.src_w);
     c.src_h = COORD_W'(f.src_h);
+    c.rotation = rot_e'(f.rotation);
+    c.vcrop_x = COORD_W'(f.vcrop_x);
+    c.vcrop_y = COORD_W'(f.vcrop_y);
+    c.vcrop_w = COORD_W'(f.vcrop_w);
+    c.vcrop_h = COORD_W'(f.vcrop_h);
+    c.walk[0].head = TILE_OFFSET_W'(f.head0);
+    c.walk[1].head = TILE_OFFSET_W'(f.head1);
     return c;
   endfunction
 

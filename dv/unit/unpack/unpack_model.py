@@ -37,6 +37,7 @@ GRAPHICS = [name for name, code in FORMATS.items() if code <= FORMATS["INDEX8"]]
 VIDEO = [name for name in FORMATS if name != "INDEX8"]
 PACKED_422 = ("UYVY", "YUY2")
 PLANAR = ("NV12", "NV21", "P010")
+ROTATION_CODES = {0: 0, 90: 1, 270: 3}
 
 # Packed RGB layouts: bytes per pixel and (msb, lsb) of each component
 RGB_LAYOUT = {
@@ -106,6 +107,15 @@ class Frame:
         self.clut_writes = []
         self.words = [[], []]
         self.beats = []
+        self.rotation = 0
+        self.heads = (0, 0)
+
+    # Crop of the surface and crop of the image the unpacker sees
+    def surface_crop(self):
+        return self.crop_x, self.crop_y, self.crop_w, self.crop_h
+
+    def image_crop(self):
+        return self.crop_x, self.crop_y, self.crop_w, self.crop_h
 
     # Rows of the source rectangle in the surface
     def source_rows(self):
@@ -442,10 +452,11 @@ def write_case(frames, ppc, seed, out):
     for k, frame in enumerate(frames):
         lines.append(" ".join(str(v) for v in (
             FORMATS[frame.fmt], frame.premult, frame.interp, frame.field_fetch, frame.parity,
-            frame.show, frame.crop_x, frame.crop_y, frame.crop_w, frame.crop_h,
+            frame.show, *frame.surface_crop(),
             frame.src_x, frame.src_y, frame.src_w, frame.src_h, frame.in_pct, frame.ready_pct,
             frame.abort_kind, frame.abort_after, frame.perf, frame.clut_mid,
-            len(frame.clut_writes), len(frame.words[0]), len(frame.words[1]), len(frame.beats))))
+            len(frame.clut_writes), len(frame.words[0]), len(frame.words[1]), len(frame.beats),
+            ROTATION_CODES[frame.rotation], *frame.image_crop(), *frame.heads)))
         for plane in (0, 1):
             (out / f"f{k}_w{plane}.hex").write_text("".join(f"{w:064x}\n" for w in frame.words[plane]))
         width = (4 * 12 * ppc + ppc + (4 if ppc == 2 else 3) + 3) // 4
