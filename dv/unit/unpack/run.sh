@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Build and run one unpacker unit test
-#   usage: dv/unit/unpack/run.sh PPC FORMAT SEED
+#   usage: dv/unit/unpack/run.sh PPC FORMAT SEED [rotated]
 # Each PPC has its own testbench build, shared by all its runs and taken
 # under a lock. The model writes the case into the build folder.
 set -euo pipefail
@@ -8,11 +8,21 @@ set -euo pipefail
 ppc=$1
 fmt=$2
 seed=$3
+mode=${4:-linear}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
 source "$root/dv/scripts/coverage.sh"
 build=build/unpack/ppc$ppc$coverage_suffix
-case_dir=build/unpack/cases/ppc${ppc}_${fmt}_$seed
+case_dir=build/unpack/cases/ppc${ppc}_${fmt}_${seed}_$mode
+model_args=()
+case "$mode" in
+  linear) ;;
+  rotated) model_args=(--rotated) ;;
+  *)
+    echo "FAIL: unknown mode $mode"
+    exit 2
+    ;;
+esac
 mkdir -p "$build" "$case_dir"
 
 # Build under a lock
@@ -30,10 +40,10 @@ flock "$build.lock" verilator "${coverage_build[@]}" --binary --timing --assert 
 }
 
 # Write the case from the model
-python3 dv/unit/unpack/unpack_model.py --ppc "$ppc" --fmt "$fmt" --seed "$seed" --out "$case_dir"
+python3 dv/unit/unpack/unpack_model.py --ppc "$ppc" --fmt "$fmt" --seed "$seed" --out "$case_dir" "${model_args[@]}"
 
 # Run from random initial state
-echo "unpack: running $fmt, seed $seed"
+echo "unpack: running $mode $fmt, seed $seed"
 set +e
 "$build/tb_unpack" +verilator+rand+reset+2 "${coverage_run[@]}" +verilator+seed+"$seed" +dir="$case_dir" | tee "$case_dir/run.log"
 status=${PIPESTATUS[0]}

@@ -2,8 +2,10 @@
 """Unpacker reference model and test case writer.
 
 The model follows the Murree-DPU interface specification, sections Pixel
-formats, Byte ranges of a row, Chroma upsampling and Fetch. It works pixel by
-pixel on a surface held in memory and knows nothing of the RTL's structure.
+formats, Byte ranges of a row, Chroma upsampling, Fetch and Rotation. It works
+pixel by pixel on a surface held in memory and knows nothing of the RTL's
+structure. A rotated frame reads a tiled surface: its expected pixels come
+from the rotated image R, and its words from the strip walk and the passes.
 """
 
 import argparse
@@ -37,7 +39,10 @@ GRAPHICS = [name for name, code in FORMATS.items() if code <= FORMATS["INDEX8"]]
 VIDEO = [name for name in FORMATS if name != "INDEX8"]
 PACKED_422 = ("UYVY", "YUY2")
 PLANAR = ("NV12", "NV21", "P010")
+ROTATABLE = [name for name in FORMATS if name not in ("RGB888",) + PACKED_422]
 ROTATION_CODES = {0: 0, 90: 1, 270: 3}
+TILE_BYTES = 128
+TILE_COLUMN_BYTES = 64
 
 # Packed RGB layouts: bytes per pixel and (msb, lsb) of each component
 RGB_LAYOUT = {
@@ -446,6 +451,301 @@ def build_case(ppc, fmt, seed):
     return frames
 
 
+# ---------------------------------------------------------------------------
+# Rotated layers
+
+
+def element_shape(fmt, plane):
+    """Element bytes e and tile rows T of a plane of a tiled surface."""
+    if plane == 1:
+        e = 4 if fmt == "P010" else 2
+    elif fmt in ("INDEX8", "NV12", "NV21"):
+        e = 1
+    elif fmt in ("RGB565", "ARGB1555", "ARGB4444", "P010"):
+        e = 2
+    else:
+        e = 4
+    return e, TILE_COLUMN_BYTES // e
+
+
+class RotatedFrame(Frame):
+    """A frame of a layer rotated by 90 or 270 degrees.
+
+    crop is the surface's crop. place gives the source rectangle inside the
+    rotated image's crop as (left, top, width, rows): src_x = VCROP_X + left,
+    and src_y = VCROP_Y + top, or VCROP_Y + 2 top with FIELD_FETCH.
+    """
+
+    def __init__(self, fmt, rotation, crop, place, **options):
+        assert fmt in ROTATABLE and rotation in (90, 270)
+        self.rotation = rotation
+        self.scrop = crop
+        crop_x, crop_y, crop_w, crop_h = crop
+        field_fetch = options.get("field_fetch", 0)
+        n_c = 2 * crop_w if field_fetch else crop_w
+
+        # Constants and crop of R
+        self.y_b = crop_y + crop_h - 1
+        self.x_r = crop_x + n_c - 1
+        self.c90 = self.y_b | 1
+        self.c270 = self.x_r | 1
+        if rotation == 90:
+            vcrop_x, vcrop_y = self.c90 - self.y_b, crop_x % 2
+        else:
+            vcrop_x, vcrop_y = crop_y % 2, self.c270 - self.x_r
+        vcrop = (vcrop_x, vcrop_y, crop_h, crop_w)
+        left, top, width, rows = place
+        src_y = vcrop_y + (2 * top if field_fetch else top)
+        super().__init__(fmt, vcrop, (vcrop_x + left, src_y, width, rows), **options)
+        self.rotation = rotation
+        self.heads = (0, 0)
+
+    def surface_crop(self):
+        return self.scrop
+
+    # Surface pixel (x, y) that gives pixel (X, Y) of R
+    def surface_pixel(self, big_x, big_y):
+        crop_x, crop_y, _, _ = self.scrop
+        if self.rotation == 90:
+            return big_y + crop_x - self.crop_y, self.c90 - big_x
+        return self.c270 - big_y, big_x + crop_y - self.crop_x
+
+    # Surface chroma element (column, row) of chroma sample s of chroma row q of R
+    def surface_chroma(self, s, q):
+        crop_x, crop_y, _, _ = self.scrop
+        if self.rotation == 90:
+            return crop_x // 2 + q, (self.c90 - 1) // 2 - s
+        return (self.c270 - 1) // 2 - q, crop_y // 2 + s
+
+    # Strip walk constants: line l is plane column column(l), sample k is plane row row(k)
+    def walk_map(self, plane):
+        crop_x, crop_y, _, _ = self.scrop
+        if plane == 0:
+            f, g, h, e = crop_x - self.crop_y, self.c270, self.c90, crop_y - self.crop_x
+        else:
+            f, g, h, e = crop_x // 2, (self.c270 - 1) // 2, (self.c90 - 1) // 2, crop_y // 2
+        if self.rotation == 90:
+            return (lambda line: line + f), (lambda k: h - k)
+        return (lambda line: g - line), (lambda k: k + e)
+
+    # Byte of element (x, y) of plane p in the tiled memory
+    def element_address(self, plane, x, y):
+        e, t = element_shape(self.fmt, plane)
+        return y // t * self.pitch[plane] + x // 2 * TILE_BYTES + x % 2 * TILE_COLUMN_BYTES + y % t * e
+
+    def element(self, plane, x, y):
+        e, _ = element_shape(self.fmt, plane)
+        start = self.element_address(plane, x, y)
+        return self.memory[plane][start:start + e]
+
+    # Lines and sample positions of each used plane
+    def plane_ranges(self, plane):
+        if plane == 0:
+            count = 2 * self.src_h if self.field_fetch else self.src_h
+            return self.src_y, self.src_y + count - 1, self.src_x, self.src_x + self.src_w - 1
+        cr0, cr1, _ = self.chroma_rows()
+        cs0, cs1, _ = self.chroma_samples()
+        return cr0, cr1, cs0, cs1
+
+    def planes(self):
+        return (0, 1) if self.fmt in PLANAR else (0,)
+
+    def walk(self, plane):
+        """Strip walk values of a plane as the checker derives them."""
+        e, t = element_shape(self.fmt, plane)
+        l0, l1, k0, k1 = self.plane_ranges(plane)
+        column, row = self.walk_map(plane)
+        y0, y1 = row(k0), row(k1)
+        if self.rotation == 90:
+            line_first = column(l0) % 2
+            head, tail = (t - 1 - y0 % t) * e, (y1 % t) * e
+        else:
+            line_first = 1 - column(l0) % 2
+            head, tail = (y0 % t) * e, (t - 1 - y1 % t) * e
+        return {
+            "strip_first": column(l0) // 2,
+            "strips": abs(column(l1) // 2 - column(l0) // 2) + 1,
+            "tile_first": y0 // t,
+            "tiles": abs(y1 // t - y0 // t) + 1,
+            "line_first": line_first,
+            "lines": l1 - l0 + 1,
+            "head": head,
+            "tail": tail,
+        }
+
+    # Tiled surfaces, and R with its chroma as linear images for the decoder
+    def make_surfaces(self, rng):
+        crop_x, crop_y, crop_w, _ = self.scrop
+        n_c = 2 * crop_w if self.field_fetch else crop_w
+        self.pitch = {}
+        self.memory = {}
+        for plane in self.planes():
+            _, t = element_shape(self.fmt, plane)
+            x_max = crop_x + n_c - 1 if plane == 0 else (crop_x + n_c - 1) // 2
+            y_max = self.y_b if plane == 0 else self.y_b // 2
+            self.pitch[plane] = TILE_BYTES * (x_max // 2 + 1 + int(rng.integers(0, 2)))
+            rows_of_tiles = y_max // t + 1
+            self.memory[plane] = rng.integers(0, 256, size=rows_of_tiles * self.pitch[plane], dtype=np.uint8)
+
+        e0, _ = element_shape(self.fmt, 0)
+        lines = self.crop_y + (2 if self.field_fetch else 1) * self.crop_h
+        samples = self.crop_x + self.crop_w
+        self.plane0 = np.zeros((lines, samples * e0), dtype=np.uint8)
+        for big_y in range(self.crop_y, lines):
+            for big_x in range(self.crop_x, samples):
+                x, y = self.surface_pixel(big_x, big_y)
+                self.plane0[big_y, big_x * e0:(big_x + 1) * e0] = self.element(0, x, y)
+        self.plane1 = None
+        if self.fmt in PLANAR:
+            e1, _ = element_shape(self.fmt, 1)
+            _, _, rmax = self.chroma_rows()
+            _, _, smax = self.chroma_samples()
+            self.plane1 = np.zeros((rmax + 1, (smax + 1) * e1), dtype=np.uint8)
+            for q in range(self.crop_y // 2, rmax + 1):
+                for s in range(self.crop_x // 2, smax + 1):
+                    x, y = self.surface_chroma(s, q)
+                    self.plane1[q, s * e1:(s + 1) * e1] = self.element(1, x, y)
+
+    # Passes: each needed line in line order, from the tiles of its strip
+    def make_words(self):
+        self.words = [[], []]
+        walks = {plane: self.walk(plane) for plane in self.planes()}
+        self.heads = tuple(walks[plane]["head"] if plane in walks else 0 for plane in (0, 1))
+        if not self.shown:
+            return
+        for plane, walk in walks.items():
+            e, t = element_shape(self.fmt, plane)
+            l0, l1, _, _ = self.plane_ranges(plane)
+            column, _ = self.walk_map(plane)
+            step = -1 if self.rotation == 90 else 1
+            tile_rows = [walk["tile_first"] + step * i for i in range(walk["tiles"])]
+            for line in range(l0, l1 + 1):
+                if self.field_fetch and (line - l0) % 2 != self.parity:
+                    continue
+                x = column(line)
+                data = bytearray()
+                for ty in tile_rows:
+                    start = ty * self.pitch[plane] + x // 2 * TILE_BYTES + x % 2 * TILE_COLUMN_BYTES
+                    chunk = self.memory[plane][start:start + TILE_COLUMN_BYTES].tobytes()
+                    if self.rotation == 90:
+                        chunk = b"".join(chunk[i * e:(i + 1) * e] for i in reversed(range(t)))
+                    data += chunk
+                first = walk["head"] // WORD_BYTES
+                last = (len(data) - walk["tail"] - 1) // WORD_BYTES
+                for word in range(first, last + 1):
+                    chunk = bytes(data[word * WORD_BYTES:(word + 1) * WORD_BYTES])
+                    self.words[plane].append(int.from_bytes(chunk, "little"))
+
+
+def rotated_crop(rng, width, lines, odd_x, odd_y, big=False):
+    """Surface crop of a rotated layer: width is CROP_H (R's width), lines CROP_W."""
+    span = 400 if big else 140
+    crop_x = int(rng.integers(0, span // 2)) * 2 + int(odd_x)
+    crop_y = int(rng.integers(0, span // 2)) * 2 + int(odd_y)
+    return crop_x, crop_y, lines, width
+
+
+def rotated_place(rng, width, lines, trim):
+    """Source rectangle inside R's crop: flush, or trimmed on every side."""
+    if not trim:
+        return 0, 0, width, lines
+    left = int(rng.integers(0, min(width, 4)))
+    top = int(rng.integers(0, min(lines, 3)))
+    return left, top, int(rng.integers(1, width - left + 1)), int(rng.integers(1, lines - top + 1))
+
+
+def build_rotated_case(ppc, fmt, seed):
+    rng = np.random.default_rng(seed)
+    clut = random_clut(rng) if fmt == "INDEX8" else None
+    frames = []
+    modes = [0, 1] if fmt in PLANAR else [0]
+
+    def add(frame, **options):
+        frame.clut = clut
+        if not frame.field_fetch:
+            frame.parity = int(rng.integers(0, 2))
+        for key, value in options.items():
+            setattr(frame, key, value)
+        frames.append(frame)
+        return frame
+
+    def rotated(rotation, crop, place, **options):
+        frame_options = {k: options.pop(k) for k in ("field_fetch", "parity", "interp", "premult", "show")
+                         if k in options}
+        return add(RotatedFrame(fmt, rotation, crop, place, **frame_options), **options)
+
+    for rotation in (90, 270):
+        # Directed sizes at every origin parity, flush and trimmed
+        for width in (1, 2, 3, 7, 33):
+            for lines in (1, 2, 5):
+                for interp in modes:
+                    odd_x, odd_y = int(rng.integers(0, 2)), int(rng.integers(0, 2))
+                    crop = rotated_crop(rng, width, lines, odd_x, odd_y)
+                    place = rotated_place(rng, width, lines, bool(rng.integers(0, 2)))
+                    rotated(rotation, crop, place, interp=interp, premult=int(rng.integers(0, 2)),
+                            in_pct=int(rng.integers(30, 101)), ready_pct=int(rng.integers(30, 101)))
+
+        # Odd crop origins with odd sizes in both chroma modes
+        for interp in (0, 1):
+            for width, lines in ((5, 3), (9, 7), (17, 5), (65, 3)):
+                crop = rotated_crop(rng, width, lines, 1, 1)
+                rotated(rotation, crop, rotated_place(rng, width, lines, interp == 1), interp=interp,
+                        in_pct=70, ready_pct=70)
+
+        # First and last tile trims: the crop starts and ends at every place in a tile
+        _, t = element_shape(fmt, 0)
+        for first in (0, 1, t // 2 - 1, t // 2, t - 2, t - 1):
+            for extent in (1, t - first, t - first + 1, 2 * t + 3):
+                crop = (int(rng.integers(0, 40)), t * int(rng.integers(0, 3)) + first, int(rng.integers(1, 4)),
+                        extent)
+                rotated(rotation, crop, rotated_place(rng, extent, crop[2], False), interp=modes[-1],
+                        in_pct=80, ready_pct=80)
+
+        # Full rate with no gaps and no backpressure
+        for width in (7, 200, 3840):
+            crop = rotated_crop(rng, width, 3, int(rng.integers(0, 2)), int(rng.integers(0, 2)), big=True)
+            rotated(rotation, crop, (0, 0, width, 3), interp=modes[-1], perf=1)
+
+        # Random geometry, gaps and backpressure
+        for _ in range(10):
+            width, lines = int(rng.integers(1, 300)), int(rng.integers(1, 9))
+            crop = rotated_crop(rng, width, lines, int(rng.integers(0, 2)), int(rng.integers(0, 2)), big=True)
+            rotated(rotation, crop, rotated_place(rng, width, lines, True), interp=int(rng.choice(modes)),
+                    premult=int(rng.integers(0, 2)), in_pct=int(rng.integers(10, 101)),
+                    ready_pct=int(rng.integers(10, 101)))
+
+        # Lines of one field
+        if fmt not in PLANAR:
+            for parity in (0, 1):
+                width, lines = int(rng.integers(1, 60)), 4
+                crop = rotated_crop(rng, width, lines + 1, int(rng.integers(0, 2)), int(rng.integers(0, 2)))
+                place = (0, int(rng.integers(0, 2)), width, lines)
+                rotated(rotation, crop, place, field_fetch=1, parity=parity, in_pct=80, ready_pct=80)
+
+        # A linear frame between rotated ones, and a rotated frame cut short
+        crop, src = geometry(rng, 33, 1, 2, rows=3)
+        add(Frame(fmt, crop, src, interp=modes[-1]), in_pct=70, ready_pct=70)
+        crop = rotated_crop(rng, 90, 6, 1, 1)
+        frame = rotated(rotation, crop, (1, 1, 80, 5), interp=modes[-1], in_pct=70, ready_pct=60)
+        frame.abort_kind = 1
+        frame.abort_after = int(rng.integers(1, 5 * ((80 + ppc - 1) // ppc)))
+        crop = rotated_crop(rng, 33, 3, 0, 1)
+        rotated(rotation, crop, (0, 0, 33, 3), interp=modes[0], in_pct=70, ready_pct=70)
+
+        # A hidden rotated layer emits nothing and takes no word
+        crop = rotated_crop(rng, 20, 2, 1, 0)
+        rotated(rotation, crop, (0, 0, 20, 2), show=Frame.NOT_VISIBLE)
+
+    if fmt == "INDEX8":
+        frames[0].clut_writes = list(enumerate(clut))
+
+    for frame in frames:
+        frame.make_surfaces(rng)
+        frame.make_words()
+        frame.make_beats(ppc)
+    return frames
+
+
 def write_case(frames, ppc, seed, out):
     out.mkdir(parents=True, exist_ok=True)
     lines = [f"{len(frames)} {seed}"]
@@ -474,15 +774,22 @@ def main():
     parser.add_argument("--fmt", choices=sorted(FORMATS), required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--rotated", action="store_true", help="rotated layers on tiled surfaces")
     args = parser.parse_args()
     allowed = GRAPHICS if args.ppc == 2 else VIDEO
     if args.fmt not in allowed:
         sys.exit(f"{args.fmt} is not a format of OUT_PPC {args.ppc}")
-    frames = build_case(args.ppc, args.fmt, args.seed)
+    if args.rotated and args.fmt not in ROTATABLE:
+        sys.exit(f"{args.fmt} cannot be rotated")
+    if args.rotated:
+        frames = build_rotated_case(args.ppc, args.fmt, args.seed)
+    else:
+        frames = build_case(args.ppc, args.fmt, args.seed)
     write_case(frames, args.ppc, args.seed, args.out)
     beats = sum(len(f.beats) for f in frames)
     words = sum(len(f.words[0]) + len(f.words[1]) for f in frames)
-    print(f"model: {args.fmt} at {args.ppc} pixels a beat, {len(frames)} frames, {words} words, {beats} beats")
+    kind = "rotated " if args.rotated else ""
+    print(f"model: {kind}{args.fmt} at {args.ppc} pixels a beat, {len(frames)} frames, {words} words, {beats} beats")
 
 
 if __name__ == "__main__":
