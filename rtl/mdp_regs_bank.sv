@@ -103,6 +103,11 @@ module mdp_regs_bank
       committed.src_h = i_derived[l].src_h;
       committed.src_hphase = i_derived[l].src_hphase;
       committed.src_vphase = i_derived[l].src_vphase;
+      committed.vcrop_x = i_derived[l].vcrop_x;
+      committed.vcrop_y = i_derived[l].vcrop_y;
+      committed.vcrop_w = i_derived[l].vcrop_w;
+      committed.vcrop_h = i_derived[l].vcrop_h;
+      committed.walk = i_derived[l].walk;
     end
 
     always_ff @(posedge i_clk) begin

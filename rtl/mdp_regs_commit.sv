@@ -156,7 +156,7 @@ module mdp_regs_commit
           good_r[k] <= i_good[k];
         end
         if (o_reject[k]) begin
-          cause_r[k] <= {12'h0, i_layers[k], 4'h0, i_cause[k]};
+          cause_r[k] <= {12'h0, i_layers[k], 16'(i_cause[k])};
         end
       end
       done_pending_r <= (done_pending_r & ~o_commit_done) | o_commit;

@@ -55,7 +55,7 @@ package mdp_regs_pkg;
   localparam int unsigned IRQ_STARVE = 22;
 
   // Checker rules
-  localparam int unsigned RULE_W = 12;
+  localparam int unsigned RULE_W = 14;
   localparam int unsigned RULE_TIMING = 0;
   localparam int unsigned RULE_COMMIT_LINE = 1;
   localparam int unsigned RULE_FORMAT = 2;
@@ -68,6 +68,8 @@ package mdp_regs_pkg;
   localparam int unsigned RULE_OWNERSHIP = 9;
   localparam int unsigned RULE_RINGS = 10;
   localparam int unsigned RULE_THRESH = 11;
+  localparam int unsigned RULE_ROTATION = 12;
+  localparam int unsigned RULE_STRIPS = 13;
   localparam int unsigned OWNER_WB_INDEX = 2;
 
   // Staging tables
@@ -114,6 +116,11 @@ package mdp_regs_pkg;
     logic [COORD_W-1:0]        src_h;
     logic signed [PHASE_W-1:0] src_hphase;
     logic signed [PHASE_W-1:0] src_vphase;
+    logic [COORD_W-1:0]        vcrop_x;
+    logic [COORD_W-1:0]        vcrop_y;
+    logic [COORD_W-1:0]        vcrop_w;
+    logic [COORD_W-1:0]        vcrop_h;
+    tile_walk_t [1:0]          walk;
   } derived_t;
 
   // Identity matrix
@@ -316,6 +323,7 @@ package mdp_regs_pkg;
         word[8]   = cfg.csc_en;
         word[9]   = cfg.chroma_interp;
         word[10]  = cfg.scale_en;
+        word[13:12] = cfg.rotation;
       end
       6'd2: word = cfg.base0;
       6'd3: word = cfg.base1;
@@ -372,6 +380,7 @@ package mdp_regs_pkg;
         cfg.csc_en        = video & word[8];
         cfg.chroma_interp = video & word[9];
         cfg.scale_en      = video & word[10];
+        cfg.rotation      = rot_e'(word[13:12]);
       end
       6'd2: cfg.base0 = word;
       6'd3: cfg.base1 = word;

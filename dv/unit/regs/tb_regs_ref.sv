@@ -69,7 +69,7 @@ package tb_regs_ref;
   function automatic int unsigned layer_mask(int layer, int index);
     case (index)
       0: return 32'h00FF_03FF;
-      1: return (layer >= 2) ? 32'h0000_071F : 32'h0000_001F;
+      1: return (layer >= 2) ? 32'h0000_371F : 32'h0000_301F;
       9, 10: return 32'h00FF_FFFF;
       11: return 32'h3FFF_FFFF;
       12, 13: return 32'h0000_3F3F;
