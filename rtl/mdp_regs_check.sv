@@ -30,9 +30,9 @@ module mdp_regs_check
   localparam logic [AGE_W-1:0] C_FIRST = AGE_W'(1);
   localparam logic [AGE_W-1:0] C_SUM = AGE_W'(2);
   localparam logic [AGE_W-1:0] C_COMPARE = AGE_W'(3);
-  localparam logic [AGE_W-1:0] C_PREP = AGE_W'(124);
-  localparam logic [AGE_W-1:0] C_RING = AGE_W'(125);
-  localparam logic [AGE_W-1:0] C_AGGREGATE = AGE_W'(134);
+  localparam logic [AGE_W-1:0] C_PREP = AGE_W'(144);
+  localparam logic [AGE_W-1:0] C_RING = AGE_W'(145);
+  localparam logic [AGE_W-1:0] C_AGGREGATE = AGE_W'(154);
   localparam logic [AGE_W-1:0] C_READY = AGE_W'(CHECK_LATENCY);
 
   logic [AGE_W-1:0] count_r;

@@ -28,7 +28,7 @@ module mdp_regs_check_layer
   localparam int unsigned BEATS_W = BYTE_W - 5 + 1;
   localparam int unsigned SUM_W = BEATS_W + 5;
   localparam int unsigned RSTEP_W = 4;
-  localparam int unsigned STEP_CNT_W = 5;
+  localparam int unsigned STEP_CNT_W = 6;
   localparam int unsigned HALF_PHASE_W = PHASE_W - STEP_FRAC_W;
 
   // Signed constants, so that no operand turns an expression unsigned
@@ -38,28 +38,29 @@ module mdp_regs_check_layer
   localparam logic signed [BYTE_W-1:0] BYTE_ONE = BYTE_W'(1);
 
   // Step schedule
-  localparam logic [STEP_CNT_W-1:0] S_WINDOW = 5'd1;
-  localparam logic [STEP_CNT_W-1:0] S_CLIP = 5'd2;
-  localparam logic [STEP_CNT_W-1:0] S_OFFSET = 5'd3;
-  localparam logic [STEP_CNT_W-1:0] S_MUL = 5'd4;
-  localparam logic [STEP_CNT_W-1:0] S_PITCH = 5'd5;
-  localparam logic [STEP_CNT_W-1:0] S_POS = 5'd13;
-  localparam logic [STEP_CNT_W-1:0] S_FLOOR = 5'd14;
-  localparam logic [STEP_CNT_W-1:0] S_LIMIT = 5'd15;
-  localparam logic [STEP_CNT_W-1:0] S_SRC = 5'd16;
-  localparam logic [STEP_CNT_W-1:0] S_SIZE = 5'd17;
-  localparam logic [STEP_CNT_W-1:0] S_END = 5'd18;
-  localparam logic [STEP_CNT_W-1:0] S_CHROMA = 5'd19;
-  localparam logic [STEP_CNT_W-1:0] S_WORK = 5'd20;
-  localparam logic [STEP_CNT_W-1:0] S_RANGE = 5'd21;
-  localparam logic [STEP_CNT_W-1:0] S_BEAT0 = 5'd22;
-  localparam logic [STEP_CNT_W-1:0] S_BEAT1 = 5'd23;
-  localparam logic [STEP_CNT_W-1:0] S_BEAT2 = 5'd24;
-  localparam logic [STEP_CNT_W-1:0] S_FETCH0 = 5'd25;
-  localparam logic [STEP_CNT_W-1:0] S_FETCH1 = 5'd26;
-  localparam logic [STEP_CNT_W-1:0] S_FETCH2 = 5'd27;
-  localparam logic [STEP_CNT_W-1:0] S_BUDGET = 5'd28;
-  localparam logic [STEP_CNT_W-1:0] S_DONE = 5'd29;
+  localparam logic [STEP_CNT_W-1:0] S_WINDOW = 6'd1;
+  localparam logic [STEP_CNT_W-1:0] S_CLIP = 6'd2;
+  localparam logic [STEP_CNT_W-1:0] S_OFFSET = 6'd3;
+  localparam logic [STEP_CNT_W-1:0] S_MUL = 6'd4;
+  localparam logic [STEP_CNT_W-1:0] S_PITCH = 6'd5;
+  localparam logic [STEP_CNT_W-1:0] S_POS = 6'd13;
+  localparam logic [STEP_CNT_W-1:0] S_FLOOR = 6'd14;
+  localparam logic [STEP_CNT_W-1:0] S_LIMIT = 6'd15;
+  localparam logic [STEP_CNT_W-1:0] S_SRC = 6'd16;
+  localparam logic [STEP_CNT_W-1:0] S_SIZE = 6'd17;
+  localparam logic [STEP_CNT_W-1:0] S_WALK = 6'd18;
+  localparam logic [STEP_CNT_W-1:0] S_END = 6'd22;
+  localparam logic [STEP_CNT_W-1:0] S_CHROMA = 6'd23;
+  localparam logic [STEP_CNT_W-1:0] S_WORK = 6'd24;
+  localparam logic [STEP_CNT_W-1:0] S_RANGE = 6'd25;
+  localparam logic [STEP_CNT_W-1:0] S_BEAT0 = 6'd26;
+  localparam logic [STEP_CNT_W-1:0] S_BEAT1 = 6'd27;
+  localparam logic [STEP_CNT_W-1:0] S_BEAT2 = 6'd28;
+  localparam logic [STEP_CNT_W-1:0] S_FETCH0 = 6'd29;
+  localparam logic [STEP_CNT_W-1:0] S_FETCH1 = 6'd30;
+  localparam logic [STEP_CNT_W-1:0] S_FETCH2 = 6'd31;
+  localparam logic [STEP_CNT_W-1:0] S_BUDGET = 6'd32;
+  localparam logic [STEP_CNT_W-1:0] S_DONE = 6'd33;
 
   // Format classes
   typedef enum logic [1:0] {
@@ -91,6 +92,19 @@ module mdp_regs_check_layer
   logic used0_r;
   logic used1_r;
 
+  // Rotated image
+  logic rotated;
+  logic [COORD_W:0] cols;
+  logic [COORD_W-1:0] vcrop_x;
+  logic [COORD_W-1:0] vcrop_y;
+  logic [COORD_W-1:0] vcrop_w;
+  logic [COORD_W-1:0] vcrop_h;
+  logic [X_W-1:0] pass_pixels;
+  tile_walk_t [1:0] walk;
+  logic rot_fail_pitch;
+  logic rot_fail_rotation;
+  logic rot_fail_strips;
+
   // Window and crop
   logic signed [X_W-1:0] wend_x_r;
   logic signed [X_W-1:0] wend_y_r;
@@ -100,6 +114,7 @@ module mdp_regs_check_layer
   logic signed [X_W-1:0] vis_y1_r;
   logic signed [X_W-1:0] crop_xe_r;
   logic signed [X_W-1:0] crop_ye_r;
+  logic [X_W:0] span_xe_r;
   logic signed [X_W-1:0] crop_w_m1_r;
   logic signed [X_W-1:0] crop_h_m1_r;
   logic signed [X_W-1:0] crop_last_r;
@@ -159,6 +174,8 @@ module mdp_regs_check_layer
   logic vis_r;
 
   // Fetch and work
+  logic [X_W-1:0] work_w;
+  logic [RSTEP_W-1:0] fetch_rows0;
   logic [X_W-1:0] xe_r;
   logic [X_W-1:0] cs0_r;
   logic [X_W-1:0] groups_r;
@@ -273,6 +290,34 @@ module mdp_regs_check_layer
     end
   end
 
+  // Derive the rotated image and the strip walk
+  mdp_regs_check_rot #(
+      .X_W(X_W)
+  ) u_rot (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (cfg_r),
+      .i_used0        (used0_r),
+      .i_used1        (used1_r),
+      .i_walk         (step_r == S_WALK),
+      .i_vis          (vis_r),
+      .i_src_x        (src_x_r),
+      .i_src_y        (src_y_r),
+      .i_src_w        (src_w_r),
+      .i_src_h        (src_h_r),
+      .o_rotated      (rotated),
+      .o_cols         (cols),
+      .o_vcrop_x      (vcrop_x),
+      .o_vcrop_y      (vcrop_y),
+      .o_vcrop_w      (vcrop_w),
+      .o_vcrop_h      (vcrop_h),
+      .o_pass_pixels  (pass_pixels),
+      .o_walk         (walk),
+      .o_fail_pitch   (rot_fail_pitch),
+      .o_fail_rotation(rot_fail_rotation),
+      .o_fail_strips  (rot_fail_strips)
+  );
+
   // Check the fields that need no arithmetic
   always_ff @(posedge i_clk) begin
     if (step_r == S_WINDOW) begin
@@ -285,9 +330,11 @@ module mdp_regs_check_layer
       fail_scale_r <= (cfg_r.scale_en && (!video_r || cfg_r.field_fetch ||
           (cfg_r.hstep < STEP_W'(STEP_MIN)) || (cfg_r.hstep > STEP_W'(STEP_MAX)) ||
           (cfg_r.vstep < STEP_W'(STEP_MIN)) || (cfg_r.vstep > STEP_W'(STEP_MAX)))) ||
-          (!cfg_r.scale_en && ((cfg_r.win_w != cfg_r.crop_w) || (cfg_r.win_h != cfg_r.crop_h)));
-      fail_align_r <= (used0_r && ((cfg_r.base0[4:0] != '0) || (cfg_r.pitch0[4:0] != '0))) ||
-          (used1_r && ((cfg_r.base1[4:0] != '0) || (cfg_r.pitch1[4:0] != '0)));
+          (!cfg_r.scale_en && ((cfg_r.win_w != vcrop_w) || (cfg_r.win_h != vcrop_h)));
+      fail_align_r <= (used0_r && ((cfg_r.base0[4:0] != '0) || (cfg_r.pitch0[4:0] != '0) ||
+          (rotated && ((cfg_r.base0[6:5] != '0) || (cfg_r.pitch0[6:5] != '0))))) ||
+          (used1_r && ((cfg_r.base1[4:0] != '0) || (cfg_r.pitch1[4:0] != '0) ||
+          (rotated && ((cfg_r.base1[6:5] != '0) || (cfg_r.pitch1[6:5] != '0)))));
       fail_ring_r <= (used0_r && ((cfg_r.ring[0].size == '0) ||
           ({1'b0, cfg_r.ring[0].base} + {1'b0, cfg_r.ring[0].size} > 7'(PBUF_SEGS)))) ||
           (used1_r && ((cfg_r.ring[1].size == '0) ||
@@ -308,10 +355,11 @@ module mdp_regs_check_layer
       wend_y_r <= win_y_r + X_W'(cfg_r.win_h);
       vis_x0_r <= (win_x_r < 0) ? '0 : win_x_r;
       vis_y0_r <= (win_y_r < 0) ? '0 : win_y_r;
-      crop_xe_r <= X_W'(cfg_r.crop_x) + X_W'(cfg_r.crop_w);
+      crop_xe_r <= X_W'(vcrop_x) + X_W'(vcrop_w);
       crop_ye_r <= X_W'(cfg_r.crop_y) + X_W'(cfg_r.crop_h);
-      crop_w_m1_r <= X_W'(cfg_r.crop_w) - X_ONE;
-      crop_h_m1_r <= X_W'(cfg_r.crop_h) - X_ONE;
+      span_xe_r <= (X_W + 1)'(cfg_r.crop_x) + (X_W + 1)'(cols);
+      crop_w_m1_r <= X_W'(vcrop_w) - X_ONE;
+      crop_h_m1_r <= X_W'(vcrop_h) - X_ONE;
       rows0_r <= cfg_r.scale_en ? RSTEP_W'((23'(cfg_r.vstep) + 23'hFFFF) >> STEP_FRAC_W) : 4'd1;
     end
   end
@@ -325,8 +373,8 @@ module mdp_regs_check_layer
       crop_xe3_r <= BYTE_W'(crop_xe_r) + (BYTE_W'(crop_xe_r) << 1);
       rows1_r <= (rows0_r + 1'b1) >> 1;
       fail_window_r <= (cfg_r.crop_w == '0) || (cfg_r.crop_h == '0) || (cfg_r.win_w == '0) ||
-          (cfg_r.win_h == '0) || (cfg_r.crop_w > COORD_W'(MAX_LINE_PIXELS)) ||
-          (crop_xe_r > X_U16_MAX) || (crop_ye_r > X_U16_MAX) || (wend_x_r > X_S16_MAX) ||
+          (cfg_r.win_h == '0) || (vcrop_w > COORD_W'(MAX_LINE_PIXELS)) ||
+          (span_xe_r > (X_W + 1)'(16'hFFFF)) || (crop_ye_r > X_U16_MAX) || (wend_x_r > X_S16_MAX) ||
           (wend_y_r > X_S16_MAX);
     end
   end
@@ -362,7 +410,8 @@ module mdp_regs_check_layer
       pitch_end1_r <= BYTE_W'(crop_cs_end_r) << (wide_sample_r ? 2 : 1);
     end
     if (step_r == S_PITCH) begin
-      fail_pitch_r <= (used0_r && (pitch_end0_r > signed'(BYTE_W'(cfg_r.pitch0)))) ||
+      fail_pitch_r <= rotated ? rot_fail_pitch :
+          (used0_r && (pitch_end0_r > signed'(BYTE_W'(cfg_r.pitch0)))) ||
           (used1_r && (pitch_end1_r > signed'(BYTE_W'(cfg_r.pitch1))));
     end
   end
@@ -462,8 +511,8 @@ module mdp_regs_check_layer
     if (step_r == S_SRC) begin
       diff_h_r <= b_h_r - a_h_r;
       diff_v_r <= b_v_r - a_v_r;
-      src_x_r <= X_W'(cfg_r.crop_x) + X_W'(a_h_r);
-      src_y_r  <= cfg_r.crop_y + COORD_W'(a_v_r) + ((cfg_r.field_fetch && !cfg_r.scale_en) ?
+      src_x_r <= X_W'(vcrop_x) + X_W'(a_h_r);
+      src_y_r  <= vcrop_y + COORD_W'(a_v_r) + ((cfg_r.field_fetch && !cfg_r.scale_en) ?
           COORD_W'(a_v_r) : '0);
       if (cfg_r.scale_en) begin
         src_hphase_r <= {
@@ -489,12 +538,16 @@ module mdp_regs_check_layer
   end
 
   // Find the row ends
+  // A pass of a rotated layer reads whole tiles, so its line work counts
+  // the pixels of the tiles in place of the source width.
+  assign work_w = rotated ? pass_pixels : src_w_r;
+
   always_ff @(posedge i_clk) begin
     if (step_r == S_END) begin
       xe_r <= X_W'(src_x_r) + src_w_r;
       cs0_r <= X_W'(src_x_r) >> 1;
-      groups_r <= (bpp_r >= 3'd3) ? (src_w_r + X_W'(3)) >> 2 : (src_w_r + X_W'(7)) >> 3;
-      pairs_r <= (src_w_r + X_W'(1)) >> 1;
+      groups_r <= (bpp_r >= 3'd3) ? (work_w + X_W'(3)) >> 2 : (work_w + X_W'(7)) >> 3;
+      pairs_r <= (work_w + X_W'(1)) >> 1;
       vis_pairs_r <= (X_W'(vis_w_r) + X_W'(1)) >> 1;
     end
   end
@@ -578,18 +631,26 @@ module mdp_regs_check_layer
       span1_r <= BEATS_W'(last_beat1_r - first_beat1_r);
     end
     if (step_r == S_BEAT2) begin
-      beats0_r <= (filled0_r && used0_r) ? span0_r + 1'b1 : '0;
-      beats1_r <= (filled1_r && used1_r) ? span1_r + 1'b1 : '0;
+      if (rotated) begin
+        beats0_r <= BEATS_W'(walk[0].tiles) << (cfg_r.field_fetch ? 2 : 1);
+        beats1_r <= cfg_r.field_fetch ? '0 : BEATS_W'(walk[1].tiles) << 1;
+      end else begin
+        beats0_r <= (filled0_r && used0_r) ? span0_r + 1'b1 : '0;
+        beats1_r <= (filled1_r && used1_r) ? span1_r + 1'b1 : '0;
+      end
     end
   end
 
   // Multiply the beats by the rows per output line
+  // A rotated strip with FIELD_FETCH serves one line of a field alone.
+  assign fetch_rows0 = (rotated && cfg_r.field_fetch) ? RSTEP_W'(1) : rows0_r;
+
   always_ff @(posedge i_clk) begin
     if (step_r == S_FETCH0) begin
-      fetch0_lo_r <= (rows0_r[0] ? SUM_W'(beats0_r) : '0) +
-          (rows0_r[1] ? SUM_W'(beats0_r) << 1 : '0);
-      fetch0_hi_r <= (rows0_r[2] ? SUM_W'(beats0_r) << 2 : '0) +
-          (rows0_r[3] ? SUM_W'(beats0_r) << 3 : '0);
+      fetch0_lo_r <= (fetch_rows0[0] ? SUM_W'(beats0_r) : '0) +
+          (fetch_rows0[1] ? SUM_W'(beats0_r) << 1 : '0);
+      fetch0_hi_r <= (fetch_rows0[2] ? SUM_W'(beats0_r) << 2 : '0) +
+          (fetch_rows0[3] ? SUM_W'(beats0_r) << 3 : '0);
       fetch1_lo_r <= (rows1_r[0] ? SUM_W'(beats1_r) : '0) +
           (rows1_r[1] ? SUM_W'(beats1_r) << 1 : '0);
       fetch1_hi_r <= (rows1_r[2] ? SUM_W'(beats1_r) << 2 : '0) +
@@ -623,6 +684,11 @@ module mdp_regs_check_layer
       o_derived.src_hphase = src_hphase_r;
       o_derived.src_vphase = src_vphase_r;
     end
+    o_derived.vcrop_x = vcrop_x;
+    o_derived.vcrop_y = vcrop_y;
+    o_derived.vcrop_w = vcrop_w;
+    o_derived.vcrop_h = vcrop_h;
+    o_derived.walk = walk;
     o_fail = '0;
     o_fail[RULE_FORMAT] = fail_format_r;
     o_fail[RULE_SCALE] = fail_scale_r;
@@ -633,6 +699,8 @@ module mdp_regs_check_layer
     o_fail[RULE_WINDOW] = fail_window_r;
     o_fail[RULE_RINGS] = fail_ring_r;
     o_fail[RULE_THRESH] = fail_thresh_r;
+    o_fail[RULE_ROTATION] = rot_fail_rotation;
+    o_fail[RULE_STRIPS] = rot_fail_strips;
   end
 
   check_layer_products_ready :

@@ -199,7 +199,7 @@ package tb_regs_env_pkg;
       vif.rst_n = 1;
       reset_banks(sh);
       reset_banks(act);
-      for (int l = 0; l < 4; l++) act_derived[l] = '{default: 0};
+      for (int l = 0; l < 4; l++) act_derived[l] = derived_zero();
       go_m = '{0, 0, 0};
       copies_reset(cp);
       last_restart = vif.cyc;
@@ -333,9 +333,9 @@ package tb_regs_env_pkg;
     task set_layer(int l, int owner, int zorder, int fmt, int crop_x, int crop_y, int crop_w,
                    int crop_h, int win_x, int win_y, int win_w, int win_h, int pitch0,
                    int ring_base, int ring_size, bit scale = 0, int hstep = 'h10000,
-                   int vstep = 'h10000, int hphase = 0, int vphase = 0);
+                   int vstep = 'h10000, int hphase = 0, int vphase = 0, int rotation = 0);
       wr(a_layer(l, L_CTRL), 32'h00FF_0000 | 32'(zorder << 2) | 32'(owner));
-      wr(a_layer(l, L_FORMAT), 32'(fmt) | (scale ? 32'h400 : 0));
+      wr(a_layer(l, L_FORMAT), 32'(fmt) | (scale ? 32'h400 : 0) | 32'(rotation << 12));
       wr(a_layer(l, L_BASE0), 32'h0010_0000 + 32'(l) * 32'h0100_0000);
       wr(a_layer(l, L_BASE1), 32'h0080_0000 + 32'(l) * 32'h0100_0000);
       wr(a_layer(l, L_PITCH), {16'(pitch0), 16'(pitch0)});
@@ -423,6 +423,26 @@ package tb_regs_env_pkg;
         expect_eq({n, " zorder"}, vif.layer_cfg[l].zorder, (act.layer_r[l][0] >> 2) & 3);
         expect_eq({n, " fmt"}, vif.layer_cfg[l].fmt, act.layer_r[l][1] & 'h1F);
         expect_eq({n, " scale"}, vif.layer_cfg[l].scale_en, act.layer_r[l][1][10]);
+        expect_eq({n, " rotation"}, vif.layer_cfg[l].rotation, (act.layer_r[l][1] >> 12) & 3);
+        expect_eq({n, " vcrop_x"}, vif.layer_cfg[l].vcrop_x, act_derived[l].vcrop_x);
+        expect_eq({n, " vcrop_y"}, vif.layer_cfg[l].vcrop_y, act_derived[l].vcrop_y);
+        expect_eq({n, " vcrop_w"}, vif.layer_cfg[l].vcrop_w, act_derived[l].vcrop_w);
+        expect_eq({n, " vcrop_h"}, vif.layer_cfg[l].vcrop_h, act_derived[l].vcrop_h);
+        for (int p = 0; p < 2; p++) begin
+          string w;
+          w = $sformatf("%s walk %0d", n, p);
+          expect_eq({w, " strip_first"}, vif.layer_cfg[l].walk[p].strip_first,
+                    act_derived[l].walk[p].strip_first);
+          expect_eq({w, " strips"}, vif.layer_cfg[l].walk[p].strips, act_derived[l].walk[p].strips);
+          expect_eq({w, " tile_first"}, vif.layer_cfg[l].walk[p].tile_first,
+                    act_derived[l].walk[p].tile_first);
+          expect_eq({w, " tiles"}, vif.layer_cfg[l].walk[p].tiles, act_derived[l].walk[p].tiles);
+          expect_eq({w, " line_first"}, vif.layer_cfg[l].walk[p].line_first,
+                    act_derived[l].walk[p].line_first);
+          expect_eq({w, " lines"}, vif.layer_cfg[l].walk[p].lines, act_derived[l].walk[p].lines);
+          expect_eq({w, " head"}, vif.layer_cfg[l].walk[p].head, act_derived[l].walk[p].head);
+          expect_eq({w, " tail"}, vif.layer_cfg[l].walk[p].tail, act_derived[l].walk[p].tail);
+        end
         expect_eq({n, " base0"}, vif.layer_cfg[l].base0, act.layer_r[l][2]);
         expect_eq({n, " crop"}, {vif.layer_cfg[l].crop_h, vif.layer_cfg[l].crop_w},
                   act.layer_r[l][6]);
@@ -508,6 +528,7 @@ package tb_regs_env_pkg;
     endtask
 
     `include "tb_regs_tests.svh"
+    `include "tb_regs_rot_tests.svh"
 
     // Run one test by name
     task run(string name);
@@ -535,6 +556,9 @@ package tb_regs_env_pkg;
         "tables": test_tables();
         "reset": test_reset();
         "go_windows": test_go_windows();
+        "rot_rules": test_rot_rules();
+        "rot_derived": test_rot_derived();
+        "rot_random": test_rot_random();
         default: begin
           expect_true($sformatf("unknown test %s", test_name), 0);
         end

@@ -21,6 +21,8 @@ package tb_regs_ref;
   localparam int R_OWNER = 9;
   localparam int R_RINGS = 10;
   localparam int R_THRESH = 11;
+  localparam int R_ROTATION = 12;
+  localparam int R_STRIPS = 13;
 
   localparam int NONE = 3;
   localparam int WB = 2;
@@ -31,6 +33,18 @@ package tb_regs_ref;
     int unsigned layer_r[4][LAYER_REGS];
     int unsigned wb_r[WB_REGS];
   } banks_t;
+
+  // Strip walk of one plane of a rotated layer
+  typedef struct {
+    longint strip_first;
+    longint strips;
+    longint tile_first;
+    longint tiles;
+    longint line_first;
+    longint lines;
+    longint head;
+    longint tail;
+  } walk_t;
 
   // Values derived for one layer
   typedef struct {
@@ -45,6 +59,11 @@ package tb_regs_ref;
     longint src_h;
     longint src_hphase;
     longint src_vphase;
+    longint vcrop_x;
+    longint vcrop_y;
+    longint vcrop_w;
+    longint vcrop_h;
+    walk_t walk[2];
   } derived_t;
 
   typedef struct {
@@ -275,22 +294,128 @@ package tb_regs_ref;
     return cause;
   endfunction
 
+  // Nothing derived
+  function automatic derived_t derived_zero();
+    derived_t d;
+    d.vis = 0;
+    d.vis_x0 = 0;
+    d.vis_x1 = 0;
+    d.vis_y0 = 0;
+    d.vis_y1 = 0;
+    d.src_x = 0;
+    d.src_y = 0;
+    d.src_w = 0;
+    d.src_h = 0;
+    d.src_hphase = 0;
+    d.src_vphase = 0;
+    d.vcrop_x = 0;
+    d.vcrop_y = 0;
+    d.vcrop_w = 0;
+    d.vcrop_h = 0;
+    for (int p = 0; p < 2; p++) d.walk[p] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    return d;
+  endfunction
+
+  // Tiled surfaces: element bytes e and tile rows T of a plane, 0 when it cannot be rotated
+  function automatic void tile_shape(int fmt, int plane, output longint e, output longint t);
+    e = 0;
+    t = 0;
+    if (plane == 0) begin
+      case (fmt)
+        0, 1, 2, 3, 8: begin
+          e = 4;
+          t = 16;
+        end
+        5, 6, 7, 14: begin
+          e = 2;
+          t = 32;
+        end
+        9, 12, 13: begin
+          e = 1;
+          t = 64;
+        end
+        default: ;
+      endcase
+    end else begin
+      case (fmt)
+        12, 13: begin
+          e = 2;
+          t = 32;
+        end
+        14: begin
+          e = 4;
+          t = 16;
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function automatic longint mod_floor(longint a, longint b);
+    return a - b * floor_div(a, b);
+  endfunction
+
+  function automatic longint round_up_odd(longint a);
+    return (mod_floor(a, 2) == 1) ? a : a + 1;
+  endfunction
+
+  // Strip walk of a plane, for lines l0 to l1 and sample positions k0 to k1
+  // Line l is plane column l + f (90 degrees) or g - l (270 degrees), sample
+  // position k is plane row h - k (90 degrees) or k + e0 (270 degrees).
+  function automatic walk_t strip_walk(bit rot90, longint l0, longint l1, longint k0, longint k1,
+                                       longint n, longint f, longint g, longint h, longint e0,
+                                       longint e, longint t);
+    walk_t w;
+    longint x0, x1, y0, y1;
+    if (rot90) begin
+      x0 = l0 + f;
+      x1 = l1 + f;
+      y0 = h - k0;
+      y1 = h - k1;
+      w.strips = floor_div(x1, 2) - floor_div(x0, 2) + 1;
+      w.tiles = floor_div(y0, t) - floor_div(y1, t) + 1;
+      w.line_first = mod_floor(x0, 2);
+      w.head = (t - 1 - mod_floor(y0, t)) * e;
+      w.tail = mod_floor(y1, t) * e;
+    end else begin
+      x0 = g - l0;
+      x1 = g - l1;
+      y0 = k0 + e0;
+      y1 = k1 + e0;
+      w.strips = floor_div(x0, 2) - floor_div(x1, 2) + 1;
+      w.tiles = floor_div(y1, t) - floor_div(y0, t) + 1;
+      w.line_first = 1 - mod_floor(x0, 2);
+      w.head = mod_floor(y0, t) * e;
+      w.tail = (t - 1 - mod_floor(y1, t)) * e;
+    end
+    w.strip_first = floor_div(x0, 2);
+    w.tile_first = floor_div(y0, t);
+    w.lines = n;
+    // An empty range walks nothing
+    w.strips = max2(w.strips, 0);
+    w.tiles = max2(w.tiles, 0);
+    return w;
+  endfunction
+
   // Layer rules that need only the layer, and its derived values
   function automatic int unsigned layer_rules(const ref banks_t b, int l, int k,
                                               output derived_t d);
     int unsigned cause;
     int unsigned r[LAYER_REGS];
-    int fmt, np;
-    bit video, scale, ffetch;
+    int fmt, np, rot;
+    bit video, scale, ffetch, rotated;
     longint crop_x, crop_y, crop_w, crop_h, win_x, win_y, win_w, win_h, hstep, vstep, hph, vph;
     longint area_w, area_h, wx, wy, vx0, vx1, vy0, vy1, j0, j1, i0, i1;
     longint ah, bh, av, bv, p0, p1, q0, q1, rows0, rows1, first, last_end, fetch, work, budget;
+    longint n_c, y_b, x_r, c90, c270, vcx, vcy, vcw, vch, e, t, src_w_work;
     bit visible;
     r = b.layer_r[l];
     video = l >= 2;
     fmt = r[1] & 32'h1F;
     np = planes_of(fmt);
     scale = r[1][10];
+    rot = (r[1] >> 12) & 3;
+    rotated = (rot == 1) || (rot == 3);
     ffetch = r[0][4];
     crop_x = lo16(r[5]);
     crop_y = hi16(r[5]);
@@ -306,34 +431,61 @@ package tb_regs_ref;
     vph = longint'(int'(r[20]));
     cause = 0;
 
+    // Crop of the rotated image
+    n_c = (rotated && ffetch) ? 2 * crop_w : crop_w;
+    y_b = crop_y + crop_h - 1;
+    x_r = crop_x + n_c - 1;
+    c90 = round_up_odd(y_b);
+    c270 = round_up_odd(x_r);
+    vcx = crop_x;
+    vcy = crop_y;
+    vcw = crop_w;
+    vch = crop_h;
+    if (rotated) begin
+      vcw = crop_h;
+      vch = crop_w;
+      vcx = (rot == 1) ? c90 - y_b : mod_floor(crop_y, 2);
+      vcy = (rot == 1) ? mod_floor(crop_x, 2) : c270 - x_r;
+    end
+
     // Format
     if ((fmt > 14) || (!video && fmt > 9) || (video && fmt == 9)) cause |= 1 << R_FORMAT;
     if (ffetch && fmt >= 12 && fmt <= 14) cause |= 1 << R_FORMAT;
 
-    // Scale
+    // Scale, with the window against the crop of the rotated image
     if (scale) begin
       if (!video || ffetch || hstep < 'h1000 || hstep > 'h40000 || vstep < 'h1000 ||
           vstep > 'h40000)
         cause |= 1 << R_SCALE;
-    end else if (win_w != crop_w || win_h != crop_h) begin
+    end else if (win_w != vcw || win_h != vch) begin
       cause |= 1 << R_SCALE;
     end
 
     // Pitch and alignment, over the whole crop
     for (int p = 0; p < np; p++) begin
-      longint pitch, base;
+      longint pitch, base, x_max;
       pitch = (p == 0) ? lo16(r[4]) : hi16(r[4]);
       base  = (p == 0) ? longint'(r[2]) : longint'(r[3]);
-      plane_range(fmt, p, crop_x, crop_w, crop_x, crop_w, first, last_end);
-      if (last_end > pitch) cause |= 1 << R_PITCH;
-      if ((base % 32) || (pitch % 32)) cause |= 1 << R_ALIGN;
+      if (rotated) begin
+        x_max = (p == 0) ? crop_x + n_c - 1 : floor_div(crop_x + n_c - 1, 2);
+        if (pitch < 128 * (floor_div(x_max, 2) + 1)) cause |= 1 << R_PITCH;
+        if ((base % 128) || (pitch % 128)) cause |= 1 << R_ALIGN;
+      end else begin
+        plane_range(fmt, p, crop_x, crop_w, crop_x, crop_w, first, last_end);
+        if (last_end > pitch) cause |= 1 << R_PITCH;
+        if ((base % 32) || (pitch % 32)) cause |= 1 << R_ALIGN;
+      end
     end
 
     // Window
-    if (crop_w < 1 || crop_h < 1 || win_w < 1 || win_h < 1 || crop_w > 3840 ||
-        crop_x + crop_w > 65535 || crop_y + crop_h > 65535 || win_x + win_w > 32767 ||
-        win_y + win_h > 32767)
+    if (crop_w < 1 || crop_h < 1 || win_w < 1 || win_h < 1 || crop_y + crop_h > 65535 ||
+        win_x + win_w > 32767 || win_y + win_h > 32767)
       cause |= 1 << R_WINDOW;
+    if (rotated ? (crop_h > 3840 || crop_x + n_c > 65535) : (crop_w > 3840 || crop_x + crop_w > 65535))
+      cause |= 1 << R_WINDOW;
+
+    // Rotation
+    if (rot == 2 || (rotated && (fmt == 4 || fmt == 10 || fmt == 11))) cause |= 1 << R_ROTATION;
 
     // Ring bounds and thresholds
     for (int p = 0; p < np; p++) begin
@@ -371,17 +523,17 @@ package tb_regs_ref;
     i0 = vy0 - wy;
     i1 = vy1 - wy - 1;
 
-    // Source rectangle
-    d = '{default: 0};
+    // Source rectangle in the rotated image
+    d = derived_zero();
     if (scale) begin
       p0 = hph + j0 * hstep;
       p1 = hph + j1 * hstep;
       q0 = vph + i0 * vstep;
       q1 = vph + i1 * vstep;
       ah = max2(0, floor_div(p0, 65536) - 2);
-      bh = min2(crop_w - 1, floor_div(p1, 65536) + 3);
+      bh = min2(vcw - 1, floor_div(p1, 65536) + 3);
       av = max2(0, floor_div(q0, 65536) - 1);
-      bv = min2(crop_h - 1, floor_div(q1, 65536) + 2);
+      bv = min2(vch - 1, floor_div(q1, 65536) + 2);
       if (ah > bh || av > bv) visible = 0;
       d.src_hphase = p0 - ah * 65536;
       d.src_vphase = q0 - av * 65536;
@@ -397,33 +549,77 @@ package tb_regs_ref;
       d.vis_x1 = vx1;
       d.vis_y0 = vy0;
       d.vis_y1 = vy1;
-      d.src_x = crop_x + ah;
-      d.src_y = crop_y + ((ffetch && !scale) ? 2 * av : av);
+      d.src_x = vcx + ah;
+      d.src_y = vcy + ((ffetch && !scale) ? 2 * av : av);
       d.src_w = bh - ah + 1;
       d.src_h = bv - av + 1;
-
-      // Fetch per output line
       rows0 = scale ? ceil_div(vstep, 65536) : 1;
       rows1 = ceil_div(rows0, 2);
-      fetch = 0;
-      for (int p = 0; p < np; p++) begin
-        plane_range(fmt, p, d.src_x, d.src_w, crop_x, crop_w, first, last_end);
-        fetch += beats(first, last_end) * ((p == 0) ? rows0 : rows1);
-      end
-      if (32 * fetch > longint'(r[16])) cause |= 1 << R_FETCH;
 
-      // Work per output line
+      // Strip walk of each used plane
+      if (rotated) begin
+        for (int p = 0; p < np; p++) begin
+          tile_shape(fmt, p, e, t);
+          if (e == 0) continue;
+          if (p == 0) begin
+            d.walk[0] = strip_walk(rot == 1, d.src_y, d.src_y + (ffetch ? 2 : 1) * d.src_h - 1,
+                                   d.src_x, d.src_x + d.src_w - 1,
+                                   (ffetch ? 2 : 1) * d.src_h, crop_x - vcy, c270, c90,
+                                   crop_y - vcx, e, t);
+          end else begin
+            longint cs0, cs1, cr0, cr1;
+            cs0 = floor_div(d.src_x, 2);
+            cs1 = min2(floor_div(d.src_x + d.src_w, 2), floor_div(vcx + vcw - 1, 2));
+            cr0 = floor_div(d.src_y, 2);
+            cr1 = min2(floor_div(d.src_y + d.src_h, 2), floor_div(vcy + vch - 1, 2));
+            d.walk[1] = strip_walk(rot == 1, cr0, cr1, cs0, cs1, cr1 - cr0 + 1,
+                                   floor_div(crop_x, 2), (c270 - 1) / 2, (c90 - 1) / 2,
+                                   floor_div(crop_y, 2), e, t);
+          end
+        end
+      end
+
+      // Fetch per output line
+      fetch = 0;
+      if (rotated) begin
+        if (ffetch) fetch = 128 * d.walk[0].tiles;
+        else fetch = 64 * (d.walk[0].tiles * rows0 + d.walk[1].tiles * rows1);
+      end else begin
+        for (int p = 0; p < np; p++) begin
+          plane_range(fmt, p, d.src_x, d.src_w, crop_x, crop_w, first, last_end);
+          fetch += 32 * beats(first, last_end) * ((p == 0) ? rows0 : rows1);
+        end
+      end
+      if (fetch > longint'(r[16])) cause |= 1 << R_FETCH;
+
+      // Work per output line, a pass of a rotated layer reading whole tiles
+      src_w_work = d.src_w;
+      if (rotated) begin
+        tile_shape(fmt, 0, e, t);
+        src_w_work = d.walk[0].tiles * t;
+      end
       if (k != WB) begin
         if (video)
           work = max2(
-              ceil_div(d.src_w, (fmt <= 4 || fmt == 8) ? 4 : 8) * rows0, ceil_div(vx1 - vx0, 2)
+              ceil_div(src_w_work, (fmt <= 4 || fmt == 8) ? 4 : 8) * rows0, ceil_div(vx1 - vx0, 2)
           );
-        else work = ceil_div(d.src_w, 2);
+        else work = ceil_div(src_w_work, 2);
         if (work > budget) cause |= 1 << R_WORK;
       end
+
+      // Two strips in each used ring of a rotated layer
+      if (rotated) begin
+        for (int p = 0; p < np; p++) begin
+          if (((r[12+p] >> 8) & 32'h3F) * 2048 < 2 * 128 * d.walk[p].tiles) cause |= 1 << R_STRIPS;
+        end
+      end
     end else begin
-      d = '{default: 0};
+      d = derived_zero();
     end
+    d.vcrop_x = vcx;
+    d.vcrop_y = vcy;
+    d.vcrop_w = vcw;
+    d.vcrop_h = vch;
     return cause;
   endfunction
 
@@ -504,7 +700,7 @@ package tb_regs_ref;
     for (int l = 0; l < 4; l++) begin
       owner[l] = b.layer_r[l][0] & 3;
       lc[l] = 0;
-      v.derived[l] = '{default: 0};
+      v.derived[l] = derived_zero();
     end
 
     // Rules of each layer in a set

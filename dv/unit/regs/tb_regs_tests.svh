@@ -59,6 +59,14 @@ task test_apb();
   wr(a_layer(3, L_FORMAT), 32'h0000_070C);
   rd_check(a_layer(3, L_FORMAT), 32'h70C, "V1 FORMAT");
 
+  $display("apb: ROTATION is writable on every layer");
+  wr(a_layer(0, L_FORMAT), 32'h0000_F709);
+  rd_check(a_layer(0, L_FORMAT), 32'h3009, "G0 FORMAT with ROTATION");
+  wr(a_layer(1, L_FORMAT), 32'h0000_1000, 4'h2);
+  rd_check(a_layer(1, L_FORMAT), 32'h1009, "G1 FORMAT with ROTATION strobed alone");
+  wr(a_layer(2, L_FORMAT), 32'hFFFF_FFFF);
+  rd_check(a_layer(2, L_FORMAT), 32'h371F, "V0 FORMAT with ROTATION");
+
   $display("apb: unmapped addresses");
   unmapped = '{16'h002C, 16'h0038, 16'h003C, 16'h0064, 16'h00FC, 16'h015C, 16'h017C, 16'h01DC,
                16'h0244, 16'h02FC, 16'h0378, 16'h03FC, 16'h0450, 16'h047C, 16'h0480, 16'h0800,
@@ -1526,7 +1534,7 @@ task test_reset();
   vif.rst_n = 1;
   reset_banks(sh);
   reset_banks(act);
-  for (int l = 0; l < 4; l++) act_derived[l] = '{default: 0};
+  for (int l = 0; l < 4; l++) act_derived[l] = derived_zero();
   go_m = '{0, 0, 0};
   #1;
   expect_eq("access without a setup phase waits", vif.pready, 0);
