@@ -25,52 +25,15 @@ module mdp_regs_check_layer
   localparam int unsigned POS_W = PROD_W + 2;
   localparam int unsigned FLOOR_W = POS_W - STEP_FRAC_W + 1;
   localparam int unsigned BYTE_W = X_W + 4;
-  localparam int unsigned BEATS_W = BYTE_W - 5 + 1;
-  localparam int unsigned SUM_W = BEATS_W + 5;
   localparam int unsigned RSTEP_W = 4;
-  localparam int unsigned STEP_CNT_W = 6;
   localparam int unsigned HALF_PHASE_W = PHASE_W - STEP_FRAC_W;
 
   // Signed constants, so that no operand turns an expression unsigned
   localparam logic signed [X_W-1:0] X_ONE = X_W'(1);
   localparam logic signed [X_W-1:0] X_U16_MAX = X_W'(16'hFFFF);
   localparam logic signed [X_W-1:0] X_S16_MAX = X_W'(16'h7FFF);
-  localparam logic signed [BYTE_W-1:0] BYTE_ONE = BYTE_W'(1);
 
-  // Step schedule
-  localparam logic [STEP_CNT_W-1:0] S_WINDOW = 6'd1;
-  localparam logic [STEP_CNT_W-1:0] S_CLIP = 6'd2;
-  localparam logic [STEP_CNT_W-1:0] S_OFFSET = 6'd3;
-  localparam logic [STEP_CNT_W-1:0] S_MUL = 6'd4;
-  localparam logic [STEP_CNT_W-1:0] S_PITCH = 6'd5;
-  localparam logic [STEP_CNT_W-1:0] S_POS = 6'd13;
-  localparam logic [STEP_CNT_W-1:0] S_FLOOR = 6'd14;
-  localparam logic [STEP_CNT_W-1:0] S_LIMIT = 6'd15;
-  localparam logic [STEP_CNT_W-1:0] S_SRC = 6'd16;
-  localparam logic [STEP_CNT_W-1:0] S_SIZE = 6'd17;
-  localparam logic [STEP_CNT_W-1:0] S_WALK = 6'd18;
-  localparam logic [STEP_CNT_W-1:0] S_END = 6'd22;
-  localparam logic [STEP_CNT_W-1:0] S_CHROMA = 6'd23;
-  localparam logic [STEP_CNT_W-1:0] S_WORK = 6'd24;
-  localparam logic [STEP_CNT_W-1:0] S_RANGE = 6'd25;
-  localparam logic [STEP_CNT_W-1:0] S_BEAT0 = 6'd26;
-  localparam logic [STEP_CNT_W-1:0] S_BEAT1 = 6'd27;
-  localparam logic [STEP_CNT_W-1:0] S_BEAT2 = 6'd28;
-  localparam logic [STEP_CNT_W-1:0] S_FETCH0 = 6'd29;
-  localparam logic [STEP_CNT_W-1:0] S_FETCH1 = 6'd30;
-  localparam logic [STEP_CNT_W-1:0] S_FETCH2 = 6'd31;
-  localparam logic [STEP_CNT_W-1:0] S_BUDGET = 6'd32;
-  localparam logic [STEP_CNT_W-1:0] S_DONE = 6'd33;
-
-  // Format classes
-  typedef enum logic [1:0] {
-    CLASS_PACKED = 2'd0,
-    CLASS_PAIRS  = 2'd1,
-    CLASS_PLANAR = 2'd2,
-    CLASS_NONE   = 2'd3
-  } fmt_class_e;
-
-  logic [STEP_CNT_W-1:0] step_r;
+  logic [CHK_STEP_W-1:0] step_r;
   logic step_run_r;
 
   // Latched inputs
@@ -104,6 +67,10 @@ module mdp_regs_check_layer
   logic rot_fail_pitch;
   logic rot_fail_rotation;
   logic rot_fail_strips;
+
+  // Fetch and line work
+  logic fail_fetch;
+  logic fail_work;
 
   // Window and crop
   logic signed [X_W-1:0] wend_x_r;
@@ -139,8 +106,6 @@ module mdp_regs_check_layer
   logic fail_ring_r;
   logic fail_thresh_r;
   logic fail_pitch_r;
-  logic fail_work_r;
-  logic fail_fetch_r;
 
   // Scaled positions
   logic [PROD_W-1:0] prod_h0;
@@ -173,57 +138,21 @@ module mdp_regs_check_layer
   logic signed [PHASE_W-1:0] src_vphase_r;
   logic vis_r;
 
-  // Fetch and work
-  logic [X_W-1:0] work_w;
-  logic [RSTEP_W-1:0] fetch_rows0;
-  logic [X_W-1:0] xe_r;
-  logic [X_W-1:0] cs0_r;
-  logic [X_W-1:0] groups_r;
-  logic [X_W-1:0] pairs_r;
-  logic [X_W-1:0] vis_pairs_r;
-  logic signed [X_W-1:0] cs1_r;
-  logic [BYTE_W-1:0] src_x3_r;
-  logic [BYTE_W-1:0] xe3_r;
-  logic [BYTE_W-1:0] work_lo_r;
-  logic [BYTE_W-1:0] work_hi_r;
-  logic signed [X_W-1:0] cs1_end_r;
-  logic [BYTE_W-1:0] work_video_r;
-  logic [BYTE_W-1:0] work_r;
-  logic signed [BYTE_W-1:0] start0_r;
-  logic signed [BYTE_W-1:0] end0_r;
-  logic signed [BYTE_W-1:0] start1_r;
-  logic signed [BYTE_W-1:0] end1_r;
-  logic filled0_r;
-  logic filled1_r;
-  logic signed [BYTE_W-1:0] first_beat0_r;
-  logic signed [BYTE_W-1:0] first_beat1_r;
-  logic signed [BYTE_W-1:0] last_beat0_r;
-  logic signed [BYTE_W-1:0] last_beat1_r;
-  logic [BEATS_W-1:0] span0_r;
-  logic [BEATS_W-1:0] span1_r;
-  logic [BEATS_W-1:0] beats0_r;
-  logic [BEATS_W-1:0] beats1_r;
-  logic [SUM_W-1:0] fetch0_lo_r;
-  logic [SUM_W-1:0] fetch0_hi_r;
-  logic [SUM_W-1:0] fetch1_lo_r;
-  logic [SUM_W-1:0] fetch1_hi_r;
-  logic [SUM_W-1:0] fetch_sum_r;
-
   // Advance the step counter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r     <= '0;
       step_run_r <= 1'b0;
     end else if (i_start) begin
-      step_r     <= S_WINDOW;
+      step_r     <= CHK_WINDOW;
       step_run_r <= 1'b1;
     end else if (step_run_r) begin
       step_r     <= step_r + 1'b1;
-      step_run_r <= step_r != S_DONE;
+      step_run_r <= step_r != CHK_DONE;
     end
   end
 
-  assign o_done = step_run_r && (step_r == S_DONE);
+  assign o_done = step_run_r && (step_r == CHK_DONE);
 
   // Latch the layer
   // A write-back layer is placed in an area that is its own window.
@@ -299,7 +228,7 @@ module mdp_regs_check_layer
       .i_cfg          (cfg_r),
       .i_used0        (used0_r),
       .i_used1        (used1_r),
-      .i_walk         (step_r == S_WALK),
+      .i_walk         (step_r == CHK_WALK),
       .i_vis          (vis_r),
       .i_src_x        (src_x_r),
       .i_src_y        (src_y_r),
@@ -320,7 +249,7 @@ module mdp_regs_check_layer
 
   // Check the fields that need no arithmetic
   always_ff @(posedge i_clk) begin
-    if (step_r == S_WINDOW) begin
+    if (step_r == CHK_WINDOW) begin
       fail_format_r <= !fmt_defined(
           cfg_r.fmt
       ) || (!video_r && (5'(cfg_r.fmt) > 5'(FMT_INDEX8))) ||
@@ -350,7 +279,7 @@ module mdp_regs_check_layer
 
   // Find the window ends
   always_ff @(posedge i_clk) begin
-    if (step_r == S_WINDOW) begin
+    if (step_r == CHK_WINDOW) begin
       wend_x_r <= win_x_r + X_W'(cfg_r.win_w);
       wend_y_r <= win_y_r + X_W'(cfg_r.win_h);
       vis_x0_r <= (win_x_r < 0) ? '0 : win_x_r;
@@ -366,7 +295,7 @@ module mdp_regs_check_layer
 
   // Clip the window to the area
   always_ff @(posedge i_clk) begin
-    if (step_r == S_CLIP) begin
+    if (step_r == CHK_CLIP) begin
       vis_x1_r <= (wend_x_r < area_w_r) ? wend_x_r : area_w_r;
       vis_y1_r <= (wend_y_r < area_h_r) ? wend_y_r : area_h_r;
       crop_last_r <= crop_xe_r - X_ONE;
@@ -381,7 +310,7 @@ module mdp_regs_check_layer
 
   // Find the window offsets of the visible edges
   always_ff @(posedge i_clk) begin
-    if (step_r == S_OFFSET) begin
+    if (step_r == CHK_OFFSET) begin
       vis_area_r <= (vis_x0_r < vis_x1_r) && (vis_y0_r < vis_y1_r);
       j0_r <= vis_x0_r - win_x_r;
       j1_r <= vis_x1_r + ~win_x_r;
@@ -394,7 +323,7 @@ module mdp_regs_check_layer
 
   // Find the crop end of each plane for the pitch rule
   always_ff @(posedge i_clk) begin
-    if (step_r == S_MUL) begin
+    if (step_r == CHK_MUL) begin
       case (fmt_class_r)
         CLASS_PACKED: begin
           case (bpp_r)
@@ -409,7 +338,7 @@ module mdp_regs_check_layer
       endcase
       pitch_end1_r <= BYTE_W'(crop_cs_end_r) << (wide_sample_r ? 2 : 1);
     end
-    if (step_r == S_PITCH) begin
+    if (step_r == CHK_PITCH) begin
       fail_pitch_r <= rotated ? rot_fail_pitch :
           (used0_r && (pitch_end0_r > signed'(BYTE_W'(cfg_r.pitch0)))) ||
           (used1_r && (pitch_end1_r > signed'(BYTE_W'(cfg_r.pitch1))));
@@ -423,7 +352,7 @@ module mdp_regs_check_layer
   ) u_mul_h0 (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_load   (step_r == S_MUL),
+      .i_load   (step_r == CHK_MUL),
       .i_a      (MUL_A_W'(j0_r)),
       .i_b      (cfg_r.hstep),
       .o_busy   (mul_busy_h0),
@@ -436,7 +365,7 @@ module mdp_regs_check_layer
   ) u_mul_h1 (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_load   (step_r == S_MUL),
+      .i_load   (step_r == CHK_MUL),
       .i_a      (MUL_A_W'(j1_r)),
       .i_b      (cfg_r.hstep),
       .o_busy   (mul_busy_h1),
@@ -449,7 +378,7 @@ module mdp_regs_check_layer
   ) u_mul_v0 (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_load   (step_r == S_MUL),
+      .i_load   (step_r == CHK_MUL),
       .i_a      (MUL_A_W'(i0_r)),
       .i_b      (cfg_r.vstep),
       .o_busy   (mul_busy_v0),
@@ -462,7 +391,7 @@ module mdp_regs_check_layer
   ) u_mul_v1 (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_load   (step_r == S_MUL),
+      .i_load   (step_r == CHK_MUL),
       .i_a      (MUL_A_W'(i1_r)),
       .i_b      (cfg_r.vstep),
       .o_busy   (mul_busy_v1),
@@ -471,7 +400,7 @@ module mdp_regs_check_layer
 
   // Add the initial phases
   always_ff @(posedge i_clk) begin
-    if (step_r == S_POS) begin
+    if (step_r == CHK_POS) begin
       pos_h0_r <= POS_W'(cfg_r.hphase) + POS_W'(prod_h0);
       pos_h1_r <= POS_W'(cfg_r.hphase) + POS_W'(prod_h1);
       pos_v0_r <= POS_W'(cfg_r.vphase) + POS_W'(prod_v0);
@@ -481,7 +410,7 @@ module mdp_regs_check_layer
 
   // Take the first and last taps
   always_ff @(posedge i_clk) begin
-    if (step_r == S_FLOOR) begin
+    if (step_r == CHK_FLOOR) begin
       first_h_r <= FLOOR_W'(pos_h0_r >>> STEP_FRAC_W) - FLOOR_W'(2);
       last_h_r  <= FLOOR_W'(pos_h1_r >>> STEP_FRAC_W) + FLOOR_W'(3);
       first_v_r <= FLOOR_W'(pos_v0_r >>> STEP_FRAC_W) - FLOOR_W'(1);
@@ -491,7 +420,7 @@ module mdp_regs_check_layer
 
   // Limit the taps to the crop
   always_ff @(posedge i_clk) begin
-    if (step_r == S_LIMIT) begin
+    if (step_r == CHK_LIMIT) begin
       if (cfg_r.scale_en) begin
         a_h_r <= (first_h_r < 0) ? '0 : first_h_r;
         a_v_r <= (first_v_r < 0) ? '0 : first_v_r;
@@ -508,7 +437,7 @@ module mdp_regs_check_layer
 
   // Place the source rectangle
   always_ff @(posedge i_clk) begin
-    if (step_r == S_SRC) begin
+    if (step_r == CHK_SRC) begin
       diff_h_r <= b_h_r - a_h_r;
       diff_v_r <= b_v_r - a_v_r;
       src_x_r <= X_W'(vcrop_x) + X_W'(a_h_r);
@@ -530,143 +459,45 @@ module mdp_regs_check_layer
 
   // Size the source rectangle
   always_ff @(posedge i_clk) begin
-    if (step_r == S_SIZE) begin
+    if (step_r == CHK_SIZE) begin
       vis_r   <= vis_area_r && (diff_h_r >= 0) && (diff_v_r >= 0);
       src_w_r <= X_W'(diff_h_r) + X_W'(1);
       src_h_r <= COORD_W'(diff_v_r) + COORD_W'(1);
     end
   end
 
-  // Find the row ends
-  // A pass of a rotated layer reads whole tiles, so its line work counts
-  // the pixels of the tiles in place of the source width.
-  assign work_w = rotated ? pass_pixels : src_w_r;
-
-  always_ff @(posedge i_clk) begin
-    if (step_r == S_END) begin
-      xe_r <= X_W'(src_x_r) + src_w_r;
-      cs0_r <= X_W'(src_x_r) >> 1;
-      groups_r <= (bpp_r >= 3'd3) ? (work_w + X_W'(3)) >> 2 : (work_w + X_W'(7)) >> 3;
-      pairs_r <= (work_w + X_W'(1)) >> 1;
-      vis_pairs_r <= (X_W'(vis_w_r) + X_W'(1)) >> 1;
-    end
-  end
-
-  // Find the last chroma sample and the video work
-  always_ff @(posedge i_clk) begin
-    if (step_r == S_CHROMA) begin
-      cs1_r <= (signed'(xe_r >> 1) < (crop_last_r >>> 1)) ? signed'(xe_r >> 1) : (crop_last_r >>> 1);
-      src_x3_r <= BYTE_W'(src_x_r) + (BYTE_W'(src_x_r) << 1);
-      xe3_r <= BYTE_W'(xe_r) + (BYTE_W'(xe_r) << 1);
-      work_lo_r <= (rows0_r[0] ? BYTE_W'(groups_r) : '0) +
-          (rows0_r[1] ? BYTE_W'(groups_r) << 1 : '0);
-      work_hi_r <= (rows0_r[2] ? BYTE_W'(groups_r) << 2 : '0) +
-          (rows0_r[3] ? BYTE_W'(groups_r) << 3 : '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (step_r == S_WORK) begin
-      cs1_end_r <= cs1_r + X_ONE;
-      work_video_r <= work_lo_r + work_hi_r;
-    end
-  end
-
-  // Find the byte range of each plane
-  always_ff @(posedge i_clk) begin
-    if (step_r == S_RANGE) begin
-      case (fmt_class_r)
-        CLASS_PACKED: begin
-          case (bpp_r)
-            3'd4: begin
-              start0_r <= BYTE_W'(src_x_r) << 2;
-              end0_r   <= BYTE_W'(xe_r) << 2;
-            end
-            3'd3: begin
-              start0_r <= src_x3_r;
-              end0_r   <= xe3_r;
-            end
-            3'd2: begin
-              start0_r <= BYTE_W'(src_x_r) << 1;
-              end0_r   <= BYTE_W'(xe_r) << 1;
-            end
-            default: begin
-              start0_r <= BYTE_W'(src_x_r);
-              end0_r   <= BYTE_W'(xe_r);
-            end
-          endcase
-        end
-        CLASS_PAIRS: begin
-          start0_r <= BYTE_W'(cs0_r) << 2;
-          end0_r   <= BYTE_W'(cs1_end_r) << 2;
-        end
-        default: begin
-          start0_r <= wide_sample_r ? BYTE_W'(src_x_r) << 1 : BYTE_W'(src_x_r);
-          end0_r   <= wide_sample_r ? BYTE_W'(xe_r) << 1 : BYTE_W'(xe_r);
-        end
-      endcase
-      start1_r <= BYTE_W'(cs0_r) << (wide_sample_r ? 2 : 1);
-      end1_r   <= BYTE_W'(cs1_end_r) << (wide_sample_r ? 2 : 1);
-      if (video_r) begin
-        work_r <= (work_video_r > BYTE_W'(vis_pairs_r)) ? work_video_r : BYTE_W'(vis_pairs_r);
-      end else begin
-        work_r <= BYTE_W'(pairs_r);
-      end
-    end
-  end
-
-  // Count the beats of each plane's row
-  always_ff @(posedge i_clk) begin
-    if (step_r == S_BEAT0) begin
-      filled0_r <= end0_r > start0_r;
-      filled1_r <= end1_r > start1_r;
-      first_beat0_r <= start0_r >>> 5;
-      first_beat1_r <= start1_r >>> 5;
-      last_beat0_r <= (end0_r - BYTE_ONE) >>> 5;
-      last_beat1_r <= (end1_r - BYTE_ONE) >>> 5;
-      fail_work_r <= !owner_wb_r && vis_r && (work_r > BYTE_W'(line_budget_r));
-    end
-    if (step_r == S_BEAT1) begin
-      span0_r <= BEATS_W'(last_beat0_r - first_beat0_r);
-      span1_r <= BEATS_W'(last_beat1_r - first_beat1_r);
-    end
-    if (step_r == S_BEAT2) begin
-      if (rotated) begin
-        beats0_r <= BEATS_W'(walk[0].tiles) << (cfg_r.field_fetch ? 2 : 1);
-        beats1_r <= cfg_r.field_fetch ? '0 : BEATS_W'(walk[1].tiles) << 1;
-      end else begin
-        beats0_r <= (filled0_r && used0_r) ? span0_r + 1'b1 : '0;
-        beats1_r <= (filled1_r && used1_r) ? span1_r + 1'b1 : '0;
-      end
-    end
-  end
-
-  // Multiply the beats by the rows per output line
-  // A rotated strip with FIELD_FETCH serves one line of a field alone.
-  assign fetch_rows0 = (rotated && cfg_r.field_fetch) ? RSTEP_W'(1) : rows0_r;
-
-  always_ff @(posedge i_clk) begin
-    if (step_r == S_FETCH0) begin
-      fetch0_lo_r <= (fetch_rows0[0] ? SUM_W'(beats0_r) : '0) +
-          (fetch_rows0[1] ? SUM_W'(beats0_r) << 1 : '0);
-      fetch0_hi_r <= (fetch_rows0[2] ? SUM_W'(beats0_r) << 2 : '0) +
-          (fetch_rows0[3] ? SUM_W'(beats0_r) << 3 : '0);
-      fetch1_lo_r <= (rows1_r[0] ? SUM_W'(beats1_r) : '0) +
-          (rows1_r[1] ? SUM_W'(beats1_r) << 1 : '0);
-      fetch1_hi_r <= (rows1_r[2] ? SUM_W'(beats1_r) << 2 : '0) +
-          (rows1_r[3] ? SUM_W'(beats1_r) << 3 : '0);
-    end
-    if (step_r == S_FETCH1) begin
-      fetch0_lo_r <= fetch0_lo_r + fetch0_hi_r;
-      fetch1_lo_r <= fetch1_lo_r + fetch1_hi_r;
-    end
-    if (step_r == S_FETCH2) begin
-      fetch_sum_r <= fetch0_lo_r + fetch1_lo_r;
-    end
-    if (step_r == S_BUDGET) begin
-      fail_fetch_r <= vis_r && (fetch_sum_r > SUM_W'(cfg_r.fetch_budget[FETCH_BUDGET_W-1:5]));
-    end
-  end
+  // Check the fetch budget and the line work
+  mdp_regs_check_fetch #(
+      .X_W    (X_W),
+      .RSTEP_W(RSTEP_W)
+  ) u_fetch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_step        (step_r),
+      .i_video       (video_r),
+      .i_owner_wb    (owner_wb_r),
+      .i_line_budget (line_budget_r),
+      .i_budget_beats(cfg_r.fetch_budget[FETCH_BUDGET_W-1:5]),
+      .i_field_fetch (cfg_r.field_fetch),
+      .i_fmt_class   (fmt_class_r),
+      .i_bpp         (bpp_r),
+      .i_wide_sample (wide_sample_r),
+      .i_used0       (used0_r),
+      .i_used1       (used1_r),
+      .i_rows0       (rows0_r),
+      .i_rows1       (rows1_r),
+      .i_crop_last   (crop_last_r),
+      .i_vis         (vis_r),
+      .i_vis_w       (vis_w_r),
+      .i_src_x       (src_x_r),
+      .i_src_w       (src_w_r),
+      .i_rotated     (rotated),
+      .i_pass_pixels (pass_pixels),
+      .i_tiles0      (walk[0].tiles),
+      .i_tiles1      (walk[1].tiles),
+      .o_fail_fetch  (fail_fetch),
+      .o_fail_work   (fail_work)
+  );
 
   // Outputs
   always_comb begin
@@ -694,8 +525,8 @@ module mdp_regs_check_layer
     o_fail[RULE_SCALE] = fail_scale_r;
     o_fail[RULE_PITCH] = fail_pitch_r;
     o_fail[RULE_ALIGN] = fail_align_r;
-    o_fail[RULE_FETCH] = fail_fetch_r;
-    o_fail[RULE_WORK] = fail_work_r;
+    o_fail[RULE_FETCH] = fail_fetch;
+    o_fail[RULE_WORK] = fail_work;
     o_fail[RULE_WINDOW] = fail_window_r;
     o_fail[RULE_RINGS] = fail_ring_r;
     o_fail[RULE_THRESH] = fail_thresh_r;
@@ -705,10 +536,10 @@ module mdp_regs_check_layer
 
   check_layer_products_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_run_r && (step_r == S_POS) |->
+      step_run_r && (step_r == CHK_POS) |->
       !(mul_busy_h0 || mul_busy_h1 || mul_busy_v0 || mul_busy_v1));
 
   check_layer_step_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_run_r |-> step_r <= S_DONE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_run_r |-> step_r <= CHK_DONE);
 
 endmodule

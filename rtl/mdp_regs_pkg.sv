@@ -72,6 +72,41 @@ package mdp_regs_pkg;
   localparam int unsigned RULE_STRIPS = 13;
   localparam int unsigned OWNER_WB_INDEX = 2;
 
+  // Steps of the layer checker
+  localparam int unsigned CHK_STEP_W = 6;
+  localparam logic [CHK_STEP_W-1:0] CHK_WINDOW = 6'd1;
+  localparam logic [CHK_STEP_W-1:0] CHK_CLIP = 6'd2;
+  localparam logic [CHK_STEP_W-1:0] CHK_OFFSET = 6'd3;
+  localparam logic [CHK_STEP_W-1:0] CHK_MUL = 6'd4;
+  localparam logic [CHK_STEP_W-1:0] CHK_PITCH = 6'd5;
+  localparam logic [CHK_STEP_W-1:0] CHK_POS = 6'd13;
+  localparam logic [CHK_STEP_W-1:0] CHK_FLOOR = 6'd14;
+  localparam logic [CHK_STEP_W-1:0] CHK_LIMIT = 6'd15;
+  localparam logic [CHK_STEP_W-1:0] CHK_SRC = 6'd16;
+  localparam logic [CHK_STEP_W-1:0] CHK_SIZE = 6'd17;
+  // The strip walk of a rotated layer takes the four steps from CHK_WALK.
+  localparam logic [CHK_STEP_W-1:0] CHK_WALK = 6'd18;
+  localparam logic [CHK_STEP_W-1:0] CHK_END = 6'd22;
+  localparam logic [CHK_STEP_W-1:0] CHK_CHROMA = 6'd23;
+  localparam logic [CHK_STEP_W-1:0] CHK_WORK = 6'd24;
+  localparam logic [CHK_STEP_W-1:0] CHK_RANGE = 6'd25;
+  localparam logic [CHK_STEP_W-1:0] CHK_BEAT0 = 6'd26;
+  localparam logic [CHK_STEP_W-1:0] CHK_BEAT1 = 6'd27;
+  localparam logic [CHK_STEP_W-1:0] CHK_BEAT2 = 6'd28;
+  localparam logic [CHK_STEP_W-1:0] CHK_FETCH0 = 6'd29;
+  localparam logic [CHK_STEP_W-1:0] CHK_FETCH1 = 6'd30;
+  localparam logic [CHK_STEP_W-1:0] CHK_FETCH2 = 6'd31;
+  localparam logic [CHK_STEP_W-1:0] CHK_BUDGET = 6'd32;
+  localparam logic [CHK_STEP_W-1:0] CHK_DONE = 6'd33;
+
+  // Format classes of the layer checker
+  typedef enum logic [1:0] {
+    CLASS_PACKED = 2'd0,
+    CLASS_PAIRS  = 2'd1,
+    CLASS_PLANAR = 2'd2,
+    CLASS_NONE   = 2'd3
+  } fmt_class_e;
+
   // Staging tables
   localparam int unsigned NUM_TABLES = 7;
   localparam int unsigned TABLE_ID_W = 3;
@@ -320,9 +355,9 @@ package mdp_regs_pkg;
       end
       6'd1: begin
         word[4:0] = cfg.fmt;
-        word[8]   = cfg.csc_en;
-        word[9]   = cfg.chroma_interp;
-        word[10]  = cfg.scale_en;
+        word[8] = cfg.csc_en;
+        word[9] = cfg.chroma_interp;
+        word[10] = cfg.scale_en;
         word[13:12] = cfg.rotation;
       end
       6'd2: word = cfg.base0;

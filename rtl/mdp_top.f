@@ -2,6 +2,7 @@ rtl/mdp_pkg.sv
 rtl/mdp_regs_pkg.sv
 rtl/mdp_regs_mul.sv
 rtl/mdp_regs_check_rot.sv
+rtl/mdp_regs_check_fetch.sv
 rtl/mdp_regs_check_layer.sv
 rtl/mdp_regs_check_out.sv
 rtl/mdp_regs_check_wb.sv

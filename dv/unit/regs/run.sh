@@ -20,7 +20,7 @@ echo "regs: building the testbench"
     --build-jobs 2 -j 2 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
     -Mdir "$build" --top-module tb_regs -Idv/unit/regs \
     rtl/mdp_pkg.sv rtl/mdp_regs_pkg.sv rtl/mdp_ram_1p.sv rtl/mdp_regs_mul.sv \
-    rtl/mdp_regs_check_rot.sv rtl/mdp_regs_check_layer.sv rtl/mdp_regs_check_out.sv rtl/mdp_regs_check_wb.sv \
+    rtl/mdp_regs_check_rot.sv rtl/mdp_regs_check_fetch.sv rtl/mdp_regs_check_layer.sv rtl/mdp_regs_check_out.sv rtl/mdp_regs_check_wb.sv \
     rtl/mdp_regs_check.sv rtl/mdp_regs_table.sv rtl/mdp_regs_scoef.sv rtl/mdp_regs_apb.sv \
     rtl/mdp_regs_bank.sv rtl/mdp_regs_status.sv rtl/mdp_regs_commit.sv rtl/mdp_regs.sv \
     dv/unit/regs/tb_regs_ref.sv dv/unit/regs/tb_regs_if.sv dv/unit/regs/tb_regs_env.sv \
