@@ -205,11 +205,11 @@ module mdp_fetch
   // No handshake while in reset
   assign o_arvalid = arvalid_r && i_rst_n;
 
-  assign o_arsize = 3'(BEAT_SHIFT);
+  assign o_arsize  = 3'(BEAT_SHIFT);
   assign o_arburst = 2'b01;
-  assign o_arlock = 1'b0;
+  assign o_arlock  = 1'b0;
   assign o_arcache = 4'b0011;
-  assign o_arprot = 3'b000;
+  assign o_arprot  = 3'b000;
 
   // Reserve the burst's space in the ring in the cycle its AR is first valid
   always_ff @(posedge i_clk) begin

@@ -107,6 +107,11 @@ module mdp_fetch_agen
 
   logic plane_used;
   logic rotated;
+  logic strip_walk;
+  // Only the strip and tile fields of the walk are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tile_walk_t walk;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0] unit_bytes;
   logic by_sample;
   logic [2:0] to_boundary;
@@ -137,6 +142,9 @@ module mdp_fetch_agen
   end
 
   assign rotated = (i_cfg.rotation == ROT_90) || (i_cfg.rotation == ROT_270);
+  assign walk = i_cfg.walk[CHROMA];
+  assign strip_walk = i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used && rotated &&
+      walk.strips != '0 && walk.tiles != '0;
 
   // Multiply a unit index by 1 to 4 bytes
   function automatic logic [BYTE_W-1:0] unit_to_byte(input logic [POS_W-1:0] unit,
@@ -275,17 +283,17 @@ module mdp_fetch_agen
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       strip_up_r <= i_cfg.rotation == ROT_90;
-      strip_first_r <= i_cfg.walk[CHROMA].strip_first;
-      strips_r <= i_cfg.walk[CHROMA].strips;
-      tile_first_r <= i_cfg.walk[CHROMA].tile_first;
-      tiles_r <= i_cfg.walk[CHROMA].tiles;
+      strip_first_r <= walk.strip_first;
+      strips_r <= walk.strips;
+      tile_first_r <= walk.tile_first;
+      tiles_r <= walk.tiles;
       base_tile_r <= CHROMA ? i_cfg.base1[AXI_ADDR_W-1:TILE_SHIFT] :
           i_cfg.base0[AXI_ADDR_W-1:TILE_SHIFT];
       pitch_tiles_r <= CHROMA ? i_cfg.pitch1[PITCH_W-1:TILE_SHIFT] :
           i_cfg.pitch0[PITCH_W-1:TILE_SHIFT];
     end
     tile_offset_r <= TILE_ADDR_W'(tile_first_r) * TILE_ADDR_W'(pitch_tiles_r);
-    first_tile_r <= base_tile_r + tile_offset_r + TILE_ADDR_W'(strip_first_r);
+    first_tile_r  <= base_tile_r + tile_offset_r + TILE_ADDR_W'(strip_first_r);
   end
 
   // Step one tile row within a strip and one tile column between strips
@@ -305,9 +313,8 @@ module mdp_fetch_agen
       tiles_left_r <= '0;
       strips_left_r <= '0;
     end else if (i_start) begin
-      strip_state_r <= (i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used &&
-          rotated && i_cfg.walk[CHROMA].strips != '0 && i_cfg.walk[CHROMA].tiles != '0) ? AGEN_SETUP : AGEN_IDLE;
-      strip_step_r <= '0;
+      strip_state_r <= strip_walk ? AGEN_SETUP : AGEN_IDLE;
+      strip_step_r  <= '0;
     end else if (i_abort) begin
       strip_state_r <= AGEN_IDLE;
     end else begin
@@ -378,7 +385,7 @@ module mdp_fetch_agen
       i_start && i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used && rotated |->
       (CHROMA ? {i_cfg.base1[TILE_SHIFT-1:0], i_cfg.pitch1[TILE_SHIFT-1:0]} :
        {i_cfg.base0[TILE_SHIFT-1:0], i_cfg.pitch0[TILE_SHIFT-1:0]}) == '0 &&
-      i_cfg.walk[CHROMA].strips != '0 && i_cfg.walk[CHROMA].tiles != '0);
+      walk.strips != '0 && walk.tiles != '0);
 
 `ifndef SYNTHESIS
   // Surface window of the plane: the crop's rows from its first, up to the
@@ -441,9 +448,9 @@ module mdp_fetch_agen
       default: tile_row_shift = 3'd4;
     endcase
     window_tx_first = column_min >>> 1;
-    window_tx_last = column_max >>> 1;
+    window_tx_last  = column_max >>> 1;
     window_ty_first = row_min >>> tile_row_shift;
-    window_ty_last = row_max >>> tile_row_shift;
+    window_ty_last  = row_max >>> tile_row_shift;
   end
 
   // Count strips and tiles of the walk apart from the address steps
@@ -457,11 +464,11 @@ module mdp_fetch_agen
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       walk_strip_r <= '0;
-      walk_tile_r <= '0;
+      walk_tile_r  <= '0;
     end else if (strip_state_r == AGEN_RUN && i_take) begin
       if (walk_tile_r + 1'b1 == (COORD_W + 1)'(tiles_r)) begin
         walk_strip_r <= walk_strip_r + 1'b1;
-        walk_tile_r <= '0;
+        walk_tile_r  <= '0;
       end else begin
         walk_tile_r <= walk_tile_r + 1'b1;
       end

@@ -14,32 +14,32 @@ module formal_fetch_agen_strip
     localparam int unsigned TILE_ADDR_W   = AXI_ADDR_W - TILE_SHIFT,
     localparam int unsigned PITCH_TILES_W = PITCH_W - TILE_SHIFT
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input layer_cfg_t                 i_cfg,
-    input logic                       i_start,
-    input logic                       i_walk,
-    input logic                       i_field,
-    input logic                       i_abort,
-    input logic                       i_take,
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input layer_cfg_t                     i_cfg,
+    input logic                           i_start,
+    input logic                           i_walk,
+    input logic                           i_field,
+    input logic                           i_abort,
+    input logic                           i_take,
     // Generator state, tied to the generator's own registers by the proof
     // script so that induction can relate it to the reference
-    input logic       [          1:0] i_state_state,
-    input logic       [          1:0] i_state_strip_state,
-    input logic       [          1:0] i_state_strip_step,
-    input logic                       i_state_strip_up,
-    input logic       [  COORD_W-1:0] i_state_strip_first,
-    input logic       [  COORD_W-1:0] i_state_strips,
-    input logic       [  COORD_W-1:0] i_state_tile_first,
-    input logic       [  COORD_W-1:0] i_state_tiles,
-    input logic       [TILE_ADDR_W-1:0] i_state_base_tile,
+    input logic       [              1:0] i_state_state,
+    input logic       [              1:0] i_state_strip_state,
+    input logic       [              1:0] i_state_strip_step,
+    input logic                           i_state_strip_up,
+    input logic       [      COORD_W-1:0] i_state_strip_first,
+    input logic       [      COORD_W-1:0] i_state_strips,
+    input logic       [      COORD_W-1:0] i_state_tile_first,
+    input logic       [      COORD_W-1:0] i_state_tiles,
+    input logic       [  TILE_ADDR_W-1:0] i_state_base_tile,
     input logic       [PITCH_TILES_W-1:0] i_state_pitch_tiles,
-    input logic       [TILE_ADDR_W-1:0] i_state_tile_offset,
-    input logic       [TILE_ADDR_W-1:0] i_state_first_tile,
-    input logic       [TILE_ADDR_W-1:0] i_state_tile,
-    input logic       [TILE_ADDR_W-1:0] i_state_strip_tile,
-    input logic       [  COORD_W-1:0] i_state_tiles_left,
-    input logic       [  COORD_W-1:0] i_state_strips_left
+    input logic       [  TILE_ADDR_W-1:0] i_state_tile_offset,
+    input logic       [  TILE_ADDR_W-1:0] i_state_first_tile,
+    input logic       [  TILE_ADDR_W-1:0] i_state_tile,
+    input logic       [  TILE_ADDR_W-1:0] i_state_strip_tile,
+    input logic       [      COORD_W-1:0] i_state_tiles_left,
+    input logic       [      COORD_W-1:0] i_state_strips_left
 );
 
   localparam int unsigned ROW_BITS = $clog2(ROW_LIMIT);
@@ -142,10 +142,10 @@ module formal_fetch_agen_strip
     int column0, column1, row0, row1;
     int x_min, x_max, y_min, y_max;
     int shift;
-    n_c = field_fetch ? 2 * int'(crop_w) : int'(crop_w);
-    y_b = int'(crop_y) + int'(crop_h) - 1;
-    x_r = int'(crop_x) + n_c - 1;
-    c_90 = odd_up(y_b);
+    n_c   = field_fetch ? 2 * int'(crop_w) : int'(crop_w);
+    y_b   = int'(crop_y) + int'(crop_h) - 1;
+    x_r   = int'(crop_x) + n_c - 1;
+    c_90  = odd_up(y_b);
     c_270 = odd_up(x_r);
     if (rotation == ROT_90) begin
       vcrop_x = c_90 - y_b;
@@ -173,19 +173,19 @@ module formal_fetch_agen_strip
       l1 = min_int((int'(src_y) + int'(src_h)) >>> 1, (vcrop_y + vcrop_h - 1) >>> 1);
       k0 = int'(src_x) >>> 1;
       k1 = min_int((int'(src_x) + int'(src_w)) >>> 1, (vcrop_x + vcrop_w - 1) >>> 1);
-      f = int'(crop_x) >>> 1;
-      g = (c_270 - 1) >>> 1;
-      h = (c_90 - 1) >>> 1;
-      e = int'(crop_y) >>> 1;
+      f  = int'(crop_x) >>> 1;
+      g  = (c_270 - 1) >>> 1;
+      h  = (c_90 - 1) >>> 1;
+      e  = int'(crop_y) >>> 1;
     end else begin
       l0 = int'(src_y);
       l1 = int'(src_y) + (field_fetch ? 2 * int'(src_h) : int'(src_h)) - 1;
       k0 = int'(src_x);
       k1 = int'(src_x) + int'(src_w) - 1;
-      f = int'(crop_x) - vcrop_y;
-      g = c_270;
-      h = c_90;
-      e = int'(crop_y) - vcrop_x;
+      f  = int'(crop_x) - vcrop_y;
+      g  = c_270;
+      h  = c_90;
+      e  = int'(crop_y) - vcrop_x;
     end
     if (rotation == ROT_90) begin
       column0 = l0 + f;
@@ -216,9 +216,9 @@ module formal_fetch_agen_strip
       y_max = y_max >>> 1;
     end
     result.tx_first = 32'(x_min >>> 1);
-    result.tx_last = 32'(x_max >>> 1);
+    result.tx_last  = 32'(x_max >>> 1);
     result.ty_first = 32'(y_min >> shift);
-    result.ty_last = 32'(y_max >> shift);
+    result.ty_last  = 32'(y_max >> shift);
     return result;
   endfunction
 
@@ -377,7 +377,9 @@ module formal_fetch_agen_strip
   // Each burst is one whole tile, at BASE + ty x PITCH + tx x 128
   tile_follows :
   assert property (@(posedge i_clk) !check || !active_r || !o_valid ||
-      (o_beats == 3'(AXI_MAX_BEATS) && o_beat_addr == {tile_addr(tx, ty), 2'b00}));
+      (o_beats == 3'(AXI_MAX_BEATS) && o_beat_addr == {tile_addr(
+      tx, ty
+  ), 2'b00}));
 
   // inside the plane's window of tiles
   tile_in_window :
@@ -413,11 +415,15 @@ module formal_fetch_agen_strip
        i_state_base_tile == base_r[AXI_ADDR_W-1:TILE_SHIFT] &&
        i_state_pitch_tiles == pitch_r[PITCH_W-1:TILE_SHIFT] && walk.src_ok &&
        base_r[TILE_SHIFT-1:0] == '0 && pitch_r[TILE_SHIFT-1:0] == '0 &&
-       32'(pitch_r) < PITCH_LIMIT && rotatable(fmt_r) && (!CHROMA || two_plane(fmt_r)) &&
-       !(field_fetch_r && two_plane(fmt_r)) && (!CHROMA || !field_fetch_r) &&
-       crop_w_r != '0 && crop_h_r != '0 &&
-       32'(crop_x_r) + (32'(crop_w_r) << field_fetch_r) <= COLUMN_LIMIT &&
-       32'(crop_y_r) + 32'(crop_h_r) <= ROW_LIMIT && (rotation_r == ROT_90 || rotation_r == ROT_270)));
+       32'(pitch_r) < PITCH_LIMIT && rotatable(
+      fmt_r
+  ) && (!CHROMA || two_plane(
+      fmt_r
+  )) && !(field_fetch_r && two_plane(
+      fmt_r
+  )) && (!CHROMA || !field_fetch_r) && crop_w_r != '0 && crop_h_r != '0 &&
+      32'(crop_x_r) + (32'(crop_w_r) << field_fetch_r) <= COLUMN_LIMIT && 32'(crop_y_r) +
+      32'(crop_h_r) <= ROW_LIMIT && (rotation_r == ROT_90 || rotation_r == ROT_270)));
 
   // Setup values, each from the step that has it on
   logic [1:0] step;

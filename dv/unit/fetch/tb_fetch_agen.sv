@@ -19,24 +19,24 @@ module tb_fetch_agen
     int ty_last;
   } plane_walk_t;
 
-  logic                                clk;
-  logic                                rst_n;
-  layer_cfg_t                          cfg;
-  logic                                start;
-  logic                                abort;
-  logic       [                 1:0]   take;
-  logic       [                 1:0]   valid;
-  logic       [                 1:0]   active;
-  logic       [1:0][BEAT_ADDR_W-1:0]   beat_addr;
-  logic       [1:0][              2:0] beats;
+  logic                               clk;
+  logic                               rst_n;
+  layer_cfg_t                         cfg;
+  logic                               start;
+  logic                               abort;
+  logic        [1:0]                  take;
+  logic        [1:0]                  valid;
+  logic        [1:0]                  active;
+  logic        [1:0][BEAT_ADDR_W-1:0] beat_addr;
+  logic        [1:0][            2:0] beats;
 
-  int unsigned                         seed;
-  int unsigned                         frames;
-  int unsigned                         frame;
-  int unsigned                         errors;
-  int unsigned                         checked;
-  int unsigned                         expected[2][$];
-  int                                  take_pct;
+  int unsigned                        seed;
+  int unsigned                        frames;
+  int unsigned                        frame;
+  int unsigned                        errors;
+  int unsigned                        checked;
+  int unsigned                        expected  [2][$];
+  int                                 take_pct;
 
   initial begin
     clk = 1'b0;
@@ -116,19 +116,19 @@ module tb_fetch_agen
       l1 = min_int((int'(c.src_y) + int'(c.src_h)) / 2, (vy + vh - 1) / 2);
       k0 = int'(c.src_x) / 2;
       k1 = min_int((int'(c.src_x) + int'(c.src_w)) / 2, (vx + vw - 1) / 2);
-      f = int'(c.crop_x) / 2;
-      g = (c_270 - 1) / 2;
-      h = (c_90 - 1) / 2;
-      e = int'(c.crop_y) / 2;
+      f  = int'(c.crop_x) / 2;
+      g  = (c_270 - 1) / 2;
+      h  = (c_90 - 1) / 2;
+      e  = int'(c.crop_y) / 2;
     end else begin
       l0 = int'(c.src_y);
       l1 = int'(c.src_y) + (c.field_fetch ? 2 : 1) * int'(c.src_h) - 1;
       k0 = int'(c.src_x);
       k1 = int'(c.src_x) + int'(c.src_w) - 1;
-      f = int'(c.crop_x) - vy;
-      g = c_270;
-      h = c_90;
-      e = int'(c.crop_y) - vx;
+      f  = int'(c.crop_x) - vy;
+      g  = c_270;
+      h  = c_90;
+      e  = int'(c.crop_y) - vx;
     end
     if (c.rotation == ROT_90) begin
       col0 = l0 + f;
@@ -157,9 +157,9 @@ module tb_fetch_agen
       y_max = floor_half(y_max);
     end
     w.tx_first = floor_half(x_min);
-    w.tx_last = floor_half(x_max);
+    w.tx_last  = floor_half(x_max);
     w.ty_first = floor_div(y_min, t);
-    w.ty_last = floor_div(y_max, t);
+    w.ty_last  = floor_div(y_max, t);
     return w;
   endfunction
 
@@ -169,9 +169,20 @@ module tb_fetch_agen
     fmt_e formats[12];
     int vx, vy, vw, vh, n_c, x_r, y_b, lines, d;
     plane_walk_t w;
-    formats = '{FMT_ARGB8888, FMT_ABGR8888, FMT_RGBA8888, FMT_BGRA8888, FMT_RGB565,
-                FMT_ARGB1555, FMT_ARGB4444, FMT_ARGB2101010, FMT_INDEX8, FMT_NV12,
-                FMT_NV21, FMT_P010};
+    formats = '{
+        FMT_ARGB8888,
+        FMT_ABGR8888,
+        FMT_RGBA8888,
+        FMT_BGRA8888,
+        FMT_RGB565,
+        FMT_ARGB1555,
+        FMT_ARGB4444,
+        FMT_ARGB2101010,
+        FMT_INDEX8,
+        FMT_NV12,
+        FMT_NV21,
+        FMT_P010
+    };
     c = '0;
     c.owner = OWNER_OUT0;
     c.vis = 1'b1;
@@ -211,8 +222,8 @@ module tb_fetch_agen
     if (!(c.fmt inside {FMT_NV12, FMT_NV21, FMT_P010})) begin
       c.walk[1] = '0;
     end
-    c.base0 = AXI_ADDR_W'($urandom_range(32'h01ff_ffff)) << $clog2(TILE_BYTES);
-    c.base1 = AXI_ADDR_W'($urandom_range(32'h01ff_ffff)) << $clog2(TILE_BYTES);
+    c.base0  = AXI_ADDR_W'($urandom_range(32'h01ff_ffff)) << $clog2(TILE_BYTES);
+    c.base1  = AXI_ADDR_W'($urandom_range(32'h01ff_ffff)) << $clog2(TILE_BYTES);
     c.pitch0 = PITCH_W'((lines + $urandom_range(4)) * TILE_BYTES);
     c.pitch1 = PITCH_W'((lines + $urandom_range(4)) * TILE_BYTES);
     return c;
@@ -237,12 +248,13 @@ module tb_fetch_agen
           tx = (c.rotation == ROT_90) ? int'(w.strip_first) + s : int'(w.strip_first) - s;
           ty = (c.rotation == ROT_90) ? int'(w.tile_first) - t : int'(w.tile_first) + t;
           if (tx < w.tx_first || tx > w.tx_last || ty < w.ty_first || ty > w.ty_last) begin
-            $display("FAIL: frame %0d plane %0d tile (%0d, %0d) outside window x %0d..%0d y %0d..%0d",
-                     frame, p, tx, ty, w.tx_first, w.tx_last, w.ty_first, w.ty_last);
+            $display(
+                "FAIL: frame %0d plane %0d tile (%0d, %0d) outside window x %0d..%0d y %0d..%0d",
+                frame, p, tx, ty, w.tx_first, w.tx_last, w.ty_first, w.ty_last);
             errors++;
           end
-          expected[p].push_back(base + AXI_ADDR_W'(ty) * AXI_ADDR_W'(pitch) +
-                                AXI_ADDR_W'(tx) * TILE_BYTES);
+          expected[p].push_back(
+              base + AXI_ADDR_W'(ty) * AXI_ADDR_W'(pitch) + AXI_ADDR_W'(tx) * TILE_BYTES);
         end
       end
     end
@@ -255,8 +267,8 @@ module tb_fetch_agen
         if (take[p]) begin
           checked++;
           if (expected[p].size() == 0) begin
-            $display("FAIL: frame %0d plane %0d burst %08x after its last tile", frame, p,
-                     {beat_addr[p], BEAT_SHIFT'(0)});
+            $display("FAIL: frame %0d plane %0d burst %08x after its last tile", frame, p, {
+                     beat_addr[p], BEAT_SHIFT'(0)});
             errors++;
           end else begin
             if ({beat_addr[p], BEAT_SHIFT'(0)} != expected[p][0] || beats[p] != 3'd4) begin
@@ -287,10 +299,10 @@ module tb_fetch_agen
     int cycles;
     expect_walk(c);
     @(negedge clk);
-    cfg = c;
+    cfg   = c;
     start = 1'b1;
     @(negedge clk);
-    start = 1'b0;
+    start  = 1'b0;
     cycles = 0;
     while ((active != '0) && cycles < WATCHDOG) begin
       if (abort_after >= 0 && cycles == abort_after) begin
