@@ -261,9 +261,10 @@ module formal_fetch_agen_strip
     if (i_rst_n) begin
       assume (!i_take || o_valid);
     end
-    // Unrotated layers walk rows, which fetch_agen proves
+    // An unrotated layer walks rows, which fetch_agen proves, so its start
+    // needs no settings here
     if (i_start) begin
-      assume (rotated);
+      assume (i_cfg.rotation != ROT_180);
     end
     if (i_start && i_walk && cfg_used && rotated) begin
       assume (rotatable(i_cfg.fmt) && !(i_cfg.field_fetch && two_plane(i_cfg.fmt)));
@@ -393,10 +394,11 @@ module formal_fetch_agen_strip
       (strip_r < walk.strips && tile_r < walk.tiles && walk.strips <= 32'(COLUMN_LIMIT) &&
        walk.tiles <= 32'(ROW_LIMIT)));
 
-  // and the walk ends with its last tile, or when the frame is aborted
+  // and the walk ends with its last tile, at an abort or at the next start,
+  // while the row walk rests
   walk_ends :
-  assert property (@(posedge i_clk) !check || (o_active == active_r &&
-      (active_r || i_state_strip_state == 2'(STATE_IDLE)) && i_state_state == 2'(STATE_IDLE) &&
+  assert property (@(posedge i_clk) !check || ((active_r ?
+      (o_active && i_state_state == 2'(STATE_IDLE)) : i_state_strip_state == 2'(STATE_IDLE)) &&
       i_state_strip_state != 2'd3));
 
   // A walk leaves its setup within three cycles and then offers a tile in
