@@ -26,16 +26,17 @@ module tb_layer;
   beat_t                                               out_beat;
 
   int unsigned                                         gap_percent = 0;
-  logic         [      AXI_DATA_W-1:0]                 words            [           $];
-  logic         [      AXI_DATA_W-1:0]                 next_words       [           $];
+  logic         [      AXI_DATA_W-1:0]                 words               [           $];
+  logic         [      AXI_DATA_W-1:0]                 next_words          [           $];
   int                                                  push_count = 0;
-  logic         [          CLUT_W-1:0]                 clut             [  CLUT_DEPTH];
-  byte unsigned                                        surface          [          ];
+  logic         [          CLUT_W-1:0]                 clut                [  CLUT_DEPTH];
+  byte unsigned                                        surface             [          ];
   int                                                  frames = 0;
   bit                                                  start_now = 1'b0;
   int                                                  hits = 0;
   longint                                              words_pushed = 0;
-  int                                                  format_frames    [FMT_INDEX8+1];
+  int                                                  format_frames       [FMT_INDEX8+1];
+  rot_e                                                rotation = ROT_NONE;
 
   always #1 clk = ~clk;
 
@@ -330,6 +331,191 @@ module tb_layer;
     end
   endtask
 
+  // Build a rotated layer on a tiled surface
+  // The window has R's crop size. The expected pixels come from the surface
+  // pixel of each pixel of R and the tile address of that pixel, and the
+  // words from the strip walk and the passes over it.
+  task automatic build_rotated_layer(window_t w, fmt_e fmt, owner_e owner, ref layer_cfg_t layer,
+                                     ref pix_t pixels[], ref logic [AXI_DATA_W-1:0] row_words[$]);
+    int element;
+    int tile_rows;
+    int crop_x;
+    int crop_y;
+    int crop_w;
+    int crop_h;
+    int bottom;
+    int right;
+    int odd_bottom;
+    int odd_right;
+    int vcrop_x;
+    int vcrop_y;
+    int pitch;
+    int width;
+    int height;
+    int first_row;
+    int last_row;
+    int first_column;
+    int last_column;
+    int head;
+    int tail;
+    int tiles;
+
+    // Size the crop from the window and find R's crop
+    element = bytes_per_pixel(fmt);
+    tile_rows = TILE_COLUMN_BYTES / element;
+    crop_x = between(0, 70);
+    crop_y = chance(30) ? tile_rows * between(0, 2) + between(0, 1) : between(0, 150);
+    crop_w = w.win_h;
+    crop_h = w.win_w;
+    bottom = crop_y + crop_h - 1;
+    right = crop_x + crop_w - 1;
+    odd_bottom = bottom | 1;
+    odd_right = right | 1;
+    if (rotation == ROT_90) begin
+      vcrop_x = odd_bottom - bottom;
+      vcrop_y = crop_x % 2;
+    end else begin
+      vcrop_x = crop_y % 2;
+      vcrop_y = odd_right - right;
+    end
+
+    // Fill the tiled surface
+    pitch   = TILE_BYTES * (right / 2 + 1 + between(0, 1));
+    surface = new[pitch * (bottom / tile_rows + 1)];
+    foreach (surface[i]) surface[i] = 8'(random32());
+
+    layer = '0;
+    layer.owner = owner;
+    layer.zorder = 2'(random32());
+    layer.alpha_mode = ALPHA_GLOBAL;
+    layer.premult = chance(50);
+    layer.global_alpha = ALPHA_REG_W'(random32());
+    layer.fmt = fmt;
+    layer.rotation = rotation;
+    layer.base0 = AXI_ADDR_W'(SURFACE_BASE + TILE_BYTES * between(0, 1024));
+    layer.pitch0 = PITCH_W'(pitch);
+    layer.crop_x = COORD_W'(crop_x);
+    layer.crop_y = COORD_W'(crop_y);
+    layer.crop_w = COORD_W'(crop_w);
+    layer.crop_h = COORD_W'(crop_h);
+    layer.vcrop_x = COORD_W'(vcrop_x);
+    layer.vcrop_y = COORD_W'(vcrop_y);
+    layer.vcrop_w = COORD_W'(crop_h);
+    layer.vcrop_h = COORD_W'(crop_w);
+    layer.win_x = COORD_W'(w.win_x);
+    layer.win_y = COORD_W'(w.win_y);
+    layer.win_w = COORD_W'(w.win_w);
+    layer.win_h = COORD_W'(w.win_h);
+    layer.fill_color = PORT_PIX_W'({random32(), random32()});
+    layer.hstep = STEP_W'(1 << STEP_FRAC_W);
+    layer.vstep = STEP_W'(1 << STEP_FRAC_W);
+    layer.ring[0].size = 1;
+    layer.ring[0].high = 4;
+    layer.vis = w.vis;
+    layer.vis_x0 = COORD_W'(w.vis_x0);
+    layer.vis_x1 = COORD_W'(w.vis_x1);
+    layer.vis_y0 = COORD_W'(w.vis_y0);
+    layer.vis_y1 = COORD_W'(w.vis_y1);
+
+    // Source rectangle of the visible part, in R
+    width = window_width(w);
+    height = window_height(w);
+    layer.src_x = COORD_W'(vcrop_x + w.j0);
+    layer.src_y = COORD_W'(vcrop_y + w.i0);
+    layer.src_w = COORD_W'(width);
+    layer.src_h = COORD_W'(height);
+
+    // Expected pixels of R
+    pixels = new[width * height];
+    for (int r = 0; r < height; r++) begin
+      for (int c = 0; c < width; c++) begin
+        int x;
+        int y;
+        if (rotation == ROT_90) begin
+          x = vcrop_y + w.i0 + r + crop_x - vcrop_y;
+          y = odd_bottom - (vcrop_x + w.j0 + c);
+        end else begin
+          x = odd_right - (vcrop_y + w.i0 + r);
+          y = vcrop_x + w.j0 + c + crop_y - vcrop_x;
+        end
+        pixels[r*width+c] = decode_pixel(fmt, tile_address(x, y, element, pitch));
+      end
+    end
+
+    // Strip walk of the source rectangle
+    row_words.delete();
+    if (height == 0) return;
+    first_column = walk_column(int'(layer.src_y), crop_x, vcrop_y, odd_right);
+    last_column = walk_column(int'(layer.src_y) + height - 1, crop_x, vcrop_y, odd_right);
+    first_row = walk_row(int'(layer.src_x), crop_y, vcrop_x, odd_bottom);
+    last_row = walk_row(int'(layer.src_x) + width - 1, crop_y, vcrop_x, odd_bottom);
+    if (rotation == ROT_90) begin
+      head = (tile_rows - 1 - first_row % tile_rows) * element;
+      tail = (last_row % tile_rows) * element;
+      layer.walk[0].line_first = first_column % 2 == 1;
+    end else begin
+      head = (first_row % tile_rows) * element;
+      tail = (tile_rows - 1 - last_row % tile_rows) * element;
+      layer.walk[0].line_first = first_column % 2 == 0;
+    end
+    tiles = abs_int(last_row / tile_rows - first_row / tile_rows) + 1;
+    layer.walk[0].strip_first = COORD_W'(first_column / 2);
+    layer.walk[0].strips = COORD_W'(abs_int(last_column / 2 - first_column / 2) + 1);
+    layer.walk[0].tile_first = COORD_W'(first_row / tile_rows);
+    layer.walk[0].tiles = COORD_W'(tiles);
+    layer.walk[0].lines = COORD_W'(height);
+    layer.walk[0].head = TILE_OFFSET_W'(head);
+    layer.walk[0].tail = TILE_OFFSET_W'(tail);
+    note_case($sformatf("rot_%0d", rotation == ROT_90 ? 90 : 270));
+    if (tiles == 1) note_case("one_tile");
+    if (head >= AXI_BEAT_BYTES) note_case("head_word_dropped");
+    if (tail >= AXI_BEAT_BYTES) note_case("tail_word_dropped");
+
+    // Passes: the line's column from each tile of its strip in walk order
+    for (int line = int'(layer.src_y); line < int'(layer.src_y) + height; line++) begin
+      byte unsigned pass[$];
+      int x;
+      x = walk_column(line, crop_x, vcrop_y, odd_right);
+      for (int k = 0; k < tiles; k++) begin
+        int tile_row;
+        int start;
+        tile_row = first_row / tile_rows + (rotation == ROT_90 ? -k : k);
+        start = tile_row * pitch + x / 2 * TILE_BYTES + x % 2 * TILE_COLUMN_BYTES;
+        for (int i = 0; i < tile_rows; i++) begin
+          int source;
+          source = (rotation == ROT_90) ? tile_rows - 1 - i : i;
+          for (int b = 0; b < element; b++) pass.push_back(surface[start+source*element+b]);
+        end
+      end
+      for (int k = head / AXI_BEAT_BYTES; k <= (pass.size() - tail - 1) / AXI_BEAT_BYTES; k++) begin
+        logic [AXI_DATA_W-1:0] word;
+        for (int i = 0; i < AXI_BEAT_BYTES; i++) word[8*i+:8] = pass[AXI_BEAT_BYTES*k+i];
+        row_words.push_back(word);
+      end
+    end
+  endtask
+
+  // Byte of surface pixel (x, y) in a tiled plane
+  function automatic int tile_address(int x, int y, int element, int pitch);
+    int tile_rows;
+    tile_rows = TILE_COLUMN_BYTES / element;
+    return y / tile_rows * pitch + x / 2 * TILE_BYTES + x % 2 * TILE_COLUMN_BYTES +
+        y % tile_rows * element;
+  endfunction
+
+  // Plane column of a line and plane row of a sample position
+  function automatic int walk_column(int line, int crop_x, int vcrop_y, int odd_right);
+    return (rotation == ROT_90) ? line + crop_x - vcrop_y : odd_right - line;
+  endfunction
+
+  function automatic int walk_row(int sample, int crop_y, int vcrop_x, int odd_bottom);
+    return (rotation == ROT_90) ? odd_bottom - sample : sample + crop_y - vcrop_x;
+  endfunction
+
+  function automatic int abs_int(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
   // Run one frame
   // The frame ends when every beat has been checked and every word taken, or
   // early when stop_beat beats have been taken.
@@ -344,7 +530,11 @@ module tb_layer;
     bit hit_done;
     bit shown;
 
-    build_layer(w, fmt, owner, layer, pixels, row_words);
+    if (rotation == ROT_NONE) begin
+      build_layer(w, fmt, owner, layer, pixels, row_words);
+    end else begin
+      build_rotated_layer(w, fmt, owner, layer, pixels, row_words);
+    end
     shown = w.vis && owner != OWNER_NONE;
     cover_window(w, owner != OWNER_NONE);
     if (shown) note_case($sformatf("fmt_%0d", fmt));
@@ -529,6 +719,43 @@ module tb_layer;
     end
   endtask
 
+  // Rotated layers of every rotatable format, with hits and restarts
+  task automatic test_rotated(int count);
+    fmt_e formats[$];
+    for (int i = 0; i <= FMT_INDEX8; i++) begin
+      if (fmt_e'(i) != FMT_RGB888) formats.push_back(fmt_e'(i));
+    end
+    for (int n = 0; n < count; n++) begin
+      window_t w;
+      fmt_e fmt;
+      int beats;
+      fmt = formats[n%formats.size()];
+      rotation = (n / formats.size()) % 2 == 0 ? ROT_90 : ROT_270;
+      if (fmt == FMT_INDEX8 && chance(30)) write_clut();
+      // Keep R's width within the line, as the checker does
+      do begin
+        w = random_screen_window((n / (2 * formats.size())) % WINDOW_KINDS);
+      end while (w.win_w > MAX_LINE_PIXELS);
+      beats = 0;
+      if (w.vis) beats = window_height(w) * ((w.vis_x1 - 1) / 2 - w.vis_x0 / 2 + 1);
+      random_rates();
+      case (n % 9)
+        4: run_frame(w, fmt, OWNER_OUT0, HIT_AT_BEAT, between(0, beats), -1);
+        7: run_frame(w, fmt, OWNER_OUT0, HIT_NONE, 0, between(0, beats));
+        default: run_frame(w, fmt, random_owner(), HIT_NONE, 0, -1);
+      endcase
+
+      // Follow with an unrotated frame now and then
+      if (n % 13 == 12) begin
+        rotation = ROT_NONE;
+        run_frame(random_screen_window(n % WINDOW_KINDS), fmt, OWNER_OUT1, HIT_NONE, 0, -1);
+      end
+      if (n % 500 == 499)
+        $display("tb_layer: %0d rotated frames, %0d errors", n + 1, u_sink.errors);
+    end
+    rotation = ROT_NONE;
+  endtask
+
   // Full lines at full rate
   // Records the cycles per beat of whole 3840-pixel rows with no push gaps
   // and no backpressure, for information.
@@ -576,6 +803,25 @@ module tb_layer;
       "restart": names = '{"start_mid_frame", "hit_with_start", "hit_mid_row"};
       "reset": names = '{"reset_mid_frame"};
       "wide": names = formats;
+      "rotated": begin
+        names = '{
+            "rot_90",
+            "rot_270",
+            "even_x",
+            "odd_x",
+            "width_1",
+            "odd_width",
+            "one_tile",
+            "head_word_dropped",
+            "tail_word_dropped",
+            "clut_load",
+            "start_mid_frame",
+            "hit_mid_row"
+        };
+        foreach (formats[i]) begin
+          if (formats[i] != "fmt_4") names.push_back(formats[i]);
+        end
+      end
       default: names = '{};
     endcase
   endfunction
@@ -601,6 +847,7 @@ module tb_layer;
       "restart": test_restart(2500);
       "reset": test_reset(1500);
       "wide": test_wide();
+      "rotated": test_rotated(3000);
       default: u_sink.fail($sformatf("unknown test %s", test));
     endcase
     repeat (10) @(negedge clk);
