@@ -62,8 +62,9 @@ module mdp_unpack_frame
   logic [        1:0][OFFSET_W-1:0] walk_head_r;
 
   // Latch the configuration so that a commit never changes a running frame
-  // The crop is the rotated image's, which equals the surface's without
-  // rotation, and a pass of a rotated plane starts at its walk's head.
+  // Take the crop of the rotated image, equal to the surface's crop without
+  // rotation. The buffer drops only whole words of a pass's head, so a row of
+  // a rotated plane starts at the head's offset within its first word.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       fmt_r          <= i_cfg.fmt;
@@ -358,5 +359,10 @@ module mdp_unpack_frame
         walk_head_r
       }
   ));
+
+  frame_rotated_format :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && i_cfg.vis && (i_cfg.owner != OWNER_NONE) && (i_cfg.rotation != ROT_NONE) |->
+      (i_cfg.rotation != ROT_180) && !(i_cfg.fmt inside {FMT_RGB888, FMT_UYVY, FMT_YUY2}));
 
 endmodule

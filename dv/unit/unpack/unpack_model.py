@@ -478,7 +478,6 @@ class RotatedFrame(Frame):
 
     def __init__(self, fmt, rotation, crop, place, **options):
         assert fmt in ROTATABLE and rotation in (90, 270)
-        self.rotation = rotation
         self.scrop = crop
         crop_x, crop_y, crop_w, crop_h = crop
         field_fetch = options.get("field_fetch", 0)
