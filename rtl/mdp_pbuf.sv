@@ -13,6 +13,7 @@ module mdp_pbuf
     input layer_cfg_t [NUM_LAYERS-1:0] i_layer_cfg,
     input logic       [NUM_LAYERS-1:0] i_layer_start,
     input logic       [NUM_LAYERS-1:0] i_layer_hit,
+    input logic       [NUM_LAYERS-1:0] i_layer_field,
 
     // Fetch: plane state
     input  logic [NUM_PLANES-1:0]             i_plane_active,
@@ -70,12 +71,26 @@ module mdp_pbuf
   logic [   NUM_PLANES-1:0]                   push_plane;
   logic [   NUM_PLANES-1:0][             3:0] publish;
   logic [   NUM_PLANES-1:0][             1:0] grant;
-  logic [   NUM_PLANES-1:0][             1:0] release_words;
+  logic [   NUM_PLANES-1:0][             2:0] release_words;
+  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] ring_base;
+  logic [   NUM_PLANES-1:0][      FILL_W-1:0] ring_size;
   logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] write_addr;
   logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] read_addr0;
   logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] read_addr1;
   logic [   NUM_PLANES-1:0][      FILL_W-1:0] level;
   logic [   NUM_PLANES-1:0]                   pending;
+
+  // Passes of rotated planes
+  logic [   NUM_PLANES-1:0]                   rotated;
+  logic [   NUM_PLANES-1:0]                   pass_pick;
+  logic [   NUM_PLANES-1:0]                   pass_ready;
+  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] pass_addr;
+  logic [   NUM_PLANES-1:0][             1:0] pass_words;
+  logic [   NUM_PLANES-1:0]                   pass_first;
+  logic [   NUM_PLANES-1:0][             1:0] pass_reverse;
+  logic [   NUM_PLANES-1:0][             2:0] pass_retire;
+  logic [   NUM_PLANES-1:0][             2:0] pass_release;
+  logic [   NUM_PLANES-1:0]                   pass_waiting;
 
   // Staging queue
   logic                                       stage_push;
@@ -105,7 +120,10 @@ module mdp_pbuf
   logic                                       pick_valid;
   logic [      PLANE_W-1:0]                   pick;
   logic [      PLANE_W-1:0]                   rr_r;
-  logic [              1:0]                   pick_words;
+  logic [   NUM_PLANES-1:0][             1:0] plane_words;
+  logic [   NUM_PLANES-1:0]                   plane_first;
+  logic [   NUM_PLANES-1:0][       ROW_W-1:0] plane_row0;
+  logic [   NUM_PLANES-1:0][       ROW_W-1:0] plane_row1;
   logic                                       cmd_write_r;
   logic [      COLUMNS-1:0]                   cmd_wvalid_r;
   logic [      COLUMNS-1:0][     PLANE_W-1:0] cmd_wplane_r;
@@ -117,6 +135,8 @@ module mdp_pbuf
   logic [      PLANE_W-1:0]                   cmd_rplane_r;
   logic [              1:0]                   cmd_rwords_r;
   logic                                       cmd_rfirst_r;
+  logic [              2:0]                   cmd_rrelease_r;
+  logic [              1:0]                   cmd_rreverse_r;
   logic [      COLUMNS-1:0]                   ram_en;
   logic [      COLUMNS-1:0]                   ram_we;
   logic [      COLUMNS-1:0][  AXI_DATA_W-1:0] ram_rdata;
@@ -128,6 +148,7 @@ module mdp_pbuf
   logic [      PLANE_W-1:0]                   data_plane_r;
   logic [              1:0]                   data_words_r;
   logic                                       data_first_r;
+  logic [              1:0]                   data_reverse_r;
   logic                                       out_valid_r;
   logic [      PLANE_W-1:0]                   out_plane_r;
   logic [              1:0]                   out_words_r;
@@ -150,7 +171,10 @@ module mdp_pbuf
         .i_push      (push_plane[p]),
         .i_publish   (publish[p]),
         .i_grant     (grant[p]),
+        .i_retire    (pass_retire[p]),
         .i_release   (release_words[p]),
+        .o_base      (ring_base[p]),
+        .o_size      (ring_size[p]),
         .o_write_addr(write_addr[p]),
         .o_read_addr0(read_addr0[p]),
         .o_read_addr1(read_addr1[p]),
@@ -159,6 +183,35 @@ module mdp_pbuf
         .o_request   (o_plane_request[p]),
         .o_urgent    (o_plane_urgent[p]),
         .o_pending   (pending[p])
+    );
+
+    assign pass_pick[p] = pick_valid && (pick == PLANE_W'(p)) && rotated[p];
+
+    mdp_pbuf_pass #(
+        .CHROMA(PLANE_CHROMA[p])
+    ) u_pass (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_rotation   (i_layer_cfg[PLANE_LAYER[p]].rotation),
+        .i_fmt        (i_layer_cfg[PLANE_LAYER[p]].fmt),
+        .i_field_fetch(i_layer_cfg[PLANE_LAYER[p]].field_fetch),
+        .i_walk       (i_layer_cfg[PLANE_LAYER[p]].walk[PLANE_CHROMA[p]]),
+        .i_field      (i_layer_field[PLANE_LAYER[p]]),
+        .i_load       (load[p]),
+        .i_flush      (flush[p]),
+        .i_base       (ring_base[p]),
+        .i_size       (ring_size[p]),
+        .i_level      (level[p]),
+        .i_pick       (pass_pick[p]),
+        .o_rotated    (rotated[p]),
+        .o_ready      (pass_ready[p]),
+        .o_addr       (pass_addr[p]),
+        .o_words      (pass_words[p]),
+        .o_first      (pass_first[p]),
+        .o_reverse    (pass_reverse[p]),
+        .o_retire     (pass_retire[p]),
+        .o_release    (pass_release[p]),
+        .o_waiting    (pass_waiting[p])
     );
   end
 
@@ -205,7 +258,27 @@ module mdp_pbuf
       busy[p] = (cmd_read_r && (cmd_rplane_r == PLANE_W'(p))) ||
           (data_valid_r && (data_plane_r == PLANE_W'(p))) ||
           (out_valid_r && (out_plane_r == PLANE_W'(p)));
-      readable[p] = (level[p] != '0) && i_pb_room[p] && !busy[p] && !flush[p];
+      readable[p] = (rotated[p] ? pass_ready[p] : (level[p] != '0)) && i_pb_room[p] &&
+          !busy[p] && !flush[p];
+    end
+  end
+
+  // Form each plane's read: a pass reads both words of a tile column in one row
+  always_comb begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (rotated[p]) begin
+        plane_words[p] = pass_words[p];
+        plane_first[p] = pass_first[p];
+        plane_row0[p]  = pass_addr[p][PBUF_WORD_AW-1:1];
+        plane_row1[p]  = pass_addr[p][PBUF_WORD_AW-1:1];
+      end else begin
+        plane_words[p] = (level[p] >= FILL_W'(PBUF_GRANT_WORDS)) ? 2'd2 : 2'd1;
+        plane_first[p] = read_addr0[p][0];
+        plane_row0[p] = read_addr0[p][0] ? read_addr1[p][PBUF_WORD_AW-1:1] :
+            read_addr0[p][PBUF_WORD_AW-1:1];
+        plane_row1[p] = read_addr0[p][0] ? read_addr0[p][PBUF_WORD_AW-1:1] :
+            read_addr1[p][PBUF_WORD_AW-1:1];
+      end
     end
   end
 
@@ -223,9 +296,8 @@ module mdp_pbuf
         pick = index[PLANE_W-1:0];
       end
     end
-    pick_words = (level[pick] >= FILL_W'(PBUF_GRANT_WORDS)) ? 2'd2 : 2'd1;
     for (int p = 0; p < NUM_PLANES; p++) begin
-      grant[p] = (pick_valid && (pick == PLANE_W'(p))) ? pick_words : 2'd0;
+      grant[p] = (pick_valid && (pick == PLANE_W'(p)) && !rotated[p]) ? plane_words[p] : 2'd0;
     end
   end
 
@@ -266,11 +338,13 @@ module mdp_pbuf
         cmd_wburst_r[pair_addr[0]] <= pair_burst;
       end
     end else if (pick_valid) begin
-      cmd_rplane_r <= pick;
-      cmd_rwords_r <= pick_words;
-      cmd_rfirst_r <= read_addr0[pick][0];
-      cmd_row_r[read_addr0[pick][0]] <= read_addr0[pick][PBUF_WORD_AW-1:1];
-      cmd_row_r[!read_addr0[pick][0]] <= read_addr1[pick][PBUF_WORD_AW-1:1];
+      cmd_rplane_r   <= pick;
+      cmd_rwords_r   <= plane_words[pick];
+      cmd_rfirst_r   <= plane_first[pick];
+      cmd_rrelease_r <= rotated[pick] ? pass_retire[pick] : 3'(plane_words[pick]);
+      cmd_rreverse_r <= rotated[pick] ? pass_reverse[pick] : 2'd0;
+      cmd_row_r[0]   <= plane_row0[pick];
+      cmd_row_r[1]   <= plane_row1[pick];
     end
   end
 
@@ -291,9 +365,12 @@ module mdp_pbuf
           publish[p] = publish[p] + 4'(cmd_wburst_r[c]);
         end
       end
+      // A pass releases only in the strip's last needed pass, and a skipped
+      // strip releases without a read
       if (read_live && (cmd_rplane_r == PLANE_W'(p))) begin
-        release_words[p] = cmd_rwords_r;
+        release_words[p] = cmd_rrelease_r;
       end
+      release_words[p] = release_words[p] | pass_release[p];
     end
   end
 
@@ -316,17 +393,36 @@ module mdp_pbuf
       out_valid_r  <= data_valid_r && !flush[data_plane_r];
     end
     if (read_live) begin
-      data_plane_r <= cmd_rplane_r;
-      data_words_r <= cmd_rwords_r;
-      data_first_r <= cmd_rfirst_r;
+      data_plane_r   <= cmd_rplane_r;
+      data_words_r   <= cmd_rwords_r;
+      data_first_r   <= cmd_rfirst_r;
+      data_reverse_r <= cmd_rreverse_r;
     end
     if (data_valid_r) begin
       out_plane_r  <= data_plane_r;
       out_words_r  <= data_words_r;
-      o_pb_data[0] <= ram_rdata[data_first_r];
-      o_pb_data[1] <= ram_rdata[!data_first_r];
+      o_pb_data[0] <= reverse(ram_rdata[data_first_r], data_reverse_r);
+      o_pb_data[1] <= reverse(ram_rdata[!data_first_r], data_reverse_r);
     end
   end
+
+  // Reverse the order of the elements of a word for a 90-degree pass
+  // The element size is a registered code, so this is one 4:1 mux per bit
+  // between the RAM and the push register.
+  function automatic logic [AXI_DATA_W-1:0] reverse(input logic [AXI_DATA_W-1:0] word,
+                                                    input logic [1:0] code);
+    logic [AXI_DATA_W-1:0] result;
+    result = word;
+    for (int i = 0; i < AXI_BEAT_BYTES; i++) begin
+      unique case (code)
+        2'd1: result[8*i+:8] = word[8*(AXI_BEAT_BYTES-1-i)+:8];
+        2'd2: result[8*i+:8] = word[8*((AXI_BEAT_BYTES/2-1-i/2)*2+i%2)+:8];
+        2'd3: result[8*i+:8] = word[8*((AXI_BEAT_BYTES/4-1-i/4)*4+i%4)+:8];
+        default: ;
+      endcase
+    end
+    return result;
+  endfunction
 
   always_comb begin
     for (int p = 0; p < NUM_PLANES; p++) begin
@@ -345,7 +441,8 @@ module mdp_pbuf
       o_stage_ready <= 32'(stage_count_next) + STAGE_MARGIN <= STAGE_DEPTH;
       for (int p = 0; p < NUM_PLANES; p++) begin
         // A granted read still counts as used until its release in the next cycle
-        o_starved[p] <= i_pb_room[p] && (level[p] == '0) && pending[p] && !flush[p] &&
+        o_starved[p] <= i_pb_room[p] && (rotated[p] ? pass_waiting[p] : (level[p] == '0)) &&
+            pending[p] && !flush[p] &&
             !(cmd_read_r && (cmd_rplane_r == PLANE_W'(p)));
       end
       o_urgent <= |o_plane_urgent;
@@ -363,6 +460,10 @@ module mdp_pbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ram_en[c] |-> 32'(cmd_row_r[c]) < PBUF_WORDS / COLUMNS);
   end
+
+  pass_release_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_live |-> pass_release[cmd_rplane_r] == '0);
 
   write_in_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_write_r |-> wslot_r && !cmd_read_r);

@@ -3,8 +3,11 @@
 module mdp_pbuf_ring
   import mdp_pkg::*;
 #(
-    localparam int unsigned ADDR_W = PBUF_WORD_AW,
-    localparam int unsigned FILL_W = $clog2(PBUF_WORDS + 1)
+    // Buffer and segment sizes in words; the formal proof of passes shrinks them
+    parameter  int unsigned WORDS     = PBUF_WORDS,
+    parameter  int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES,
+    localparam int unsigned ADDR_W    = $clog2(WORDS),
+    localparam int unsigned FILL_W    = $clog2(WORDS + 1)
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
@@ -16,7 +19,10 @@ module mdp_pbuf_ring
     input  logic                   i_push,
     input  logic      [       3:0] i_publish,
     input  logic      [       1:0] i_grant,
-    input  logic      [       1:0] i_release,
+    input  logic      [       2:0] i_retire,
+    input  logic      [       2:0] i_release,
+    output logic      [ADDR_W-1:0] o_base,
+    output logic      [FILL_W-1:0] o_size,
     output logic      [ADDR_W-1:0] o_write_addr,
     output logic      [ADDR_W-1:0] o_read_addr0,
     output logic      [ADDR_W-1:0] o_read_addr1,
@@ -27,7 +33,7 @@ module mdp_pbuf_ring
     output logic                   o_pending
 );
 
-  localparam int unsigned SEG_WORDS_SHIFT = $clog2(PBUF_SEG_BYTES / AXI_BEAT_BYTES);
+  localparam int unsigned SEG_WORDS_SHIFT = $clog2(SEG_WORDS);
   localparam int unsigned THRESH_SHIFT = $clog2(PBUF_THRESH_UNIT / AXI_BEAT_BYTES);
   localparam int unsigned THRESH_WORDS_W = PBUF_THRESH_W + THRESH_SHIFT;
 
@@ -108,13 +114,15 @@ module mdp_pbuf_ring
         wr_r <= wr_next;
       end
       rd_r <= rd_next;
-      level_r <= level_r + FILL_W'(i_publish) - FILL_W'(i_grant);
+      level_r <= level_r + FILL_W'(i_publish) - FILL_W'(i_grant) - FILL_W'(i_retire);
       used_r <= used_r + FILL_W'(i_reserve) - FILL_W'(i_release);
       free_r <= free_r - FILL_W'(i_reserve) + FILL_W'(i_release);
       filling_r <= request;
     end
   end
 
+  assign o_base = base_r;
+  assign o_size = size_r;
   assign o_write_addr = base_r + ADDR_W'(wr_r);
   assign o_read_addr0 = base_r + ADDR_W'(rd_r);
   assign o_read_addr1 = base_r + ADDR_W'(rd_second);
@@ -136,7 +144,10 @@ module mdp_pbuf_ring
 
   grant_within_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_flush |-> (32'(i_grant) <= 32'(level_r)));
+      !i_flush |-> (32'(i_grant) + 32'(i_retire) <= 32'(level_r)));
+
+  grant_or_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant == '0 || i_retire == '0);
 
   pointers_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -61,6 +61,7 @@ rtl/mdp_mon_starve.sv
 rtl/mdp_fetch_agen.sv
 rtl/mdp_fetch_ret.sv
 rtl/mdp_pbuf_ram.sv
+rtl/mdp_pbuf_pass.sv
 rtl/mdp_pbuf_ring.sv
 rtl/mdp_pbuf_stage.sv
 rtl/mdp_fetch.sv

@@ -258,6 +258,7 @@ module mdp_top
       .i_layer_cfg    (layer_cfg),
       .i_layer_start  (layer_start),
       .i_layer_hit    (layer_hit),
+      .i_layer_field  (layer_field),
       .i_plane_active (plane_active),
       .o_plane_request(plane_request),
       .o_plane_urgent (plane_urgent),

@@ -28,6 +28,7 @@ module formal_pbuf
     input layer_cfg_t [NUM_LAYERS-1:0]                      i_layer_cfg,
     input logic       [NUM_LAYERS-1:0]                      i_layer_start,
     input logic       [NUM_LAYERS-1:0]                      i_layer_hit,
+    input logic       [NUM_LAYERS-1:0]                      i_layer_field,
     input logic       [NUM_PLANES-1:0]                      i_plane_active,
     input logic                                             i_issue_valid,
     input logic       [   PLANE_W-1:0]                      i_issue_plane,
@@ -50,7 +51,7 @@ module formal_pbuf
     input logic       [NUM_PLANES-1:0][ FILL_W-1:0]         i_state_ring_free,
     input logic       [NUM_PLANES-1:0][ ADDR_W-1:0]         i_state_write_addr,
     input logic       [NUM_PLANES-1:0][        3:0]         i_state_publish,
-    input logic       [NUM_PLANES-1:0][        1:0]         i_state_release,
+    input logic       [NUM_PLANES-1:0][        2:0]         i_state_release,
     input logic       [   COUNT_W-1:0]                      i_state_count,
     input logic       [     DEPTH-1:0][PLANE_W+ADDR_W+5-1:0] i_state_meta,
     input logic       [     DEPTH-1:0][ AXI_DATA_W-1:0]     i_state_data,
@@ -67,7 +68,10 @@ module formal_pbuf
     input logic                                             i_state_cmd_read,
     input logic       [   PLANE_W-1:0]                      i_state_cmd_rplane,
     input logic       [           1:0]                      i_state_cmd_rwords,
-    input logic       [   COLUMNS-1:0]                      i_state_write_live
+    input logic       [   COLUMNS-1:0]                      i_state_write_live,
+    input logic       [NUM_PLANES-1:0]                      i_state_pass_rotated,
+    input logic       [NUM_PLANES-1:0][        2:0]         i_state_pass_state,
+    input logic       [NUM_PLANES-1:0][        2:0]         i_state_pass_release
 );
 
   localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;
@@ -120,6 +124,7 @@ module formal_pbuf
       .i_layer_cfg    (i_layer_cfg),
       .i_layer_start  (i_layer_start),
       .i_layer_hit    (i_layer_hit),
+      .i_layer_field  (i_layer_field),
       .i_plane_active (i_plane_active),
       .o_plane_request(o_plane_request),
       .o_plane_urgent (o_plane_urgent),
@@ -218,9 +223,14 @@ module formal_pbuf
   end
 
   // What the fetch and the checker guarantee
+  // Only unrotated layers: the passes of rotated planes read and release
+  // differently and have their own proof (see pbuf_pass.sby).
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
+    end
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      assume (i_layer_cfg[l].rotation == ROT_NONE);
     end
     if (i_rst_n && i_issue_valid) begin
       // A burst of one to four beats is issued only for a plane whose ring,
@@ -370,6 +380,7 @@ module formal_pbuf
   logic                           stage_count_ready;
   logic [DEPTH-1:0]               stage_plane_known;
   logic                           command_slots;
+  logic [NUM_PLANES-1:0]          pass_idle;
   logic [NUM_PLANES-1:0]          ring_follows_reference;
   logic [NUM_PLANES-1:0]          ring_accounts;
   logic [NUM_PLANES-1:0]          ring_publishes;
@@ -435,6 +446,12 @@ module formal_pbuf
     assign stage_plane_known[i] = !on || !staged[i] || 32'(meta[i].plane) < NUM_PLANES;
   end
 
+  // No plane has a pass sequencer running
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_pass_idle
+    assign pass_idle[p] = !on ||
+        (!i_state_pass_rotated[p] && i_state_pass_state[p] == '0 && i_state_pass_release[p] == '0);
+  end
+
   assign command_slots = !on ||
       (32'(i_state_rr) < NUM_PLANES && (i_state_cmd_wvalid == '0 || i_state_cmd_write) &&
        (!i_state_cmd_write || (i_state_wslot && !i_state_cmd_read)) &&
@@ -497,7 +514,7 @@ module formal_pbuf
 
   // Each group as a whole
   assign group_held[QUEUE] = stage_count_ready && (&stage_plane_known) && command_slots &&
-      (&ring_follows_reference);
+      (&ring_follows_reference) && (&pass_idle);
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_ring_held
     assign group_held[RING+p] = ring_accounts[p];
     assign group_held[PUBLISHES+p] = ring_publishes[p];
@@ -532,6 +549,9 @@ module formal_pbuf
 
     rings_follow_ok :
     assert property (@(posedge i_clk) &ring_follows_reference);
+
+    passes_idle_ok :
+    assert property (@(posedge i_clk) &pass_idle);
   end
 
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_check_plane

@@ -16,7 +16,8 @@ module formal_pbuf_ring
     input logic                   i_push,
     input logic      [       3:0] i_publish,
     input logic      [       1:0] i_grant,
-    input logic      [       1:0] i_release,
+    input logic      [       2:0] i_retire,
+    input logic      [       2:0] i_release,
     // Ring state, tied to the ring's own registers by the proof script so
     // that induction can relate it to the reference
     input logic      [ADDR_W-1:0] i_state_base,
@@ -27,6 +28,8 @@ module formal_pbuf_ring
 
   localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;
 
+  logic [ADDR_W-1:0] o_base;
+  logic [FILL_W-1:0] o_size;
   logic [ADDR_W-1:0] o_write_addr;
   logic [ADDR_W-1:0] o_read_addr0;
   logic [ADDR_W-1:0] o_read_addr1;
@@ -65,7 +68,10 @@ module formal_pbuf_ring
       .i_push      (i_push),
       .i_publish   (i_publish),
       .i_grant     (i_grant),
+      .i_retire    (i_retire),
       .i_release   (i_release),
+      .o_base      (o_base),
+      .o_size      (o_size),
       .o_write_addr(o_write_addr),
       .o_read_addr0(o_read_addr0),
       .o_read_addr1(o_read_addr1),
@@ -91,7 +97,8 @@ module formal_pbuf_ring
   // which also flushes it, with a ring that the checker accepts. Space is
   // reserved within the free space, beats arrive for reserved words and are
   // published after they arrive, grants stay within the data level and each
-  // grant is released in the next cycle.
+  // grant is released in the next cycle. Passes of rotated planes, which
+  // retire words without a grant, have their own proof (see pbuf_pass.sby).
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
@@ -104,7 +111,8 @@ module formal_pbuf_ring
       assume (!i_push || unpushed != '0);
       assume (32'(i_publish) <= 32'(unpublished) && i_publish <= 4'd8);
       assume (i_grant != 2'd3 && 32'(i_grant) <= 32'(ungranted));
-      assume (i_release == last_grant_r);
+      assume (i_retire == '0);
+      assume (i_release == 3'(last_grant_r));
     end
   end
 

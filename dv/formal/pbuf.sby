@@ -40,7 +40,7 @@ publish5: smtbmc yices
 reach: smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions mdp_pkg.sv formal_ram_free.sv mdp_pbuf_ring.sv mdp_pbuf_stage.sv mdp_pbuf_ram.sv mdp_pbuf.sv --top mdp_pbuf -G STAGE_DEPTH=4
+read_slang --ignore-assertions mdp_pkg.sv formal_ram_free.sv mdp_pbuf_pass.sv mdp_pbuf_ring.sv mdp_pbuf_stage.sv mdp_pbuf_ram.sv mdp_pbuf.sv --top mdp_pbuf -G STAGE_DEPTH=4
 queue: read_slang mdp_pkg.sv formal_pbuf.sv --top formal_pbuf -G DEPTH=4 -G CHECK=1
 tag: read_slang mdp_pkg.sv formal_pbuf.sv --top formal_pbuf -G DEPTH=4 -G CHECK=2
 write: read_slang mdp_pkg.sv formal_pbuf.sv --top formal_pbuf -G DEPTH=4 -G CHECK=4
@@ -112,6 +112,24 @@ connect -set i_state_cmd_read u_pbuf.cmd_read_r
 connect -set i_state_cmd_rplane u_pbuf.cmd_rplane_r
 connect -set i_state_cmd_rwords u_pbuf.cmd_rwords_r
 connect -set i_state_write_live u_pbuf.write_live
+connect -set i_state_pass_rotated[0] u_pbuf.g_plane[0].u_pass.rotated_r
+connect -set i_state_pass_rotated[1] u_pbuf.g_plane[1].u_pass.rotated_r
+connect -set i_state_pass_rotated[2] u_pbuf.g_plane[2].u_pass.rotated_r
+connect -set i_state_pass_rotated[3] u_pbuf.g_plane[3].u_pass.rotated_r
+connect -set i_state_pass_rotated[4] u_pbuf.g_plane[4].u_pass.rotated_r
+connect -set i_state_pass_rotated[5] u_pbuf.g_plane[5].u_pass.rotated_r
+connect -set i_state_pass_state[2:0] u_pbuf.g_plane[0].u_pass.state_r
+connect -set i_state_pass_state[5:3] u_pbuf.g_plane[1].u_pass.state_r
+connect -set i_state_pass_state[8:6] u_pbuf.g_plane[2].u_pass.state_r
+connect -set i_state_pass_state[11:9] u_pbuf.g_plane[3].u_pass.state_r
+connect -set i_state_pass_state[14:12] u_pbuf.g_plane[4].u_pass.state_r
+connect -set i_state_pass_state[17:15] u_pbuf.g_plane[5].u_pass.state_r
+connect -set i_state_pass_release[2:0] u_pbuf.g_plane[0].u_pass.release_r
+connect -set i_state_pass_release[5:3] u_pbuf.g_plane[1].u_pass.release_r
+connect -set i_state_pass_release[8:6] u_pbuf.g_plane[2].u_pass.release_r
+connect -set i_state_pass_release[11:9] u_pbuf.g_plane[3].u_pass.release_r
+connect -set i_state_pass_release[14:12] u_pbuf.g_plane[4].u_pass.release_r
+connect -set i_state_pass_release[17:15] u_pbuf.g_plane[5].u_pass.release_r
 prep -top formal_pbuf
 # The RAM model returns free read data
 setundef -undriven -anyseq
@@ -119,6 +137,7 @@ opt_clean
 
 [files]
 ../../rtl/mdp_pkg.sv
+../../rtl/mdp_pbuf_pass.sv
 ../../rtl/mdp_pbuf_ring.sv
 ../../rtl/mdp_pbuf_stage.sv
 ../../rtl/mdp_pbuf_ram.sv

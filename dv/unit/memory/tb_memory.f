@@ -4,6 +4,7 @@ rtl/mdp_ram_1p.sv
 rtl/mdp_fetch_agen.sv
 rtl/mdp_fetch_ret.sv
 rtl/mdp_fetch.sv
+rtl/mdp_pbuf_pass.sv
 rtl/mdp_pbuf_ring.sv
 rtl/mdp_pbuf_stage.sv
 rtl/mdp_pbuf_ram.sv

@@ -153,6 +153,7 @@ module tb_memory
       .i_layer_cfg    (cfg_r),
       .i_layer_start  (i_layer_start),
       .i_layer_hit    (o_layer_hit),
+      .i_layer_field  (i_layer_field),
       .i_plane_active (plane_active),
       .o_plane_request(plane_request),
       .o_plane_urgent (plane_urgent),
