@@ -55,7 +55,7 @@ package mdp_regs_pkg;
   localparam int unsigned IRQ_STARVE = 22;
 
   // Checker rules
-  localparam int unsigned RULE_W = 12;
+  localparam int unsigned RULE_W = 14;
   localparam int unsigned RULE_TIMING = 0;
   localparam int unsigned RULE_COMMIT_LINE = 1;
   localparam int unsigned RULE_FORMAT = 2;
@@ -68,7 +68,44 @@ package mdp_regs_pkg;
   localparam int unsigned RULE_OWNERSHIP = 9;
   localparam int unsigned RULE_RINGS = 10;
   localparam int unsigned RULE_THRESH = 11;
+  localparam int unsigned RULE_ROTATION = 12;
+  localparam int unsigned RULE_STRIPS = 13;
   localparam int unsigned OWNER_WB_INDEX = 2;
+
+  // Steps of the layer checker
+  localparam int unsigned CHK_STEP_W = 6;
+  localparam logic [CHK_STEP_W-1:0] CHK_WINDOW = 6'd1;
+  localparam logic [CHK_STEP_W-1:0] CHK_CLIP = 6'd2;
+  localparam logic [CHK_STEP_W-1:0] CHK_OFFSET = 6'd3;
+  localparam logic [CHK_STEP_W-1:0] CHK_MUL = 6'd4;
+  localparam logic [CHK_STEP_W-1:0] CHK_PITCH = 6'd5;
+  localparam logic [CHK_STEP_W-1:0] CHK_POS = 6'd13;
+  localparam logic [CHK_STEP_W-1:0] CHK_FLOOR = 6'd14;
+  localparam logic [CHK_STEP_W-1:0] CHK_LIMIT = 6'd15;
+  localparam logic [CHK_STEP_W-1:0] CHK_SRC = 6'd16;
+  localparam logic [CHK_STEP_W-1:0] CHK_SIZE = 6'd17;
+  // The strip walk of a rotated layer takes the four steps from CHK_WALK.
+  localparam logic [CHK_STEP_W-1:0] CHK_WALK = 6'd18;
+  localparam logic [CHK_STEP_W-1:0] CHK_END = 6'd22;
+  localparam logic [CHK_STEP_W-1:0] CHK_CHROMA = 6'd23;
+  localparam logic [CHK_STEP_W-1:0] CHK_WORK = 6'd24;
+  localparam logic [CHK_STEP_W-1:0] CHK_RANGE = 6'd25;
+  localparam logic [CHK_STEP_W-1:0] CHK_BEAT0 = 6'd26;
+  localparam logic [CHK_STEP_W-1:0] CHK_BEAT1 = 6'd27;
+  localparam logic [CHK_STEP_W-1:0] CHK_BEAT2 = 6'd28;
+  localparam logic [CHK_STEP_W-1:0] CHK_FETCH0 = 6'd29;
+  localparam logic [CHK_STEP_W-1:0] CHK_FETCH1 = 6'd30;
+  localparam logic [CHK_STEP_W-1:0] CHK_FETCH2 = 6'd31;
+  localparam logic [CHK_STEP_W-1:0] CHK_BUDGET = 6'd32;
+  localparam logic [CHK_STEP_W-1:0] CHK_DONE = 6'd33;
+
+  // Format classes of the layer checker
+  typedef enum logic [1:0] {
+    CLASS_PACKED = 2'd0,
+    CLASS_PAIRS  = 2'd1,
+    CLASS_PLANAR = 2'd2,
+    CLASS_NONE   = 2'd3
+  } fmt_class_e;
 
   // Staging tables
   localparam int unsigned NUM_TABLES = 7;
@@ -114,6 +151,11 @@ package mdp_regs_pkg;
     logic [COORD_W-1:0]        src_h;
     logic signed [PHASE_W-1:0] src_hphase;
     logic signed [PHASE_W-1:0] src_vphase;
+    logic [COORD_W-1:0]        vcrop_x;
+    logic [COORD_W-1:0]        vcrop_y;
+    logic [COORD_W-1:0]        vcrop_w;
+    logic [COORD_W-1:0]        vcrop_h;
+    tile_walk_t [1:0]          walk;
   } derived_t;
 
   // Identity matrix
@@ -313,9 +355,10 @@ package mdp_regs_pkg;
       end
       6'd1: begin
         word[4:0] = cfg.fmt;
-        word[8]   = cfg.csc_en;
-        word[9]   = cfg.chroma_interp;
-        word[10]  = cfg.scale_en;
+        word[8] = cfg.csc_en;
+        word[9] = cfg.chroma_interp;
+        word[10] = cfg.scale_en;
+        word[13:12] = cfg.rotation;
       end
       6'd2: word = cfg.base0;
       6'd3: word = cfg.base1;
@@ -372,6 +415,7 @@ package mdp_regs_pkg;
         cfg.csc_en        = video & word[8];
         cfg.chroma_interp = video & word[9];
         cfg.scale_en      = video & word[10];
+        cfg.rotation      = rot_e'(word[13:12]);
       end
       6'd2: cfg.base0 = word;
       6'd3: cfg.base1 = word;

@@ -1,6 +1,8 @@
 rtl/mdp_pkg.sv
 rtl/mdp_regs_pkg.sv
 rtl/mdp_regs_mul.sv
+rtl/mdp_regs_check_rot.sv
+rtl/mdp_regs_check_fetch.sv
 rtl/mdp_regs_check_layer.sv
 rtl/mdp_regs_check_out.sv
 rtl/mdp_regs_check_wb.sv
@@ -62,6 +64,7 @@ rtl/mdp_mon_starve.sv
 rtl/mdp_fetch_agen.sv
 rtl/mdp_fetch_ret.sv
 rtl/mdp_pbuf_ram.sv
+rtl/mdp_pbuf_pass.sv
 rtl/mdp_pbuf_ring.sv
 rtl/mdp_pbuf_stage.sv
 rtl/mdp_fetch.sv
