@@ -335,3 +335,75 @@ TOP_TEST(rot_interlaced_scaled) { return rotated_interlaced(args, true); }
 TOP_TEST(rot_wb_argb) { return rotated_capture(args, MDP_FMT_ARGB8888); }
 
 TOP_TEST(rot_wb_nv12) { return rotated_capture(args, MDP_FMT_NV12); }
+
+// The random layers with every draw rotated: programs of rotated graphics
+// and video layers on two small outputs, each shown bit-exact for two frames
+// of each port; a program that the model rejects keeps the previous one
+TOP_TEST(rot_random_layers) {
+  BenchOptions opt = args.options();
+  Bench bench(opt);
+  bench.axi.cfg.latency_min_ns = 80.0;
+  bench.axi.cfg.latency_max_ns = 400.0;
+  bench.axi.cfg.arready_probability = 0.9;
+  Rng& rng = bench.rng;
+  write_scaler(bench, MDP_SCALER_V0, scaler_lanczos());
+  write_scaler(bench, MDP_SCALER_V1, scaler_lanczos());
+  bench.write_clut(0, random_clut(rng));
+  bench.write_clut(1, random_clut(rng));
+
+  int programs = int(args.get("programs", 4));
+  int committed = 0;
+  for (int index = 0; index < programs; ++index) {
+    OutputSetup out[2];
+    for (int port = 0; port < 2; ++port) {
+      out[port] = random_timing(rng, port ? 320 : 480, 6, opt.core_period_ps, opt.port_period_ps[size_t(port)]);
+      out[port].bg_color = MDP_COLOR(rng.range(0, 1023), rng.range(0, 1023), rng.range(0, 1023));
+      out[port].underflow_color = MDP_COLOR(1023, 0, 1023);
+    }
+    RandomLayer layers[4];
+    for (int layer = 0; layer < 2; ++layer) {
+      layers[layer] = random_graphics_layer(bench, layer, layer, out[layer], random_ring(rng, layer * 12, 12, 2),
+                                            Placement::kAny, 4, 1.0);
+    }
+    for (int layer = 2; layer < 4; ++layer) {
+      layers[layer] = random_video_layer(bench, layer - 2, layer, out[layer - 2], layer * 12, 12, Placement::kAny,
+                                         0.5, 1.0);
+    }
+    log().info("program %d of %d", index + 1, programs);
+    for (int port = 0; port < 2; ++port) {
+      log().info("  output %d: %s", port, describe(out[port]).c_str());
+      bench.program_output(port, out[port]);
+    }
+    for (int layer = 0; layer < 4; ++layer) {
+      log().info("  %s%d: %s", layer < 2 ? "G" : "V", layer % 2, layers[layer].text.c_str());
+      bench.program_layer(layer, layers[layer].setup);
+    }
+
+    // Commit both outputs and show two frames of each
+    if (index == 0) {
+      bench.bring_up(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+    } else {
+      bench.commit_each(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+    }
+    for (int port = 0; port < 2; ++port) {
+      if (bench.last_outcome(port) == mdp::Model::Outcome::kCommitted) {
+        ++committed;
+      } else {
+        log().info("  output %d rejected, cause 0x%05x", port, bench.model().apb_read(MDP_REJECT_CAUSE(port)).data);
+      }
+    }
+    std::array<uint64_t, 2> target{};
+    for (int port = 0; port < 2; ++port) {
+      if (bench.sink[port]->running()) target[port] = bench.sink[port]->frames_captured() + 2;
+    }
+    bench.run_until(
+        [&] { return bench.sink[0]->frames_captured() >= target[0] && bench.sink[1]->frames_captured() >= target[1]; },
+        1200000, "two frames of each port");
+  }
+  log().info("rotated random layers: %d of %d output programs committed, %" PRIu64 " and %" PRIu64
+             " frames compared",
+             committed, 2 * programs, bench.frames_checked(0), bench.frames_checked(1));
+  if (committed == 0) log().error("no rotated program was committed");
+  bench.check_status();
+  return bench.finish(args.name);
+}
