@@ -1165,7 +1165,8 @@ Chroma upsampling
 YUV formats are upsampled to 4:4:4 on 12-bit expanded samples, before scaling. Chroma is co-sited with
 the even luma columns and, for 4:2:0, with the even luma rows. Let C[r][s] be the chroma sample of chroma
 row r and sample s, smax = floor((``CROP_X`` + ``CROP_W`` - 1)/2) and rmax = floor((``CROP_Y`` +
-``CROP_H`` - 1)/2). For pixel (x, y) of the surface:
+``CROP_H`` - 1)/2). For a rotated layer these and every other position of this section are those of the
+rotated image, with ``VCROP_X`` to ``VCROP_H`` in place of ``CROP_X`` to ``CROP_H`` (see Rotated image). For pixel (x, y) of the surface:
 
 - replication (``CHROMA_INTERP`` 0): C[floor(y/2)][floor(x/2)] (4:2:2 formats: row y);
 - linear (``CHROMA_INTERP`` 1): first vertically, V[s] = C[y/2][s] for even y and (C[(y-1)/2][s] +
@@ -1363,9 +1364,9 @@ Passes
 The tiles of a strip arrive in the plane's ring in walk order. The buffer hands the layer one line at a
 time, as a *pass* over the line's strip: the pass of a line reads, from each tile of the strip in walk
 order, the 64 bytes of the line's column. For 90 degrees it reverses the order of the e-byte elements
-within those 64 bytes, so that in both directions the elements follow sample order. It skips the
-``head`` bytes before the first sample and the ``tail`` bytes after the last one. The layer then unpacks
-the line as it unpacks a row of a linear surface.
+within those 64 bytes, so that in both directions the elements follow sample order. The ``head`` bytes
+before the first sample and the ``tail`` bytes after the last one are skipped, and the layer unpacks the
+line as it unpacks a row of a linear surface.
 
 A line is *needed* in a frame or field when it lies in the plane's range and, with ``FIELD_FETCH``, its
 index from l0 has the parity of the field being composed (0 on a progressive output). Without
