@@ -158,6 +158,14 @@ task test_rot_rules();
   rule_case("V0 chroma base a multiple of 128", -1);
   wr(a_layer(2, L_BASE1), base1);
 
+  // A window wider and taller than the rotated crop, clipped so that the
+  // chroma range starts past the crop's end and walks nothing
+  wr(a_layer(2, L_WIN_POS), {-16'sd100, -16'sd1100});
+  wr(a_layer(2, L_WIN_SIZE), {16'd200, 16'd2048});
+  rule_case("V0 unscaled window past the rotated crop", R_SCALE);
+  wr(a_layer(2, L_WIN_POS), 0);
+  wr(a_layer(2, L_WIN_SIZE), {16'd64, 16'd1024});
+
   // Fetch budget of both planes: 16 luma and 16 chroma tiles
   wr(a_layer(2, L_BUDGET), 2048);
   rule_case("V0 NV12 270, budget 2048", -1);
