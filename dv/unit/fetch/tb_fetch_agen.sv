@@ -35,8 +35,9 @@ module tb_fetch_agen
   int unsigned                        frame;
   int unsigned                        errors;
   int unsigned                        checked;
-  int unsigned                        expected  [2][$];
+  int unsigned                        expected      [2][$];
   int                                 take_pct;
+  logic                               rotated_frame;
 
   initial begin
     clk = 1'b0;
@@ -237,7 +238,7 @@ module tb_fetch_agen
     logic [PITCH_W-1:0] pitch;
     for (int p = 0; p < 2; p++) begin
       expected[p].delete();
-      if (p == 1 && !(c.fmt inside {FMT_NV12, FMT_NV21, FMT_P010})) begin
+      if (c.rotation == ROT_NONE || (p == 1 && !(c.fmt inside {FMT_NV12, FMT_NV21, FMT_P010}))) begin
         continue;
       end
       w = walk_of(c, p);
@@ -264,7 +265,7 @@ module tb_fetch_agen
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < 2; p++) begin
-        if (take[p]) begin
+        if (take[p] && rotated_frame) begin
           checked++;
           if (expected[p].size() == 0) begin
             $display("FAIL: frame %0d plane %0d burst %08x after its last tile", frame, p, {
@@ -292,19 +293,25 @@ module tb_fetch_agen
     end
   end
 
-  assign take = valid & take_enable;
+  // No take in the cycle of a start, as in the fetch's arbiter
+  assign take = valid & take_enable & {2{!start}};
 
-  // Drive the start and the abort between clock edges
-  task automatic run_frame(input layer_cfg_t c, input int abort_after);
+  // Drive the start and the abort between clock edges. A frame that is cut
+  // returns at once, and the next start ends its walk.
+  task automatic run_frame(input layer_cfg_t c, input int abort_after, input int cut_after);
     int cycles;
-    expect_walk(c);
     @(negedge clk);
-    cfg   = c;
+    expect_walk(c);
+    rotated_frame = c.rotation != ROT_NONE;
+    cfg = c;
     start = 1'b1;
     @(negedge clk);
     start  = 1'b0;
     cycles = 0;
     while ((active != '0) && cycles < WATCHDOG) begin
+      if (cut_after >= 0 && cycles == cut_after) begin
+        return;
+      end
       if (abort_after >= 0 && cycles == abort_after) begin
         abort = 1'b1;
         @(negedge clk);
@@ -335,6 +342,28 @@ module tb_fetch_agen
     end
   endtask
 
+  // Turn a layer into an unrotated one whose source lies inside its crop
+  function automatic layer_cfg_t unrotated(input layer_cfg_t rotated_layer);
+    layer_cfg_t c;
+    int d;
+    c = rotated_layer;
+    c.rotation = ROT_NONE;
+    c.walk = '0;
+    c.src_x = COORD_W'(int'(c.crop_x) + $urandom_range(int'(c.crop_w) - 1));
+    c.src_w = COORD_W'($urandom_range(int'(c.crop_x) + int'(c.crop_w) - int'(c.src_x), 1));
+    if (c.field_fetch) begin
+      d = $urandom_range(int'(c.crop_h) - 1);
+      c.src_y = COORD_W'(int'(c.crop_y) + 2 * d);
+      c.src_h = COORD_W'($urandom_range(int'(c.crop_h) - d, 1));
+    end else begin
+      c.src_y = COORD_W'(int'(c.crop_y) + $urandom_range(int'(c.crop_h) - 1));
+      c.src_h = COORD_W'($urandom_range(int'(c.crop_y) + int'(c.crop_h) - int'(c.src_y), 1));
+    end
+    c.pitch0 = PITCH_W'(((int'(c.crop_x) + int'(c.crop_w)) * 4 + TILE_BYTES) & ~(TILE_BYTES - 1));
+    c.pitch1 = c.pitch0;
+    return c;
+  endfunction
+
   initial begin
     layer_cfg_t c;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -349,6 +378,7 @@ module tb_fetch_agen
     abort = 1'b0;
     cfg = '0;
     take_pct = 100;
+    rotated_frame = 1'b0;
     errors = 0;
     checked = 0;
     repeat (4) @(negedge clk);
@@ -356,8 +386,17 @@ module tb_fetch_agen
     for (int unsigned f = 0; f < frames; f++) begin
       frame = f;
       c = random_layer();
+      if ($urandom_range(7) == 0) begin
+        c = unrotated(c);
+      end
       take_pct = ($urandom_range(2) == 0) ? 100 : $urandom_range(90, 10);
-      run_frame(c, ($urandom_range(9) == 0) ? int'($urandom_range(40)) : -1);
+      unique case ($urandom_range(
+          9
+      ))
+        0: run_frame(c, int'($urandom_range(40)), -1);
+        1: run_frame(c, -1, int'($urandom_range(40)));
+        default: run_frame(c, -1, -1);
+      endcase
       if (f % 50 == 49) begin
         $display("fetch: %0d frames, %0d tiles checked", f + 1, checked);
       end
