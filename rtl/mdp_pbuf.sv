@@ -341,7 +341,7 @@ module mdp_pbuf
       cmd_rplane_r   <= pick;
       cmd_rwords_r   <= plane_words[pick];
       cmd_rfirst_r   <= plane_first[pick];
-      cmd_rrelease_r <= rotated[pick] ? pass_retire[pick] : 3'(plane_words[pick]);
+      cmd_rrelease_r <= pass_retire[pick];
       cmd_rreverse_r <= rotated[pick] ? pass_reverse[pick] : 2'd0;
       cmd_row_r[0]   <= plane_row0[pick];
       cmd_row_r[1]   <= plane_row1[pick];
@@ -368,7 +368,7 @@ module mdp_pbuf
       // A pass releases only in the strip's last needed pass, and a skipped
       // strip releases without a read
       if (read_live && (cmd_rplane_r == PLANE_W'(p))) begin
-        release_words[p] = cmd_rrelease_r;
+        release_words[p] = rotated[p] ? cmd_rrelease_r : 3'(cmd_rwords_r);
       end
       release_words[p] = release_words[p] | pass_release[p];
     end

@@ -260,8 +260,10 @@ module mdp_pbuf_pass
   assign o_reverse = reverse_r;
   assign o_retire = (step && last_r) ? 3'(TILE_WORDS) : 3'd0;
   assign o_release = release_r;
-  assign o_waiting = ((state_r == PASS_READ) || (state_r == PASS_ENTER && strip_r != strips_r) ||
-                      (state_r == PASS_SKIP && !final_strip_r)) && (i_level < need_r);
+  assign o_waiting = ((state_r == PASS_READ) || (state_r == PASS_SKIP && !final_strip_r) ||
+                      (state_r == PASS_ENTER && strip_r != strips_r &&
+                       (even_needed || odd_needed || strip_r + 1'b1 != strips_r))) &&
+      (i_level < need_r);
 
   pick_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick |-> o_ready);

@@ -3,6 +3,7 @@
 #include <verilated.h>
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -92,6 +93,14 @@ struct Ring {
   int base = 0, size = 0, low = 0, high = 0, urgent = 0;
 };
 
+enum Rotation { ROT_NONE = 0, ROT_90 = 1, ROT_270 = 3 };
+
+// Strip walk of one plane of a rotated layer, as the checker derives it
+struct Walk {
+  int strip_first = 0, strips = 0, tile_first = 0, tiles = 0;
+  int line_first = 0, lines = 0, head = 0, tail = 0;
+};
+
 struct LayerCfg {
   int owner = NONE;
   bool vis = false;
@@ -102,7 +111,104 @@ struct LayerCfg {
   int crop_x = 0, crop_y = 0, crop_w = 0, crop_h = 0;
   int src_x = 0, src_y = 0, src_w = 0, src_h = 0;
   Ring ring[2];
+  int rotation = ROT_NONE;
+  Walk walk[2];
 };
+
+bool rotated(const LayerCfg& c) { return c.rotation == ROT_90 || c.rotation == ROT_270; }
+
+// Element bytes of a tiled plane (table of Tiled surfaces); a tile column holds
+// 64 / e elements
+int element_bytes(int fmt, bool chroma) {
+  if (chroma) return fmt == P010 ? 4 : 2;
+  switch (fmt) {
+    case RGB565: case ARGB1555: case ARGB4444: case P010: return 2;
+    case INDEX8: case NV12: case NV21: return 1;
+    default: return 4;
+  }
+}
+
+// The rotated image R of a layer: its crop offsets, and the plane column of
+// a line and the plane row of a sample position (Rotated image, Strip walk)
+struct Rotated {
+  bool turn90 = true;
+  int n_c = 0, y_b = 0, x_r = 0, c = 0, c_prime = 0, vcrop_x = 0, vcrop_y = 0;
+  int f[2] = {}, g[2] = {}, h[2] = {}, e[2] = {};
+
+  explicit Rotated(const LayerCfg& l) {
+    turn90 = l.rotation == ROT_90;
+    n_c = l.field_fetch ? 2 * l.crop_w : l.crop_w;
+    y_b = l.crop_y + l.crop_h - 1;
+    x_r = l.crop_x + n_c - 1;
+    c = y_b % 2 ? y_b : y_b + 1;
+    c_prime = x_r % 2 ? x_r : x_r + 1;
+    vcrop_x = turn90 ? c - y_b : l.crop_y % 2;
+    vcrop_y = turn90 ? l.crop_x % 2 : c_prime - x_r;
+    f[0] = l.crop_x - vcrop_y;
+    g[0] = c_prime;
+    h[0] = c;
+    e[0] = l.crop_y - vcrop_x;
+    f[1] = l.crop_x / 2;
+    g[1] = (c_prime - 1) / 2;
+    h[1] = (c - 1) / 2;
+    e[1] = l.crop_y / 2;
+  }
+  int column(int p, int line) const { return turn90 ? line + f[p] : g[p] - line; }
+  int row(int p, int sample) const { return turn90 ? h[p] - sample : sample + e[p]; }
+};
+
+// Lines and sample positions of a plane on R (Strip walk, Byte ranges of a row)
+struct PlaneRange {
+  int l0 = 0, n = 0, k0 = 0, k1 = 0;
+};
+
+PlaneRange plane_range(const LayerCfg& c, const Rotated& r, bool chroma) {
+  PlaneRange pr;
+  if (!chroma) {
+    pr.l0 = c.src_y;
+    pr.n = c.field_fetch ? 2 * c.src_h : c.src_h;
+    pr.k0 = c.src_x;
+    pr.k1 = c.src_x + c.src_w - 1;
+  } else {
+    int cr1 = std::min((c.src_y + c.src_h) / 2, (r.vcrop_y + c.crop_w - 1) / 2);
+    pr.l0 = c.src_y / 2;
+    pr.n = cr1 - pr.l0 + 1;
+    pr.k0 = c.src_x / 2;
+    pr.k1 = std::min((c.src_x + c.src_w) / 2, (r.vcrop_x + c.crop_h - 1) / 2);
+  }
+  return pr;
+}
+
+// The checker's walk of each used plane of a rotated layer
+void derive_walks(LayerCfg& c) {
+  c.walk[0] = Walk();
+  c.walk[1] = Walk();
+  if (!rotated(c) || c.owner == NONE || !c.vis) return;
+  Rotated r(c);
+  for (int p = 0; p < 2; p++) {
+    if (p == 1 && !two_plane(c.fmt)) continue;
+    int e = element_bytes(c.fmt, p == 1);
+    int t = 64 / e;
+    PlaneRange pr = plane_range(c, r, p == 1);
+    int col0 = r.column(p, pr.l0), col1 = r.column(p, pr.l0 + pr.n - 1);
+    int y0 = r.row(p, pr.k0), y1 = r.row(p, pr.k1);
+    Walk& w = c.walk[p];
+    w.strip_first = col0 / 2;
+    w.strips = std::abs(col1 / 2 - col0 / 2) + 1;
+    w.tile_first = y0 / t;
+    w.tiles = std::abs(y1 / t - y0 / t) + 1;
+    w.line_first = r.turn90 ? col0 % 2 : 1 - col0 % 2;
+    w.lines = pr.n;
+    w.head = (r.turn90 ? t - 1 - y0 % t : y0 % t) * e;
+    w.tail = (r.turn90 ? y1 % t : t - 1 - y1 % t) * e;
+  }
+}
+
+// Byte of a surface whose 32-bit words are hashes of their addresses
+uint8_t surface_byte(uint64_t addr) {
+  uint32_t word = hash32(((addr >> 5) << 3) | ((addr >> 2) & 7));
+  return uint8_t(word >> (8 * (addr & 3)));
+}
 
 // The beats and bursts of one plane for one frame, from the specification
 struct Plan {
@@ -111,12 +217,100 @@ struct Plan {
   std::vector<uint32_t> beats;
   std::vector<std::pair<uint32_t, int>> bursts;
   uint64_t win_lo = 0, win_hi = 0;
+  // A tiled plane: the words each pass pushes, and the window's tiles
+  bool tiled = false;
+  std::vector<std::array<uint32_t, 8>> words;
+  uint64_t base = 0, pitch = 0;
+  int tx0 = 0, tx1 = 0, ty0 = 0, ty1 = 0;
+  int passes = 0, skipped = 0, dropped = 0;
+
+  // A burst inside the window: one whole tile of it (Fetch)
+  bool in_window(uint32_t beat, int len) const {
+    uint64_t lo = uint64_t(beat) << 5;
+    if (!tiled) return lo >= win_lo && (uint64_t(beat + len) << 5) <= win_hi;
+    if (lo < base || len != 4 || pitch == 0) return false;
+    uint64_t off = lo - base;
+    uint64_t ty = off / pitch, rest = off % pitch;
+    uint64_t tx = rest / 128;
+    return rest % 128 == 0 && int(tx) >= tx0 && int(tx) <= tx1 && int(ty) >= ty0 && int(ty) <= ty1;
+  }
 };
+
+// A rotated plane: the fetch walks strips and their tiles, one burst each;
+// each needed line is a pass over its strip that pushes the 64 bytes of the
+// line's column of every tile, elements in sample order, less a word of head
+// or tail (Strip walk, Passes)
+Plan make_rotated_plan(const LayerCfg& c, bool chroma, int parity) {
+  Plan p;
+  p.used = true;
+  p.tiled = true;
+  int pi = chroma ? 1 : 0;
+  p.urgent = c.ring[pi].urgent;
+  p.base = c.base[pi];
+  p.pitch = c.pitch[pi];
+  const Walk& w = c.walk[pi];
+  Rotated r(c);
+  int e = element_bytes(c.fmt, chroma);
+  int t_rows = 64 / e;
+  int x_min = c.crop_x, x_max = c.crop_x + r.n_c - 1, y_min = c.crop_y, y_max = r.y_b;
+  if (chroma) {
+    x_min /= 2;
+    x_max /= 2;
+    y_min /= 2;
+    y_max /= 2;
+  }
+  p.tx0 = x_min / 2;
+  p.tx1 = x_max / 2;
+  p.ty0 = y_min / t_rows;
+  p.ty1 = y_max / t_rows;
+  auto tile_row = [&](int t) { return r.turn90 ? w.tile_first - t : w.tile_first + t; };
+  auto strip_column = [&](int s) { return r.turn90 ? w.strip_first + s : w.strip_first - s; };
+  for (int s = 0; s < w.strips; s++) {
+    for (int t = 0; t < w.tiles; t++) {
+      uint64_t addr = p.base + uint64_t(tile_row(t)) * p.pitch + uint64_t(strip_column(s)) * 128;
+      p.bursts.push_back({uint32_t(addr >> 5), 4});
+    }
+  }
+  PlaneRange pr = plane_range(c, r, chroma);
+  std::vector<bool> strip_read(size_t(w.strips), false);
+  for (int i = 0; i < pr.n; i++) {
+    if (c.field_fetch && i % 2 != parity) continue;
+    int col = r.column(pi, pr.l0 + i);
+    int s = std::abs(col / 2 - w.strip_first);
+    if (s >= w.strips) {
+      std::printf("ERROR: line %d of the walk lies outside its strips\n", i);
+      continue;
+    }
+    strip_read[size_t(s)] = true;
+    p.passes++;
+    std::vector<uint8_t> bytes;
+    for (int t = 0; t < w.tiles; t++) {
+      for (int j = 0; j < t_rows; j++) {
+        int y = tile_row(t) * t_rows + (r.turn90 ? t_rows - 1 - j : j);
+        uint64_t addr = p.base + uint64_t(y / t_rows) * p.pitch + uint64_t(col / 2) * 128 +
+                        uint64_t(col % 2) * 64 + uint64_t(y % t_rows) * uint64_t(e);
+        for (int b = 0; b < e; b++) bytes.push_back(surface_byte(addr + uint64_t(b)));
+      }
+    }
+    size_t first = w.head >= 32 ? 1 : 0;
+    size_t end = bytes.size() / 32 - (w.tail >= 32 ? 1 : 0);
+    p.dropped += int(first) + int(bytes.size() / 32 - end);
+    for (size_t k = first; k < end; k++) {
+      std::array<uint32_t, 8> word;
+      std::memcpy(word.data(), &bytes[32 * k], 32);
+      p.words.push_back(word);
+      p.beats.push_back(uint32_t(p.words.size() - 1));
+    }
+  }
+  for (bool read : strip_read) p.skipped += read ? 0 : 1;
+  return p;
+}
 
 Plan make_plan(const LayerCfg& c, bool chroma, int parity) {
   Plan p;
   if (c.owner == NONE || !c.vis) return p;
   if (chroma && !two_plane(c.fmt)) return p;
+  if (rotated(c)) return make_rotated_plan(c, chroma, parity);
   p.used = true;
   int pi = chroma ? 1 : 0;
   p.urgent = c.ring[pi].urgent;
@@ -298,6 +492,8 @@ class Bench {
   uint64_t prefill_quiet = 0;
   unsigned prev_layer_starved = 0;
   int disabled_layer = -1;
+  unsigned last_starved = 0;
+  bool last_pushed = false;
   uint64_t trace_from = ~0ULL;
 
   // Staging queue and buffer columns
@@ -331,6 +527,14 @@ class Bench {
     put(13, unsigned(c.src_y));
     put(14, unsigned(c.src_w));
     put(15, unsigned(c.src_h));
+    put(20, unsigned(c.rotation));
+    for (int p = 0; p < 2; p++) {
+      const Walk& w = c.walk[p];
+      put(21 + 4 * p, unsigned(w.strip_first) | unsigned(w.strips) << 16);
+      put(22 + 4 * p, unsigned(w.tile_first) | unsigned(w.tiles) << 16);
+      put(23 + 4 * p, unsigned(w.lines) | unsigned(w.line_first) << 16);
+      put(24 + 4 * p, unsigned(w.head) | unsigned(w.tail) << 8);
+    }
     for (int r = 0; r < 2; r++) {
       put(16 + 2 * r, unsigned(c.ring[r].base | c.ring[r].size << 8));
       put(17 + 2 * r, unsigned(c.ring[r].low | c.ring[r].high << 8 | c.ring[r].urgent << 16));
@@ -398,6 +602,9 @@ class Bench {
     int arqos = top_->o_arqos;
     bool urgent = top_->o_urgent;
     unsigned starved = top_->o_starved;
+    unsigned ring_empty = top_->o_ring_empty;
+    last_starved = starved;
+    last_pushed = pb_valid != 0;
     unsigned layer_starved = top_->o_layer_starved;
     int low_in_cycle[NUM_LAYERS][2];
     std::memcpy(low_in_cycle, ring_low, sizeof(ring_low));
@@ -527,10 +734,17 @@ class Bench {
           continue;
         }
         uint32_t expect[8];
-        beat_words(c.plan.beats[c.index], expect);
-        CHECK(std::memcmp(expect, &pb_data[8 * w], 32) == 0,
-              "plane %d word %zu (beat %08x) wrong data %08x, expected %08x", p, c.index,
-              c.plan.beats[c.index] << 5, pb_data[8 * w], expect[0]);
+        if (c.plan.tiled) {
+          std::memcpy(expect, c.plan.words[c.index].data(), 32);
+          CHECK(std::memcmp(expect, &pb_data[8 * w], 32) == 0,
+                "plane %d pass word %zu wrong data %08x %08x, expected %08x %08x", p, c.index,
+                pb_data[8 * w], pb_data[8 * w + 7], expect[0], expect[7]);
+        } else {
+          beat_words(c.plan.beats[c.index], expect);
+          CHECK(std::memcmp(expect, &pb_data[8 * w], 32) == 0,
+                "plane %d word %zu (beat %08x) wrong data %08x, expected %08x", p, c.index,
+                c.plan.beats[c.index] << 5, pb_data[8 * w], expect[0]);
+        }
         c.index++;
         c.words++;
         pushed_words++;
@@ -545,7 +759,20 @@ class Bench {
     for (int p = 0; p < NUM_PLANES; p++) {
       const Consumer& c = cons[p];
       bool plane_owed = c.active && !c.aborted && c.index < c.plan.beats.size();
-      owed = owed || plane_owed;
+      // A rotated plane's frame is delivered only when every tile has
+      // returned, and a last strip that no line needs comes after its last
+      // word: the plane may stay urgent until the buffer has released it, as
+      // it releases it once published, within SKIP_CYCLES
+      bool skipping = false;
+      if (c.active && !c.aborted && c.plan.tiled) {
+        bool due = tiles_due(p);
+        if (due) tiles_due_at[p] = cycle_count;
+        bool empty = ring_empty >> p & 1;
+        skipping = due || (c.plan.skipped > 0 && !empty);
+        CHECK(!c.plan.skipped || empty || due || cycle_count <= tiles_due_at[p] + SKIP_CYCLES,
+              "plane %d keeps a skipped strip %d cycles after its last tile", p, SKIP_CYCLES);
+      }
+      owed = owed || plane_owed || skipping;
       if (plane_owed) {
         cons[p].idle_since = cycle_count;
       } else if (cycle_count > cons[p].idle_since + 2) {
@@ -555,6 +782,7 @@ class Bench {
     }
     if (owed) owed_since = cycle_count;
     CHECK(!urgent || cycle_count <= owed_since + 2, "o_urgent with no frame owed");
+    if (urgent && cycle_count == owed_since + 3 && error_count <= 20) show_planes();
     if (urgent) urgent_cycles++;
     check_prefill(starved, layer_starved, pb_valid, pb_wvalid, layer_hit, low_in_cycle);
 
@@ -600,6 +828,39 @@ class Bench {
       gen_begin_prev[l] = gen_begin[l];
     }
     if (!present.valid) next_beat();
+  }
+
+  uint64_t tiles_due_at[NUM_PLANES] = {};
+  static constexpr uint64_t SKIP_CYCLES = 100;
+
+  // Each plane's frame and walk, after a failed check
+  void show_planes() {
+    for (int p = 0; p < NUM_PLANES; p++) {
+      const Consumer& c = cons[p];
+      const LayerCfg& l = cfg[PLANE_LAYER[p]];
+      const Walk& w = l.walk[PLANE_CHROMA[p]];
+      std::printf("  plane %d: urgent %d, active %d aborted %d, word %zu of %zu, tiles due %d at %llu, "
+                  "format %d rotation %d field %d/%d walk %d+%d %d+%d %d %d %d %d\n",
+                  p, int(top_->o_plane_urgent >> p & 1), c.active, c.aborted, c.index,
+                  c.plan.beats.size(), tiles_due(p),
+                  (unsigned long long)tiles_due_at[p], l.fmt, l.rotation, l.field_fetch,
+                  field[PLANE_LAYER[p]], w.strip_first, w.strips, w.tile_first, w.tiles,
+                  w.line_first, w.lines, w.head, w.tail);
+    }
+  }
+
+  // Tiles of a plane's frame not yet issued or still in flight
+  bool tiles_due(int p) {
+    auto it = plans[p].find(ref[PLANE_LAYER[p]].gen);
+    if (it != plans[p].end() && plan_next[p] < it->second.bursts.size()) return true;
+    for (const auto& b : mq[PLANE_LAYER[p]]) {
+      if (b.plane == p) return true;
+    }
+    // A burst whose last beat was lost stays outstanding until it is forgotten
+    for (const auto& rec : ref[PLANE_LAYER[p]].records) {
+      if (rec.epoch == ref[PLANE_LAYER[p]].epoch) return true;
+    }
+    return false;
   }
 
   // Starvation after the prefill, every cycle
@@ -650,8 +911,7 @@ class Bench {
       auto it = plans[p].find(gen);
       if (it == plans[p].end() || !it->second.used) continue;
       const Plan& plan = it->second;
-      uint64_t lo = uint64_t(beat) << 5, hi = uint64_t(beat + len) << 5;
-      bool in_window = lo >= plan.win_lo && hi <= plan.win_hi;
+      bool in_window = plan.in_window(beat, len);
       if (gen == ref[layer].gen) {
         size_t k = plan_next[p];
         if (k < plan.bursts.size() && plan.bursts[k].first == beat) {
@@ -1053,6 +1313,68 @@ LayerCfg random_layer(Rng& rng, int layer, int owner, int ring_base, int ring_si
   int size0 = two_plane(c.fmt) ? ring_size - half : ring_size;
   c.ring[0] = random_ring(rng, ring_base, size0);
   if (two_plane(c.fmt)) c.ring[1] = random_ring(rng, ring_base + size0, half);
+  return c;
+}
+
+
+// Random rotated layer within the given ring: a tiled surface, a crop and a
+// source rectangle on R, and the checker's walk
+int formats_seen[16][4] = {};
+
+LayerCfg random_rot_layer(Rng& rng, int layer, int owner, int ring_base, int ring_size, bool video,
+                          int max_rows, double field_chance, int fmt = -1, int rotation = 0) {
+  LayerCfg c;
+  c.owner = owner;
+  c.vis = true;
+  static const int gfx_fmts[] = {ARGB8888, ABGR8888, RGBA8888, BGRA8888, RGB565,
+                                 ARGB1555, ARGB4444, ARGB2101010, INDEX8};
+  static const int vid_fmts[] = {ARGB8888, RGB565, ARGB2101010, INDEX8, NV12,
+                                 NV21, P010, NV12, NV21, P010};
+  c.fmt = fmt >= 0 ? fmt : (video ? vid_fmts[rng.range(0, 9)] : gfx_fmts[rng.range(0, 8)]);
+  c.rotation = rotation != 0 ? rotation : (rng.chance(0.5) ? ROT_90 : ROT_270);
+  c.field_fetch = !two_plane(c.fmt) && rng.chance(field_chance);
+  int surf_w = rng.range(4, 48);
+  int surf_h = rng.range(4, max_rows);
+  c.crop_x = rng.range(0, surf_w / 3);
+  int cols = surf_w - c.crop_x;
+  c.crop_w = c.field_fetch ? rng.range(1, std::max(1, cols / 2)) : rng.range(1, cols);
+  c.crop_y = rng.range(0, surf_h / 3);
+  c.crop_h = rng.range(1, surf_h - c.crop_y);
+  Rotated r(c);
+  c.src_x = r.vcrop_x + rng.range(0, c.crop_h - 1);
+  c.src_w = rng.range(1, r.vcrop_x + c.crop_h - c.src_x);
+  int span = c.field_fetch ? 2 * c.crop_w : c.crop_w;
+  int i0 = rng.range(0, std::max(0, span - (c.field_fetch ? 2 : 1)));
+  c.src_y = r.vcrop_y + i0;
+  c.src_h = c.field_fetch ? rng.range(1, (span - i0) / 2) : rng.range(1, span - i0);
+
+  // Surface: base and pitch in whole tiles, planes in separate areas
+  int x_max = c.crop_x + r.n_c - 1;
+  int t0 = 64 / element_bytes(c.fmt, false);
+  c.pitch[0] = 128u * uint32_t(x_max / 2 + 1 + rng.range(0, 2));
+  c.pitch[1] = 128u * uint32_t(x_max / 4 + 1 + rng.range(0, 1));
+  uint32_t area = 0x100000u * uint32_t(layer + 1);
+  c.base[0] = area + 128u * uint32_t(rng.range(0, 32));
+  c.base[1] = (c.base[0] + c.pitch[0] * uint32_t(r.y_b / t0 + 1) + 4095u) & ~4095u;
+  derive_walks(c);
+
+  // Rings of two strips at least, thresholds by the driver rules of rotation
+  int half = std::max(1, ring_size / 2);
+  int size0 = two_plane(c.fmt) ? ring_size - half : ring_size;
+  for (int p = 0; p < (two_plane(c.fmt) ? 2 : 1); p++) {
+    Ring& ring = c.ring[p];
+    ring.base = p == 0 ? ring_base : ring_base + size0;
+    ring.size = p == 0 ? size0 : half;
+    int strip_bytes = c.walk[p].tiles * 128;
+    if (2 * strip_bytes > ring.size * 2048) {
+      std::printf("ERROR: ring of %d segments below two strips of %d bytes\n", ring.size,
+                  strip_bytes);
+    }
+    ring.high = 4 * ring.size;
+    ring.low = ring.high;
+    ring.urgent = std::min(ring.low, (strip_bytes + 511) / 512 + rng.range(0, 1));
+  }
+  formats_seen[c.fmt][c.rotation] += 1;
   return c;
 }
 
@@ -1634,6 +1956,281 @@ int main(int argc, char** argv) {
     CHECK(quiet_after > 0, "the ring never ran dry after the commit, so the rule was not exercised");
     std::printf("memory: %llu cycles starved in the buffer inside a prefill after the commit\n",
                 (unsigned long long)quiet_after);
+  } else if (test == "rot_formats" || test == "rot_field") {
+    // Rotated layers of every rotatable format in both directions; with
+    // FIELD_FETCH a strip's first or last column may be unneeded
+    bool field = test == "rot_field";
+    tb.prm.latency_min = 2;
+    tb.prm.latency_max = 80;
+    tb.prm.pop = 0.6;
+    tb.prm.arready = 0.8;
+    tb.prm.r_stall = 0.1;
+    int passes = 0, skipped = 0, dropped = 0, edge = 0, parities[2] = {0, 0};
+    for (int round = 0; round < 60 * scale && error_count == 0; round++) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        tb.write_cfg(l, random_rot_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 160, field ? 1.0 : 0.0));
+      }
+      tb.apply_cfg();
+      for (int f = 0; f < 3 && error_count == 0; f++) {
+        tb.start(ALL);
+        for (int p = 0; p < NUM_PLANES; p++) {
+          const Plan& plan = tb.cons[p].plan;
+          if (!plan.tiled) continue;
+          passes += plan.passes;
+          skipped += plan.skipped;
+          dropped += plan.dropped;
+          const Walk& w = tb.cfg[PLANE_LAYER[p]].walk[PLANE_CHROMA[p]];
+          if (w.line_first == 1 || (w.line_first + w.lines) % 2 == 1) edge++;
+          if (tb.cfg[PLANE_LAYER[p]].field_fetch) parities[tb.field[PLANE_LAYER[p]]]++;
+        }
+        tb.wait_frames(400000);
+        frames++;
+      }
+    }
+    std::printf("memory: %d passes, %d skipped strips, %d words dropped, %d walks with one-pass "
+                "edge strips, field parities %d and %d\n", passes, skipped, dropped, edge,
+                parities[0], parities[1]);
+    for (int fmt : {ARGB8888, RGB565, INDEX8, P010}) {
+      CHECK(formats_seen[fmt][ROT_90] > 0 && formats_seen[fmt][ROT_270] > 0,
+            "format %d not run in both directions", fmt);
+    }
+    if (!field) {
+      CHECK(formats_seen[NV12][ROT_90] + formats_seen[NV21][ROT_90] > 0 &&
+            formats_seen[NV12][ROT_270] + formats_seen[NV21][ROT_270] > 0,
+            "NV12 not run in both directions");
+    }
+    CHECK(dropped > 0 && edge > 0, "no head or tail word dropped, or no one-pass edge strip");
+    if (field) {
+      CHECK(skipped > 0 && parities[0] > 0 && parities[1] > 0,
+            "no skipped strip, or a field parity never run");
+    }
+  } else if (test == "rot_two_strips") {
+    // Rings of exactly two strips: a strip's second pass reads it while the
+    // next one fills the other half
+    tb.prm.latency_min = 2;
+    tb.prm.latency_max = 100;
+    tb.prm.pop = 0.7;
+    for (int round = 0; round < 20 * scale && error_count == 0; round++) {
+      LayerCfg c;
+      c.owner = OUT0;
+      c.vis = true;
+      c.fmt = rng.chance(0.5) ? ARGB8888 : RGB565;
+      c.rotation = rng.chance(0.5) ? ROT_90 : ROT_270;
+      int t_rows = 64 / element_bytes(c.fmt, false);
+      c.crop_x = rng.range(0, 3);
+      c.crop_w = rng.range(2, 12);
+      c.crop_y = t_rows * rng.range(0, 2);
+      c.crop_h = 8 * t_rows;
+      Rotated r(c);
+      c.src_x = r.vcrop_x;
+      c.src_w = c.crop_h;
+      c.src_y = r.vcrop_y;
+      c.src_h = c.crop_w;
+      c.pitch[0] = 128u * uint32_t((c.crop_x + c.crop_w - 1) / 2 + 1);
+      c.base[0] = 0x100000u;
+      derive_walks(c);
+      c.ring[0] = Ring{0, 1, 4, 4, 2};
+      CHECK(c.walk[0].tiles == 8, "walk of %d tiles, not 8", c.walk[0].tiles);
+      tb.write_cfg(0, c);
+      tb.apply_cfg();
+      run_frames(2, 400000);
+    }
+  } else if (test == "rot_start_mid_strip") {
+    // A frame starts while passes are inside a strip
+    tb.prm.latency_min = 2;
+    tb.prm.latency_max = 60;
+    tb.prm.pop = 0.5;
+    for (int round = 0; round < 60 * scale && error_count == 0; round++) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        tb.write_cfg(l, random_rot_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 200, 0.3));
+      }
+      tb.apply_cfg();
+      tb.start(ALL);
+      tb.idle(rng.range(20, 600));
+      run_frames(2, 400000);
+    }
+  } else if (test == "rot_hit_last_beat") {
+    // A bad response on a tile's last beat hits the layer; the next frame is exact
+    for (int round = 0; round < 60 * scale && error_count == 0; round++) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        tb.write_cfg(l, random_rot_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 160, 0.2));
+      }
+      tb.apply_cfg();
+      tb.prm.resp_error = 0.2;
+      tb.prm.error_on_last = true;
+      run_frames(1, 200000);
+      tb.prm.resp_error = 0.0;
+      tb.drain(20000);
+      run_frames(2, 200000);
+    }
+    CHECK(tb.hits_seen > 0, "no layer was hit");
+  } else if (test == "rot_commit_in_flight") {
+    // A commit turns rotation on and moves the rings while bursts of the old
+    // epoch are in flight, and the next one turns it off again
+    tb.prm.latency_min = 10;
+    tb.prm.latency_max = 300;
+    for (int round = 0; round < 60 * scale && error_count == 0; round++) {
+      LayerCfg a = random_layer(rng, 0, OUT0, 0, 12, false, 160, true);
+      LayerCfg b = random_layer(rng, 2, OUT0, 12, 12, true, 160, true);
+      tb.write_cfg(0, a);
+      tb.write_cfg(2, b);
+      tb.apply_cfg();
+      tb.start(0x5);
+      tb.idle(rng.range(20, 200));
+      LayerCfg ra = random_rot_layer(rng, 0, OUT0, 12, 12, false, 160, 0.2);
+      LayerCfg rb = random_rot_layer(rng, 2, OUT0, 0, 12, true, 160, 0.0);
+      tb.write_cfg(0, ra);
+      tb.write_cfg(2, rb);
+      tb.apply_cfg();
+      tb.start(0x5);
+      tb.idle(rng.range(20, 200));
+      tb.write_cfg(0, a);
+      tb.write_cfg(2, b);
+      tb.apply_cfg();
+      tb.start(0x5);
+      tb.wait_frames(400000);
+      tb.write_cfg(0, ra);
+      tb.write_cfg(2, rb);
+      tb.apply_cfg();
+      tb.start(0x5);
+      tb.wait_frames(400000);
+      frames += 4;
+    }
+  } else if (test == "rot_rate") {
+    // Four rotated planes, interleaved read data at full rate, consumers
+    // always ready
+    tb.prm.latency_min = 20;
+    tb.prm.latency_max = 20;
+    tb.prm.fifo_depth = 16;
+    for (int round = 0; round < scale && error_count == 0; round++) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        LayerCfg c;
+        c.owner = l % 2;
+        c.vis = true;
+        c.fmt = ARGB8888;
+        c.rotation = l % 2 ? ROT_270 : ROT_90;
+        c.crop_w = 160;
+        c.crop_h = 256;
+        Rotated r(c);
+        c.src_x = r.vcrop_x;
+        c.src_w = c.crop_h;
+        c.src_y = r.vcrop_y;
+        c.src_h = c.crop_w;
+        c.pitch[0] = 128u * 80u;
+        c.base[0] = 0x1000000u * uint32_t(l + 1);
+        derive_walks(c);
+        c.ring[0] = Ring{12 * l, 12, 48, 48, 4};
+        tb.write_cfg(l, c);
+      }
+      tb.apply_cfg();
+      tb.start(ALL);
+      tb.idle(2000);
+      uint64_t c0 = cycle_count, r0 = tb.r_beats, w0 = tb.pushed_words;
+      uint64_t s0 = tb.starved_pulses, b0 = tb.backpressure, a0 = tb.ar_count;
+      tb.idle(8000);
+      double in_rate = double(tb.r_beats - r0) / double(cycle_count - c0);
+      double out_rate = double(tb.pushed_words - w0) / double(cycle_count - c0);
+      std::printf("memory: read data %.3f beats per cycle, push %.3f words per cycle, %llu starved "
+                  "plane cycles, %llu cycles of R backpressure, %.3f bursts per cycle\n", in_rate,
+                  out_rate, (unsigned long long)(tb.starved_pulses - s0),
+                  (unsigned long long)(tb.backpressure - b0),
+                  double(tb.ar_count - a0) / double(cycle_count - c0));
+      // Two passes read the two halves of every tile, so the planes take as
+      // many words as arrive, at 32 bytes per clock
+      CHECK(in_rate >= 0.97, "read data rate %.3f below 32 bytes per clock", in_rate);
+      CHECK(out_rate >= 0.97, "push rate %.3f below 32 bytes per clock", out_rate);
+      tb.wait_frames(400000);
+      frames++;
+    }
+  } else if (test == "rot_starve") {
+    // After the prefill a memory stall leaves the pass waiting for a tile
+    // that has not been published, which starves the plane
+    tb.prm.latency_min = 20;
+    tb.prm.latency_max = 100;
+    for (int round = 0; round < 2 * scale && error_count == 0; round++) {
+      LayerCfg c;
+      c.owner = OUT0;
+      c.vis = true;
+      c.fmt = ARGB8888;
+      c.rotation = round % 2 ? ROT_270 : ROT_90;
+      c.crop_w = 24;
+      c.crop_h = 256;
+      Rotated r(c);
+      c.src_x = r.vcrop_x;
+      c.src_w = c.crop_h;
+      c.src_y = r.vcrop_y;
+      c.src_h = c.crop_w;
+      c.pitch[0] = 128u * 16u;
+      c.base[0] = 0x100000u;
+      derive_walks(c);
+      c.ring[0] = Ring{0, 2, 8, 8, 4};
+      tb.write_cfg(0, c);
+      tb.apply_cfg();
+      uint64_t events = tb.layer_starve_events[0];
+      tb.start(0x1);
+      uint64_t until = cycle_count + 40000;
+      while (!tb.prefill_done[0] && cycle_count < until) tb.step();
+      CHECK(tb.prefill_done[0], "round %d: prefill never ended", round);
+      tb.prm.r_stall = 1.0;
+      int quiet = 0, starved = 0;
+      for (int i = 0; i < 600; i++) {
+        tb.step();
+        quiet = tb.last_pushed ? 0 : quiet + 1;
+        if (quiet > 64 && tb.cons[0].level == 0 && (tb.last_starved & 1)) starved++;
+        if (quiet == 64) {
+          CHECK(tb.last_starved & 1, "round %d: pass waits with room, plane not starved", round);
+        }
+      }
+      tb.prm.r_stall = 0.0;
+      CHECK(starved > 0, "round %d: no starved cycle in the stall", round);
+      tb.wait_frames(400000);
+      frames++;
+      CHECK(tb.layer_starve_events[0] > events, "round %d: no starvation event", round);
+      tb.drain(20000);
+    }
+  } else if (test == "rot_random") {
+    // Rotated and linear layers with faults, early frame ends and resets
+    tb.prm.latency_min = rng.range(1, 20);
+    tb.prm.latency_max = tb.prm.latency_min + rng.range(0, 300);
+    tb.prm.arready = 0.5 + 0.5 * rng.range(0, 100) / 100.0;
+    tb.prm.r_stall = rng.range(0, 30) / 100.0;
+    tb.prm.pop = 0.3 + rng.range(0, 70) / 100.0;
+    tb.prm.fifo_depth = 2 * rng.range(1, 6);
+    tb.prm.resp_error = 0.004;
+    tb.prm.early_last = 0.004;
+    tb.prm.late_last = 0.004;
+    tb.prm.stray = 0.002;
+    tb.prm.stray_foreign = 0.001;
+    tb.prm.lost_last = 0.002;
+    for (int round = 0; round < 200 * scale && error_count == 0; round++) {
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        if (rng.chance(0.6)) {
+          tb.write_cfg(l, random_rot_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 200, 0.2));
+        } else {
+          tb.write_cfg(l, random_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 200, true));
+        }
+      }
+      tb.apply_cfg();
+      int n = rng.range(1, 3);
+      for (int f = 0; f < n; f++) {
+        tb.start(ALL);
+        if (rng.chance(0.3)) {
+          tb.idle(rng.range(1, 300));
+        } else {
+          tb.wait_frames(400000);
+        }
+        frames++;
+      }
+      if (rng.chance(0.2)) {
+        tb.reset_now = true;
+        tb.idle(rng.range(1, 4));
+        tb.reset_now = false;
+      }
+    }
+    tb.prm.resp_error = tb.prm.early_last = tb.prm.late_last = 0.0;
+    tb.prm.stray = tb.prm.stray_foreign = tb.prm.lost_last = 0.0;
+    tb.drain(40000);
+    run_frames(2, 400000);
   } else if (test == "random") {
     tb.prm.latency_min = rng.range(1, 20);
     tb.prm.latency_max = tb.prm.latency_min + rng.range(0, 300);

@@ -40,6 +40,8 @@ module tb_memory
     output logic [NUM_PLANES-1:0] o_starved,
     output logic [NUM_LAYERS-1:0] o_layer_starved,
     output logic                  o_urgent,
+    output logic [NUM_PLANES-1:0] o_plane_urgent,
+    output logic [NUM_PLANES-1:0] o_ring_empty,
 
     output logic [                 NUM_PLANES-1:0] o_pb_valid,
     output logic [           PBUF_GRANT_WORDS-1:0] o_pb_wvalid,
@@ -66,6 +68,11 @@ module tb_memory
   logic                                              beat_publish;
   logic       [                 2:0]                 beat_burst;
   logic       [PBUF_GRANT_WORDS-1:0][AXI_DATA_W-1:0] pb_data;
+
+  // Walk fields 21 to 24 are plane 0's, 25 to 28 plane 1's
+  logic walk_plane;
+
+  assign walk_plane = i_cfg_field >= 5'd25;
 
   // Write bank fields; everything the pair does not read stays zero
   always_ff @(posedge i_clk) begin
@@ -95,6 +102,23 @@ module tb_memory
           cfg_r[i_cfg_layer].ring[i_cfg_field[1]].low <= i_cfg_value[7:0];
           cfg_r[i_cfg_layer].ring[i_cfg_field[1]].high <= i_cfg_value[15:8];
           cfg_r[i_cfg_layer].ring[i_cfg_field[1]].urgent <= i_cfg_value[23:16];
+        end
+        5'd20: cfg_r[i_cfg_layer].rotation <= rot_e'(i_cfg_value[1:0]);
+        5'd21, 5'd25: begin
+          cfg_r[i_cfg_layer].walk[walk_plane].strip_first <= i_cfg_value[15:0];
+          cfg_r[i_cfg_layer].walk[walk_plane].strips <= i_cfg_value[31:16];
+        end
+        5'd22, 5'd26: begin
+          cfg_r[i_cfg_layer].walk[walk_plane].tile_first <= i_cfg_value[15:0];
+          cfg_r[i_cfg_layer].walk[walk_plane].tiles <= i_cfg_value[31:16];
+        end
+        5'd23, 5'd27: begin
+          cfg_r[i_cfg_layer].walk[walk_plane].lines <= i_cfg_value[15:0];
+          cfg_r[i_cfg_layer].walk[walk_plane].line_first <= i_cfg_value[16];
+        end
+        5'd24, 5'd28: begin
+          cfg_r[i_cfg_layer].walk[walk_plane].head <= i_cfg_value[5:0];
+          cfg_r[i_cfg_layer].walk[walk_plane].tail <= i_cfg_value[13:8];
         end
         5'd31: cfg_r <= '0;
         default: ;
@@ -176,6 +200,12 @@ module tb_memory
   );
 
   assign o_pb_data = pb_data;
+  assign o_plane_urgent = plane_urgent;
+
+  // A ring is empty when all of its space is free
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_empty
+    assign o_ring_empty[p] = plane_free[p] == FREE_W'(u_pbuf.g_plane[p].u_ring.size_r);
+  end
 
   mdp_mon_starve u_starve (
       .i_clk        (i_clk),
