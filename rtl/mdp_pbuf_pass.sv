@@ -285,4 +285,120 @@ module mdp_pbuf_pass
       (state_r != PASS_IDLE && i_size != '0) |-> tile_offset_r < i_size &&
       strip_base_r < i_size);
 
+`ifndef SYNTHESIS
+  // The passes as the formal proof pbuf_pass states them.
+  // A reference walks the needed lines in line order: line i is needed
+  // without FIELD_FETCH or when i has the field's parity, its walk position
+  // w = line_first + i lies in strip w / 2, and its pass reads every tile of
+  // that strip. Tiles are counted from the frame's first; the published ones
+  // are those released and those the level holds.
+  int ref_lines;
+  int ref_line_first;
+  int ref_tiles;
+  int ref_strips;
+  int ref_step;
+  int ref_parity;
+  bit ref_turn90;
+  bit ref_head;
+  bit ref_tail;
+  int ref_line;
+  int ref_tile;
+  int ref_released;
+  int ref_position;
+  int ref_strip;
+  int ref_read_tile;
+  int ref_published;
+  logic [FILL_W-1:0] ref_offset;
+  bit ref_last_pass;
+  bit ref_done;
+  bit ref_skipped;
+  logic [ADDR_W-1:0] ref_addr;
+  logic [1:0] ref_words;
+  logic ref_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_lines  <= 0;
+      ref_tiles  <= 1;
+      ref_strips <= 0;
+    end else if (i_load) begin
+      ref_lines <= int'(i_walk.lines);
+      ref_line_first <= int'(i_walk.line_first);
+      ref_tiles <= (i_walk.tiles == '0) ? 1 : int'(i_walk.tiles);
+      ref_strips <= int'(i_walk.strips);
+      ref_step <= i_field_fetch ? 2 : 1;
+      ref_parity <= i_field_fetch ? int'(i_field) : 0;
+      ref_turn90 <= i_rotation == ROT_90;
+      ref_head <= int'(i_walk.head) >= WORD_BYTES;
+      ref_tail <= int'(i_walk.tail) >= WORD_BYTES;
+    end
+    if (!i_rst_n || i_flush) begin
+      ref_line <= (i_load ? (i_field_fetch ? int'(i_field) : 0) : ref_parity);
+      ref_tile <= 0;
+      ref_released <= 0;
+    end else begin
+      if (o_retire != '0) begin
+        ref_released <= ref_released + 1;
+      end
+      if (i_pick) begin
+        if (ref_tile + 1 == ref_tiles) begin
+          ref_tile <= 0;
+          ref_line <= ref_line + ref_step;
+        end else begin
+          ref_tile <= ref_tile + 1;
+        end
+      end
+    end
+  end
+
+  // Read of the walk's next line and tile, and the strip of the next release
+  always_comb begin
+    ref_done = ref_line >= ref_lines;
+    ref_position = ref_line_first + ref_line;
+    ref_strip = ref_position / 2;
+    ref_read_tile = ref_strip * ref_tiles + ref_tile;
+    ref_published = ref_released + int'(i_level) / int'(TILE_WORDS);
+    ref_last_pass = (ref_line + ref_step >= ref_lines) ||
+        ((ref_line_first + ref_line + ref_step) / 2 != ref_strip);
+    ref_offset = (i_size == '0) ? '0 : FILL_W'((ref_read_tile * int'(TILE_WORDS)) % int'(i_size));
+    ref_addr = i_base + ADDR_W'(ref_offset) +
+        ADDR_W'(2 * ((ref_turn90 ? ref_position : ref_position + 1) % 2));
+    ref_words = ((ref_head && ref_tile == 0) || (ref_tail && ref_tile + 1 == ref_tiles)) ? 2'd1 :
+        2'd2;
+    ref_first = ref_turn90 ? !(ref_head && ref_tile == 0) : (ref_head && ref_tile == 0);
+    ref_skipped = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      int line;
+      line = 2 * (ref_released / ref_tiles) + k - ref_line_first;
+      if (line >= 0 && line < ref_lines && (ref_step == 1 || line % 2 == ref_parity)) begin
+        ref_skipped = 1'b0;
+      end
+    end
+  end
+
+  // A read is the walk's next tile and column, with its drops and word order
+  read_follows_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick |-> !ref_done && o_addr == ref_addr && o_words == ref_words && o_first == ref_first);
+
+  // Tiles are read only after their publication and before their release
+  read_published :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick |-> ref_read_tile < ref_published);
+
+  read_unreleased :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick |-> ref_read_tile >= ref_released);
+
+  // Tiles are released in order, by the last needed pass of their strip as
+  // it reads them, or by a strip that no line needs once they are published
+  release_in_last_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retire != '0 |-> o_retire == 3'(TILE_WORDS) &&
+      ((i_pick && ref_last_pass && ref_read_tile == ref_released) ||
+       (!i_pick && ref_skipped && ref_released < ref_published &&
+        ref_released < ref_strips * ref_tiles)));
+
+  read_releases_last_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick && ref_last_pass |-> o_retire != '0);
+`endif
+
 endmodule
