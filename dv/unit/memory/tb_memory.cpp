@@ -223,6 +223,7 @@ struct Plan {
   uint64_t base = 0, pitch = 0;
   int tx0 = 0, tx1 = 0, ty0 = 0, ty1 = 0;
   int passes = 0, skipped = 0, dropped = 0;
+  bool skipped_first = false, skipped_last = false;
 
   // A burst inside the window: one whole tile of it (Fetch)
   bool in_window(uint32_t beat, int len) const {
@@ -303,6 +304,8 @@ Plan make_rotated_plan(const LayerCfg& c, bool chroma, int parity) {
     }
   }
   for (bool read : strip_read) p.skipped += read ? 0 : 1;
+  p.skipped_first = w.strips > 1 && !strip_read.front();
+  p.skipped_last = w.strips > 1 && !strip_read.back();
   return p;
 }
 
@@ -1343,10 +1346,10 @@ LayerCfg random_rot_layer(Rng& rng, int layer, int owner, int ring_base, int rin
   Rotated r(c);
   c.src_x = r.vcrop_x + rng.range(0, c.crop_h - 1);
   c.src_w = rng.range(1, r.vcrop_x + c.crop_h - c.src_x);
-  int span = c.field_fetch ? 2 * c.crop_w : c.crop_w;
-  int i0 = rng.range(0, std::max(0, span - (c.field_fetch ? 2 : 1)));
-  c.src_y = r.vcrop_y + i0;
-  c.src_h = c.field_fetch ? rng.range(1, (span - i0) / 2) : rng.range(1, span - i0);
+  // With FIELD_FETCH the checker starts at an even line of R's crop
+  int i0 = rng.range(0, c.crop_w - 1);
+  c.src_y = r.vcrop_y + (c.field_fetch ? 2 * i0 : i0);
+  c.src_h = rng.range(1, c.crop_w - i0);
 
   // Surface: base and pitch in whole tiles, planes in separate areas
   int x_max = c.crop_x + r.n_c - 1;
@@ -1966,6 +1969,7 @@ int main(int argc, char** argv) {
     tb.prm.arready = 0.8;
     tb.prm.r_stall = 0.1;
     int passes = 0, skipped = 0, dropped = 0, edge = 0, parities[2] = {0, 0};
+    int skipped_first = 0, skipped_last = 0;
     for (int round = 0; round < 60 * scale && error_count == 0; round++) {
       for (int l = 0; l < NUM_LAYERS; l++) {
         tb.write_cfg(l, random_rot_layer(rng, l, l % 2, 12 * l, 12, l >= 2, 160, field ? 1.0 : 0.0));
@@ -1978,6 +1982,8 @@ int main(int argc, char** argv) {
           if (!plan.tiled) continue;
           passes += plan.passes;
           skipped += plan.skipped;
+          skipped_first += plan.skipped_first;
+          skipped_last += plan.skipped_last;
           dropped += plan.dropped;
           const Walk& w = tb.cfg[PLANE_LAYER[p]].walk[PLANE_CHROMA[p]];
           if (w.line_first == 1 || (w.line_first + w.lines) % 2 == 1) edge++;
@@ -1987,9 +1993,9 @@ int main(int argc, char** argv) {
         frames++;
       }
     }
-    std::printf("memory: %d passes, %d skipped strips, %d words dropped, %d walks with one-pass "
-                "edge strips, field parities %d and %d\n", passes, skipped, dropped, edge,
-                parities[0], parities[1]);
+    std::printf("memory: %d passes, %d skipped strips (%d first, %d last), %d words dropped, %d "
+                "walks with one-pass edge strips, field parities %d and %d\n", passes, skipped,
+                skipped_first, skipped_last, dropped, edge, parities[0], parities[1]);
     for (int fmt : {ARGB8888, RGB565, INDEX8, P010}) {
       CHECK(formats_seen[fmt][ROT_90] > 0 && formats_seen[fmt][ROT_270] > 0,
             "format %d not run in both directions", fmt);
@@ -2001,8 +2007,8 @@ int main(int argc, char** argv) {
     }
     CHECK(dropped > 0 && edge > 0, "no head or tail word dropped, or no one-pass edge strip");
     if (field) {
-      CHECK(skipped > 0 && parities[0] > 0 && parities[1] > 0,
-            "no skipped strip, or a field parity never run");
+      CHECK(skipped_first > 0 && skipped_last > 0 && parities[0] > 0 && parities[1] > 0,
+            "no skipped first or last strip, or a field parity never run");
     }
   } else if (test == "rot_two_strips") {
     // Rings of exactly two strips: a strip's second pass reads it while the
