@@ -175,9 +175,38 @@ void rotated_chroma_sample(const std::string& what, int fmt, int rotation, int c
   if (!check::truth(what + ": image covers the sample", x < img.width && y < img.height)) return;
   if (fmt == kP010) {
     expect_pixel(what, img.at(x, y), 0xFFF, expand(0x3C1, 10), expand(0x2A5, 10), expand(0x13C, 10));
+  } else if (fmt == kNv21) {
+    expect_pixel(what, img.at(x, y), 0xFFF, 0x3C3, 0xA5A, 0xC3C);
   } else {
     expect_pixel(what, img.at(x, y), 0xFFF, 0xC3C, 0xA5A, 0x3C3);
   }
+}
+
+// Linear chroma on R's own samples: NV12 rotated 90 degrees, crop 4 x 6 at
+// (2, 1), C 7, R's crop (1, 0) 6 x 4 with smax 3 and rmax 1. Pixel (3, 1) of R
+// interpolates R's chroma rows 0 and 1 and samples 1 and 2, which are the
+// surface's chroma elements (1, 2), (2, 2), (1, 1) and (2, 1).
+void rotated_linear_chroma() {
+  MemoryImage mem(0x10000, 0x20000);
+  LayerCfg c = rotated_layer(kNv12, 1, 2, 1, 4, 6);
+  c.chroma_interp = true;
+  c.base[0] = 0x10000;
+  c.base[1] = 0x20000;
+  c.pitch[0] = 1024;
+  c.pitch[1] = 1024;
+  mem.write8(0x10000 + 196, 0x77);
+  const uint32_t elements[4] = {68, 132, 66, 130};
+  const uint8_t cb[4] = {0x10, 0x30, 0x50, 0x71};
+  const uint8_t cr[4] = {0x80, 0x90, 0xA0, 0xB1};
+  for (int n = 0; n < 4; ++n) {
+    mem.write8(0x20000 + elements[n], cb[n]);
+    mem.write8(0x20000 + elements[n] + 1, cr[n]);
+  }
+  const Image img = source_image(c, mem, 0, nullptr);
+  // Cb: V[1] = (0x101 + 0x303 + 1) >> 1 = 514, V[2] = (0x505 + 0x717 + 1) >> 1 = 1550, (514 + 1550 + 1) >> 1 = 1032
+  // Cr: V[1] = (0x808 + 0x909 + 1) >> 1 = 2185, V[2] = (0xA0A + 0xB1B + 1) >> 1 = 2707, (2185 + 2707 + 1) >> 1 = 2446
+  if (check::truth("NV12 90 linear: image covers (2, 1)", img.width > 2 && img.height > 1))
+    expect_pixel("NV12 90 linear (3, 1) of R", img.at(2, 1), 0xFFF, 2446, 0x777, 1032);
 }
 
 }  // namespace
@@ -441,6 +470,8 @@ int main() {
   rotated_chroma_sample("NV12 270 (2, 2) of C' 5", kNv12, 3, 0, 3, 6, 5, 2, 2, 197, 68);
   rotated_chroma_sample("P010 90 (1, 2) of C 3", kP010, 1, 3, 0, 4, 3, 1, 2, 322, 128);
   rotated_chroma_sample("P010 270 (2, 3) of C' 5", kP010, 3, 1, 2, 5, 4, 2, 3, 136, 72);
+  rotated_chroma_sample("NV21 90 (1, 2) of C 7", kNv21, 1, 2, 1, 4, 6, 0, 2, 262, 134);
+  rotated_linear_chroma();
 
   return check::finish("test_formats");
 }
