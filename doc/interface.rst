@@ -304,7 +304,7 @@ Global registers
      - ``REJECT_CAUSE0``, ``1``, ``WB``
      - status
      - 0
-     - Causes of the owner's last rejection: [11:0] one bit per checker rule (see Checker rules),
+     - Causes of the owner's last rejection: [13:0] one bit per checker rule (see Checker rules),
        [19:16] layers that failed a layer rule.
    * - 0x01C
      - ``ACTIVE_OWNERS``
@@ -476,7 +476,8 @@ graphics layers have offsets 0x00 to 0x40 only, and their ``FORMAT`` bits 10:8 a
    * - 0x10
      - ``PITCH``
      - 0
-     - [15:0] ``PITCH0``, [31:16] ``PITCH1``, bytes between rows.
+     - [15:0] ``PITCH0``, [31:16] ``PITCH1``, bytes between rows, or for a rotated layer the distance
+       between rows of tiles in units of 128 bytes (see Tiled surfaces).
    * - 0x14
      - ``CROP_POS``
      - 0
@@ -802,16 +803,18 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
      - Scale
      - Scaling only on video layers; with ``SCALE_EN``, ``HSTEP`` and ``VSTEP`` lie in [0x1000,
        0x40000] (scale ratios 1/4 to 16); without it, ``WIN_W`` = ``CROP_W`` and ``WIN_H`` =
-       ``CROP_H``; ``FIELD_FETCH`` is not combined with ``SCALE_EN``.
+       ``CROP_H`` (for a rotated layer ``WIN_W`` = ``CROP_H`` and ``WIN_H`` = ``CROP_W``, the size of the
+       rotated image); ``FIELD_FETCH`` is not combined with ``SCALE_EN``.
    * - 4
      - Pitch
      - For each used plane, the plane's bytes from the row start to the end of the crop fit in the
        pitch (see Pixel formats for the byte ranges). For a rotated layer, the pitch holds the tiles up
-       to the crop's last column: ``PITCHp`` >= 128 x (floor(x_max / 2) + 1), where x_max is ``CROP_X`` +
-       n_c - 1 for plane 0 and floor((``CROP_X`` + n_c - 1) / 2) for plane 1 (n_c as in Rotated image).
+       to the crop's last column: ``PITCHp`` >= floor(x_max / 2) + 1, where x_max is ``CROP_X`` + n_c - 1
+       for plane 0 and floor((``CROP_X`` + n_c - 1) / 2) for plane 1 (n_c as in Rotated image).
    * - 5
      - Alignment
-     - Each used plane's base and pitch are multiples of 32, or of 128 for a rotated layer.
+     - Each used plane's base and pitch are multiples of 32. For a rotated layer, each used plane's
+       base is a multiple of 128, and its pitch, which counts 128-byte units, has no alignment rule.
    * - 6
      - Fetch budget
      - The bytes fetched per output line (see Fetch) do not exceed ``FETCH_BUDGET``. For a rotated
@@ -852,7 +855,9 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
        its plane (see Strip walk).
 
 A layer whose shadow ``OWNER`` is none is not checked. A layer with an undefined ``FMT`` uses no plane, so it
-fails rule 2 only. A rotated layer that is not visible has no strips, so it passes rules 6, 7 and 13.
+fails rule 2 only. A layer with ``ROTATION`` 2 fails rule 12 and is otherwise checked as an unrotated
+layer. A rotated layer that is not visible, or whose format cannot be rotated, has no strips, so it passes
+rules 6, 7 and 13.
 Write-back's own rules (source, format, size,
 alignment) use bits 0 to 5 with the meanings given under Write-back.
 
@@ -1223,10 +1228,11 @@ each as T consecutive elements from the top row down. An element is e bytes:
 Tiles are stored row of tiles by row of tiles. Element (x, y) of plane p, in column x and row y of the
 plane (for a chroma plane, chroma sample x of chroma row y), is at byte
 
-  ``BASEp`` + floor(y / T) x ``PITCHp`` + floor(x / 2) x 128 + (x mod 2) x 64 + (y mod T) x e
+  ``BASEp`` + floor(y / T) x 128 x ``PITCHp`` + floor(x / 2) x 128 + (x mod 2) x 64 + (y mod T) x e
 
 where each element keeps the byte layout of its format (see Pixel formats). Tile (tx, ty) therefore
-starts at ``BASEp`` + ty x ``PITCHp`` + tx x 128, and base and pitch are multiples of 128 (rule 5).
+starts at ``BASEp`` + (ty x ``PITCHp`` + tx) x 128. The base is a multiple of 128 (rule 5), and the pitch
+of a tiled plane counts 128-byte units, so a row of tiles can be up to 65,535 tiles (8 MB) long.
 
 Rotated image
 -------------
