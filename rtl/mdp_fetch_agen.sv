@@ -31,7 +31,6 @@ module mdp_fetch_agen
   localparam int unsigned SETUP_STEPS = 7;
   localparam int unsigned TILE_SHIFT = $clog2(TILE_BYTES);
   localparam int unsigned TILE_ADDR_W = AXI_ADDR_W - TILE_SHIFT;
-  localparam int unsigned PITCH_TILES_W = PITCH_W - TILE_SHIFT;
   localparam int unsigned TILE_BEATS_SHIFT = TILE_SHIFT - BEAT_SHIFT;
 
   typedef enum logic [1:0] {
@@ -93,7 +92,7 @@ module mdp_fetch_agen
   logic [COORD_W-1:0] tile_first_r;
   logic [COORD_W-1:0] tiles_r;
   logic [TILE_ADDR_W-1:0] base_tile_r;
-  logic [PITCH_TILES_W-1:0] pitch_tiles_r;
+  logic [PITCH_W-1:0] pitch_tiles_r;
   logic [TILE_ADDR_W-1:0] tile_offset_r;
   logic [TILE_ADDR_W-1:0] first_tile_r;
   logic [TILE_ADDR_W-1:0] tile_r;
@@ -289,8 +288,7 @@ module mdp_fetch_agen
       tiles_r <= walk.tiles;
       base_tile_r <= CHROMA ? i_cfg.base1[AXI_ADDR_W-1:TILE_SHIFT] :
           i_cfg.base0[AXI_ADDR_W-1:TILE_SHIFT];
-      pitch_tiles_r <= CHROMA ? i_cfg.pitch1[PITCH_W-1:TILE_SHIFT] :
-          i_cfg.pitch0[PITCH_W-1:TILE_SHIFT];
+      pitch_tiles_r <= CHROMA ? i_cfg.pitch1 : i_cfg.pitch0;
     end
     tile_offset_r <= TILE_ADDR_W'(tile_first_r) * TILE_ADDR_W'(pitch_tiles_r);
     first_tile_r  <= base_tile_r + tile_offset_r + TILE_ADDR_W'(strip_first_r);
@@ -383,8 +381,7 @@ module mdp_fetch_agen
   tiled_surface_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start && i_walk && i_cfg.owner != OWNER_NONE && i_cfg.vis && plane_used && rotated |->
-      (CHROMA ? {i_cfg.base1[TILE_SHIFT-1:0], i_cfg.pitch1[TILE_SHIFT-1:0]} :
-       {i_cfg.base0[TILE_SHIFT-1:0], i_cfg.pitch0[TILE_SHIFT-1:0]}) == '0 &&
+      (CHROMA ? i_cfg.base1[TILE_SHIFT-1:0] : i_cfg.base0[TILE_SHIFT-1:0]) == '0 &&
       walk.strips != '0 && walk.tiles != '0);
 
 `ifndef SYNTHESIS

@@ -260,10 +260,11 @@ module mdp_regs_check_layer
           (cfg_r.hstep < STEP_W'(STEP_MIN)) || (cfg_r.hstep > STEP_W'(STEP_MAX)) ||
           (cfg_r.vstep < STEP_W'(STEP_MIN)) || (cfg_r.vstep > STEP_W'(STEP_MAX)))) ||
           (!cfg_r.scale_en && ((cfg_r.win_w != vcrop_w) || (cfg_r.win_h != vcrop_h)));
-      fail_align_r <= (used0_r && ((cfg_r.base0[4:0] != '0) || (cfg_r.pitch0[4:0] != '0) ||
-          (rotated && ((cfg_r.base0[6:5] != '0) || (cfg_r.pitch0[6:5] != '0))))) ||
-          (used1_r && ((cfg_r.base1[4:0] != '0) || (cfg_r.pitch1[4:0] != '0) ||
-          (rotated && ((cfg_r.base1[6:5] != '0) || (cfg_r.pitch1[6:5] != '0)))));
+      // The pitch of a tiled plane counts 128-byte units, so only its base is aligned
+      fail_align_r <= (used0_r && ((cfg_r.base0[4:0] != '0) ||
+          (rotated ? (cfg_r.base0[6:5] != '0) : (cfg_r.pitch0[4:0] != '0)))) ||
+          (used1_r && ((cfg_r.base1[4:0] != '0) ||
+          (rotated ? (cfg_r.base1[6:5] != '0) : (cfg_r.pitch1[4:0] != '0))));
       fail_ring_r <= (used0_r && ((cfg_r.ring[0].size == '0) ||
           ({1'b0, cfg_r.ring[0].base} + {1'b0, cfg_r.ring[0].size} > 7'(PBUF_SEGS)))) ||
           (used1_r && ((cfg_r.ring[1].size == '0) ||

@@ -4,15 +4,15 @@ module formal_fetch_agen_strip
   import mdp_pkg::*;
 #(
     parameter  bit          CHROMA        = 1'b0,
-    // Bounds on the crop's surface columns and rows and on the pitch in bytes
+    // Bounds on the crop's surface columns and rows and on the pitch in tiles
     parameter  int unsigned COLUMN_LIMIT  = 64,
     parameter  int unsigned ROW_LIMIT     = 256,
-    parameter  int unsigned PITCH_LIMIT   = 2048,
+    parameter  int unsigned PITCH_LIMIT   = 16,
     localparam int unsigned BEAT_SHIFT    = $clog2(AXI_BEAT_BYTES),
     localparam int unsigned BEAT_ADDR_W   = AXI_ADDR_W - BEAT_SHIFT,
     localparam int unsigned TILE_SHIFT    = $clog2(TILE_BYTES),
     localparam int unsigned TILE_ADDR_W   = AXI_ADDR_W - TILE_SHIFT,
-    localparam int unsigned PITCH_TILES_W = PITCH_W - TILE_SHIFT
+    localparam int unsigned PITCH_TILES_W = PITCH_W
 ) (
     input logic                           i_clk,
     input logic                           i_rst_n,
@@ -271,7 +271,7 @@ module formal_fetch_agen_strip
       assume (i_cfg.crop_w != '0 && i_cfg.crop_h != '0);
       assume (32'(i_cfg.crop_x) + (32'(i_cfg.crop_w) << i_cfg.field_fetch) <= COLUMN_LIMIT);
       assume (32'(i_cfg.crop_y) + 32'(i_cfg.crop_h) <= ROW_LIMIT);
-      assume (cfg_base[TILE_SHIFT-1:0] == '0 && cfg_pitch[TILE_SHIFT-1:0] == '0);
+      assume (cfg_base[TILE_SHIFT-1:0] == '0);
       assume (32'(cfg_pitch) < PITCH_LIMIT);
       assume (cfg_derived.src_ok);
       assume (32'(cfg_walk.strip_first) == cfg_derived.strip_first &&
@@ -370,12 +370,12 @@ module formal_fetch_agen_strip
   function automatic logic [TILE_ADDR_W-1:0] tile_addr(input logic [31:0] column,
                                                        input logic [31:0] row);
     logic [AXI_ADDR_W-1:0] addr;
-    addr = base_r + AXI_ADDR_W'(ROW_BITS'(row) * PITCH_BITS'(pitch_r)) +
+    addr = base_r + AXI_ADDR_W'(ROW_BITS'(row) * PITCH_BITS'(pitch_r)) * AXI_ADDR_W'(TILE_BYTES) +
         AXI_ADDR_W'(column * TILE_BYTES);
     return addr[AXI_ADDR_W-1:TILE_SHIFT];
   endfunction
 
-  // Each burst is one whole tile, at BASE + ty x PITCH + tx x 128
+  // Each burst is one whole tile, at BASE + (ty x PITCH + tx) x 128
   tile_follows :
   assert property (@(posedge i_clk) !check || !active_r || !o_valid ||
       (o_beats == 3'(AXI_MAX_BEATS) && o_beat_addr == {tile_addr(
@@ -415,8 +415,8 @@ module formal_fetch_agen_strip
        32'(i_state_strip_first) == walk.strip_first && 32'(i_state_strips) == walk.strips &&
        32'(i_state_tile_first) == walk.tile_first && 32'(i_state_tiles) == walk.tiles &&
        i_state_base_tile == base_r[AXI_ADDR_W-1:TILE_SHIFT] &&
-       i_state_pitch_tiles == pitch_r[PITCH_W-1:TILE_SHIFT] && walk.src_ok &&
-       base_r[TILE_SHIFT-1:0] == '0 && pitch_r[TILE_SHIFT-1:0] == '0 &&
+       i_state_pitch_tiles == pitch_r && walk.src_ok &&
+       base_r[TILE_SHIFT-1:0] == '0 &&
        32'(pitch_r) < PITCH_LIMIT && rotatable(
       fmt_r
   ) && (!CHROMA || two_plane(

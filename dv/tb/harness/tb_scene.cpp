@@ -105,7 +105,7 @@ void break_rotation_rule(Rng& rng, LayerSetup& s) {
   } else if (pick == 1) {
     s.base0 += 64;
   } else {
-    s.pitch0 -= 128;
+    s.pitch0 -= 1;
   }
 }
 
@@ -425,8 +425,8 @@ TiledSurface tiled_surface(Bench& bench, int fmt, int width, int height, Pattern
     const int columns = p == 0 ? width : (width + 1) / 2;
     const int rows = p == 0 ? height : (height + 1) / 2;
     const int tile_rows = (rows + mdp::tile_rows(fmt, p) - 1) / mdp::tile_rows(fmt, p);
-    t.pitch[p] = 128u * uint32_t((columns + 1) / 2 + pitch_slack_tiles);
-    const uint32_t bytes = t.pitch[p] * uint32_t(tile_rows);
+    t.pitch[p] = uint32_t((columns + 1) / 2 + pitch_slack_tiles);
+    const uint32_t bytes = 128u * t.pitch[p] * uint32_t(tile_rows);
     t.base[p] = bench.alloc(bytes + 1024u) + 128u * uint32_t(rng.range(0, 7));
     bench.axi.mem.fill_random(t.base[p], bytes, rng);
   }

@@ -259,7 +259,7 @@ int64_t tiled_offset(int fmt, int plane, uint32_t pitch, int64_t x, int64_t y) {
   const int64_t e = tile_element(fmt, plane);
   const int64_t t = tile_rows(fmt, plane);
   if (!e) return 0;
-  return floor_div(y, t) * int64_t(pitch) + floor_div(x, 2) * 128 + (x & 1) * 64 + (y - floor_div(y, t) * t) * e;
+  return floor_div(y, t) * 128 * int64_t(pitch) + floor_div(x, 2) * 128 + (x & 1) * 64 + (y - floor_div(y, t) * t) * e;
 }
 
 int64_t LayerCfg::rotation_constant() const {
@@ -934,11 +934,12 @@ void Model::check_layers(int owner, Verdict& v) const {
       if (rotated) {
         const int64_t x_max = c.crop_x + c.crop_columns() - 1;
         const int64_t plane_x_max = n == 0 ? x_max : floor_div(x_max, 2);
-        if (int64_t(c.pitch[n]) < 128 * (floor_div(plane_x_max, 2) + 1)) fail(l, 4);
+        if (int64_t(c.pitch[n]) < floor_div(plane_x_max, 2) + 1) fail(l, 4);
       } else if (crop_row_end(c, n) > int64_t(c.pitch[n])) {
         fail(l, 4);
       }
-      if ((c.base[n] & align) != 0 || (c.pitch[n] & align) != 0) fail(l, 5);
+      // The pitch of a tiled plane counts 128-byte units
+      if ((c.base[n] & align) != 0 || (!rotated && (c.pitch[n] & align) != 0)) fail(l, 5);
     }
 
     // Rotation. A rotated layer of a format that cannot be rotated has no
@@ -968,7 +969,7 @@ void Model::check_layers(int owner, Verdict& v) const {
     const int64_t crop_span = rotated ? c.crop_h : c.crop_w;
     const int64_t crop_right = rotated ? c.crop_x + c.crop_columns() : c.crop_x + c.crop_w;
     if (c.crop_w < 1 || c.crop_h < 1 || c.win_w < 1 || c.win_h < 1 || crop_span > 3840 || crop_right > 65535 ||
-        c.crop_y + c.crop_h > 65535 || c.win_x + c.win_w > 32767 || c.win_y + c.win_h > 32767) {
+        c.crop_y + (c.field_fetch ? 2 : 1) * c.crop_h > 65535 || c.win_x + c.win_w > 32767 || c.win_y + c.win_h > 32767) {
       fail(l, 8);
     }
 

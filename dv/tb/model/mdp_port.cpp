@@ -44,7 +44,7 @@ FetchPlan rotated_fetch_plan(const LayerCfg& c, bool list) {
     p.used = true;
     p.tiled = true;
     p.base = c.base[n];
-    p.pitch = c.pitch[n];
+    p.pitch = 128 * c.pitch[n];
     const int64_t x0 = n == 0 ? c.crop_x : floor_div(c.crop_x, 2);
     const int64_t x1 = n == 0 ? x_max : floor_div(x_max, 2);
     const int64_t y0 = n == 0 ? c.crop_y : floor_div(c.crop_y, 2);

@@ -225,8 +225,8 @@ module tb_fetch_agen
     end
     c.base0  = AXI_ADDR_W'($urandom_range(32'h01ff_ffff)) << $clog2(TILE_BYTES);
     c.base1  = AXI_ADDR_W'($urandom_range(32'h01ff_ffff)) << $clog2(TILE_BYTES);
-    c.pitch0 = PITCH_W'((lines + $urandom_range(4)) * TILE_BYTES);
-    c.pitch1 = PITCH_W'((lines + $urandom_range(4)) * TILE_BYTES);
+    c.pitch0 = PITCH_W'(lines + $urandom_range(4));
+    c.pitch1 = PITCH_W'(lines + $urandom_range(4));
     return c;
   endfunction
 
@@ -255,7 +255,7 @@ module tb_fetch_agen
             errors++;
           end
           expected[p].push_back(
-              base + AXI_ADDR_W'(ty) * AXI_ADDR_W'(pitch) + AXI_ADDR_W'(tx) * TILE_BYTES);
+              base + AXI_ADDR_W'(ty) * AXI_ADDR_W'(pitch) * TILE_BYTES + AXI_ADDR_W'(tx) * TILE_BYTES);
         end
       end
     end

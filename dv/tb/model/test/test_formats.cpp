@@ -128,7 +128,7 @@ void textbook_rotation(int fmt, int rotation, int crop_x, int crop_y, int crop_w
   linear.pitch[0] = linear_pitch;
   LayerCfg rotated = rotated_layer(fmt, rotation, crop_x, crop_y, crop_w, crop_h);
   rotated.base[0] = 0x200000;
-  rotated.pitch[0] = tiled_pitch;
+  rotated.pitch[0] = tiled_pitch / 128;
   const Image upright = source_image(linear, mem, 0, nullptr);
   const Image turned = source_image(rotated, mem, 0, nullptr);
 
@@ -331,12 +331,12 @@ int main() {
 
   // Tiled addressing, one element size at a time
   check::section("tiled addressing");
-  check::equal("ARGB8888 (3, 17), pitch 512", tiled_offset(kArgb8888, 0, 512, 3, 17), 708);
-  check::equal("RGB565 (4, 33), pitch 256", tiled_offset(kRgb565, 0, 256, 4, 33), 514);
-  check::equal("INDEX8 (1, 63), pitch 128", tiled_offset(kIndex8, 0, 128, 1, 63), 127);
-  check::equal("P010 luma (0, 32), pitch 640", tiled_offset(kP010, 0, 640, 0, 32), 640);
-  check::equal("NV12 chroma (5, 31), pitch 384", tiled_offset(kNv12, 1, 384, 5, 31), 382);
-  check::equal("P010 chroma (2, 16), pitch 256", tiled_offset(kP010, 1, 256, 2, 16), 384);
+  check::equal("ARGB8888 (3, 17), pitch 4 tiles", tiled_offset(kArgb8888, 0, 4, 3, 17), 708);
+  check::equal("RGB565 (4, 33), pitch 2 tiles", tiled_offset(kRgb565, 0, 2, 4, 33), 514);
+  check::equal("INDEX8 (1, 63), pitch 1 tile", tiled_offset(kIndex8, 0, 1, 1, 63), 127);
+  check::equal("P010 luma (0, 32), pitch 5 tiles", tiled_offset(kP010, 0, 5, 0, 32), 640);
+  check::equal("NV12 chroma (5, 31), pitch 3 tiles", tiled_offset(kNv12, 1, 3, 5, 31), 382);
+  check::equal("P010 chroma (2, 16), pitch 2 tiles", tiled_offset(kP010, 1, 2, 2, 16), 384);
   check::equal("RGB888 cannot be tiled", tile_element(kRgb888, 0), 0);
   check::equal("UYVY cannot be tiled", tile_element(kUyvy, 0), 0);
   check::equal("ARGB8888 has no tiled plane 1", tile_element(kArgb8888, 1), 0);
@@ -359,7 +359,7 @@ int main() {
   check::equal("90 src_y", walk.src_y, 1);
   expect_walk("90", walk.walk[0], {1, 4, 1, 2, 1, 6, 28, 20});
   walk.base[0] = 0x10000;
-  walk.pitch[0] = 640;
+  walk.pitch[0] = 5;
   plan = fetch_plan(walk, 0);
   expect_bursts("90", plan.plane[0],
                 {{0x10300, 4}, {0x10080, 4}, {0x10380, 4}, {0x10100, 4}, {0x10400, 4}, {0x10180, 4}, {0x10480, 4},
@@ -380,7 +380,7 @@ int main() {
   expect_image_crop("270", walk, 1, 1, 20, 6);
   expect_walk("270", walk.walk[0], {4, 4, 0, 2, 1, 6, 20, 28});
   walk.base[0] = 0x10000;
-  walk.pitch[0] = 640;
+  walk.pitch[0] = 5;
   plan = fetch_plan(walk, 0);
   expect_bursts("270", plan.plane[0],
                 {{0x10200, 4}, {0x10480, 4}, {0x10180, 4}, {0x10400, 4}, {0x10100, 4}, {0x10380, 4}, {0x10080, 4},
@@ -394,8 +394,8 @@ int main() {
   expect_walk("90 even chroma", walk.walk[1], {1, 2, 1, 2, 0, 4, 58, 0});
   walk.base[0] = 0x40000;
   walk.base[1] = 0x50000;
-  walk.pitch[0] = 768;
-  walk.pitch[1] = 384;
+  walk.pitch[0] = 6;
+  walk.pitch[1] = 3;
   plan = fetch_plan(walk, 0);
   check::equal("90 even bytes per output line", plan.bytes_per_line, 256);
   expect_bursts("90 even chroma", plan.plane[1], {{0x50200, 4}, {0x50080, 4}, {0x50280, 4}, {0x50100, 4}});
@@ -427,7 +427,7 @@ int main() {
   check::equal("270 src_h", walk.src_h, 3);
   expect_walk("270", walk.walk[0], {3, 3, 1, 1, 0, 6, 2, 42});
   walk.base[0] = 0x8000;
-  walk.pitch[0] = 512;
+  walk.pitch[0] = 4;
   for (int parity : {0, 1}) {
     plan = fetch_plan(walk, parity);
     const std::string field = parity ? " field 1" : " field 0";

@@ -73,7 +73,7 @@ setup::Layer strip_layer(int rotation) {
   setup::Layer c;
   c.format_extra = uint32_t(rotation) << MDP_LAYER_FORMAT_ROTATION_SHIFT;
   c.base0 = 0x10000;
-  c.pitch0 = 256;
+  c.pitch0 = 2;
   c.crop_w = 4;
   c.crop_h = 256;
   c.win_w = 256;
@@ -182,12 +182,10 @@ int main() {
   setup::verdict("G0 off screen: no strips, so rules 6, 7 and 13 pass", m.check(0), 0, 0);
 
   m = rotated_model(0, strip_layer(MDP_ROT_90), 256, 8, 200);
-  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(128, 0));
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(1, 0));
   setup::verdict("G0 pitch one tile short of the crop's two tile columns", m.check(0), MDP_RULE_PITCH, 0x1);
-  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(288, 0));
-  setup::verdict("G0 pitch 288, a multiple of 32 but not of 128", m.check(0), MDP_RULE_ALIGN, 0x1);
-  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(384, 0));
-  setup::verdict("G0 pitch 384", m.check(0), 0, 0);
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(3, 0));
+  setup::verdict("G0 pitch of 3 tiles, which has no alignment rule", m.check(0), 0, 0);
   setup::write(m, MDP_LAYER_BASE0(0), 0x10040);
   setup::verdict("G0 base 0x10040", m.check(0), MDP_RULE_ALIGN, 0x1);
   setup::write(m, MDP_LAYER_BASE0(0), 0x10080);
@@ -204,6 +202,7 @@ int main() {
   setup::write(m, MDP_LAYER_FORMAT(0), MDP_FMT_RGB888 | (MDP_ROT_90 << MDP_LAYER_FORMAT_ROTATION_SHIFT));
   setup::verdict("G0 RGB888 rotated 90", m.check(0), MDP_RULE_ROTATION, 0x1);
   setup::write(m, MDP_LAYER_FORMAT(0), MDP_FMT_RGB888);
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(256, 0));
   setup::verdict("G0 RGB888 unrotated on the crop of 4 x 256", m.check(0), MDP_RULE_SCALE, 0x1);
   for (int fmt : {MDP_FMT_UYVY, MDP_FMT_YUY2}) {
     setup::Layer packed = strip_layer(MDP_ROT_270);
@@ -229,7 +228,7 @@ int main() {
   // Rotated window rule on CROP_H, and the full-width budget with an odd CROP_X
   check::section("rotated crop height and full-width budget");
   setup::Layer tall = strip_layer(MDP_ROT_90);
-  tall.pitch0 = 128;
+  tall.pitch0 = 1;
   tall.crop_w = 2;
   tall.crop_h = 3840;
   tall.win_w = 3840;
@@ -248,14 +247,14 @@ int main() {
   check::equal("G0 rotated CROP_H 3841, tiles of the 3840 visible samples", turned.layer[0].walk[0].tiles, 241);
   setup::write(m, MDP_LAYER_CROP_SIZE(0), MDP_PAIR(3841, 2));
   setup::write(m, MDP_LAYER_WIN_SIZE(0), MDP_PAIR(2, 3841));
-  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(0xFF80, 0));
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(0xFFFF, 0));
   setup::rule("G0 rotated CROP_W 3841 is not limited", m.check(0), 8, false);
 
   setup::Layer wide = tall;
   wide.crop_x = 1;
   wide.crop_w = 16;
   wide.win_h = 16;
-  wide.pitch0 = 1152;
+  wide.pitch0 = 9;
   wide.ring0_size = 30;
   wide.low = 120;
   wide.high = 120;
@@ -273,7 +272,7 @@ int main() {
   setup::write(m, MDP_LAYER_THRESH(0, 0), MDP_THRESH(116, 116, 60));
   setup::verdict("G0 CROP_X 1, 29 segments for two 30 KB strips", m.check(0), MDP_RULE_STRIPS, 0x1);
   setup::write(m, MDP_LAYER_RING(0, 0), MDP_RING(0, 30));
-  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(1024, 0));
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(8, 0));
   setup::verdict("G0 CROP_X 1, pitch one tile short of columns 1 to 16", m.check(0), MDP_RULE_PITCH, 0x1);
 
   // Both planes of NV12: 16 luma and 16 chroma tiles per strip
@@ -282,8 +281,8 @@ int main() {
   nv12.fmt = MDP_FMT_NV12;
   nv12.base0 = 0x100000;
   nv12.base1 = 0x200000;
-  nv12.pitch0 = 256;
-  nv12.pitch1 = 128;
+  nv12.pitch0 = 2;
+  nv12.pitch1 = 1;
   nv12.crop_h = 1024;
   nv12.win_w = 1024;
   nv12.ring1_base = 2;
@@ -302,9 +301,9 @@ int main() {
   setup::write(m, MDP_LAYER_THRESH(2, 1), MDP_THRESH(4, 4, 2));
   setup::verdict("V0 chroma ring one segment short", m.check(0), MDP_RULE_STRIPS, 0x4);
   setup::write(m, MDP_LAYER_RING(2, 1), MDP_RING(2, 2));
-  setup::write(m, MDP_LAYER_PITCH(2), MDP_PAIR(256, 0));
+  setup::write(m, MDP_LAYER_PITCH(2), MDP_PAIR(2, 0));
   setup::verdict("V0 PITCH1 one tile short", m.check(0), MDP_RULE_PITCH, 0x4);
-  setup::write(m, MDP_LAYER_PITCH(2), MDP_PAIR(256, 128));
+  setup::write(m, MDP_LAYER_PITCH(2), MDP_PAIR(2, 1));
   setup::write(m, MDP_LAYER_BASE1(2), 0x200020);
   setup::verdict("V0 BASE1 off 128 bytes", m.check(0), MDP_RULE_ALIGN, 0x4);
 
@@ -315,7 +314,7 @@ int main() {
   fields.format_extra = MDP_ROT_270 << MDP_LAYER_FORMAT_ROTATION_SHIFT;
   fields.ctrl_extra = MDP_LAYER_CTRL_FIELD_FETCH;
   fields.base0 = 0x8000;
-  fields.pitch0 = 512;
+  fields.pitch0 = 4;
   fields.crop_x = 2;
   fields.crop_y = 33;
   fields.crop_w = 3;
@@ -328,7 +327,7 @@ int main() {
   setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 127);
   setup::verdict("G0 RGB565 270 with FIELD_FETCH, budget 127", m.check(0), MDP_RULE_FETCH_BUDGET, 0x1);
   setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 128);
-  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(384, 0));
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(3, 0));
   setup::verdict("G0 FIELD_FETCH pitch one tile short of columns 2 to 7", m.check(0), MDP_RULE_PITCH, 0x1);
 
   // Write-back's size and alignment rules hold apart from its source and format rules
