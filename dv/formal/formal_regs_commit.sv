@@ -167,6 +167,11 @@ module formal_regs_commit
       layer_committed[l].src_h      = i_derived[l].src_h;
       layer_committed[l].src_hphase = i_derived[l].src_hphase;
       layer_committed[l].src_vphase = i_derived[l].src_vphase;
+      layer_committed[l].vcrop_x = i_derived[l].vcrop_x;
+      layer_committed[l].vcrop_y = i_derived[l].vcrop_y;
+      layer_committed[l].vcrop_w = i_derived[l].vcrop_w;
+      layer_committed[l].vcrop_h = i_derived[l].vcrop_h;
+      layer_committed[l].walk = i_derived[l].walk;
     end
   end
 
