@@ -362,7 +362,6 @@ module formal_fetch_agen_strip
   // Tile of the reference position and its address
   logic [31:0] tx;
   logic [31:0] ty;
-  logic [31:0] strip_ty;
 
   assign tx = (rotation_r == ROT_90) ? walk.strip_first + strip_r : walk.strip_first - strip_r;
   assign ty = (rotation_r == ROT_90) ? walk.tile_first - tile_r : walk.tile_first + tile_r;
@@ -442,7 +441,6 @@ module formal_fetch_agen_strip
   ))));
 
   // Walk counters and addresses of the running walk
-  assign strip_ty = walk.tile_first;
 
   run_follows :
   assert property (@(posedge i_clk) !check || !active_r ||
@@ -451,7 +449,7 @@ module formal_fetch_agen_strip
        32'(i_state_strips_left) == walk.strips - strip_r && i_state_tile == tile_addr(
       tx, ty
   ) && i_state_strip_tile == tile_addr(
-      tx, strip_ty
+      tx, walk.tile_first
   )));
 
 endmodule
