@@ -5,9 +5,9 @@ module formal_fetch_agen_strip
 #(
     parameter  bit          CHROMA        = 1'b0,
     // Bounds on the crop's surface columns and rows and on the pitch in bytes
-    parameter  int unsigned COLUMN_LIMIT  = 64,
-    parameter  int unsigned ROW_LIMIT     = 256,
-    parameter  int unsigned PITCH_LIMIT   = 2048,
+    parameter  int unsigned COLUMN_LIMIT  = 128,
+    parameter  int unsigned ROW_LIMIT     = 512,
+    parameter  int unsigned PITCH_LIMIT   = 4096,
     localparam int unsigned BEAT_SHIFT    = $clog2(AXI_BEAT_BYTES),
     localparam int unsigned BEAT_ADDR_W   = AXI_ADDR_W - BEAT_SHIFT,
     localparam int unsigned TILE_SHIFT    = $clog2(TILE_BYTES),
