@@ -5,9 +5,9 @@ module formal_fetch_agen_strip
 #(
     parameter  bit          CHROMA        = 1'b0,
     // Bounds on the crop's surface columns and rows and on the pitch in tiles
-    parameter  int unsigned COLUMN_LIMIT  = 64,
-    parameter  int unsigned ROW_LIMIT     = 256,
-    parameter  int unsigned PITCH_LIMIT   = 16,
+    parameter  int unsigned COLUMN_LIMIT  = 128,
+    parameter  int unsigned ROW_LIMIT     = 512,
+    parameter  int unsigned PITCH_LIMIT   = 32,
     localparam int unsigned BEAT_SHIFT    = $clog2(AXI_BEAT_BYTES),
     localparam int unsigned BEAT_ADDR_W   = AXI_ADDR_W - BEAT_SHIFT,
     localparam int unsigned TILE_SHIFT    = $clog2(TILE_BYTES),
@@ -362,7 +362,6 @@ module formal_fetch_agen_strip
   // Tile of the reference position and its address
   logic [31:0] tx;
   logic [31:0] ty;
-  logic [31:0] strip_ty;
 
   assign tx = (rotation_r == ROT_90) ? walk.strip_first + strip_r : walk.strip_first - strip_r;
   assign ty = (rotation_r == ROT_90) ? walk.tile_first - tile_r : walk.tile_first + tile_r;
@@ -442,7 +441,6 @@ module formal_fetch_agen_strip
   ))));
 
   // Walk counters and addresses of the running walk
-  assign strip_ty = walk.tile_first;
 
   run_follows :
   assert property (@(posedge i_clk) !check || !active_r ||
@@ -451,7 +449,7 @@ module formal_fetch_agen_strip
        32'(i_state_strips_left) == walk.strips - strip_r && i_state_tile == tile_addr(
       tx, ty
   ) && i_state_strip_tile == tile_addr(
-      tx, strip_ty
+      tx, walk.tile_first
   )));
 
 endmodule
