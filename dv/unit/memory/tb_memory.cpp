@@ -248,7 +248,7 @@ Plan make_rotated_plan(const LayerCfg& c, bool chroma, int parity) {
   int pi = chroma ? 1 : 0;
   p.urgent = c.ring[pi].urgent;
   p.base = c.base[pi];
-  p.pitch = c.pitch[pi];
+  p.pitch = 128u * c.pitch[pi];
   const Walk& w = c.walk[pi];
   Rotated r(c);
   int e = element_bytes(c.fmt, chroma);
@@ -1351,14 +1351,14 @@ LayerCfg random_rot_layer(Rng& rng, int layer, int owner, int ring_base, int rin
   c.src_y = r.vcrop_y + (c.field_fetch ? 2 * i0 : i0);
   c.src_h = rng.range(1, c.crop_w - i0);
 
-  // Surface: base and pitch in whole tiles, planes in separate areas
+  // Surface: base on a tile and pitch in tiles, planes in separate areas
   int x_max = c.crop_x + r.n_c - 1;
   int t0 = 64 / element_bytes(c.fmt, false);
-  c.pitch[0] = 128u * uint32_t(x_max / 2 + 1 + rng.range(0, 2));
-  c.pitch[1] = 128u * uint32_t(x_max / 4 + 1 + rng.range(0, 1));
+  c.pitch[0] = uint32_t(x_max / 2 + 1 + rng.range(0, 2));
+  c.pitch[1] = uint32_t(x_max / 4 + 1 + rng.range(0, 1));
   uint32_t area = 0x100000u * uint32_t(layer + 1);
   c.base[0] = area + 128u * uint32_t(rng.range(0, 32));
-  c.base[1] = (c.base[0] + c.pitch[0] * uint32_t(r.y_b / t0 + 1) + 4095u) & ~4095u;
+  c.base[1] = (c.base[0] + 128u * c.pitch[0] * uint32_t(r.y_b / t0 + 1) + 4095u) & ~4095u;
   derive_walks(c);
 
   // Rings of two strips at least, thresholds by the driver rules of rotation
@@ -2032,7 +2032,7 @@ int main(int argc, char** argv) {
       c.src_w = c.crop_h;
       c.src_y = r.vcrop_y;
       c.src_h = c.crop_w;
-      c.pitch[0] = 128u * uint32_t((c.crop_x + c.crop_w - 1) / 2 + 1);
+      c.pitch[0] = uint32_t((c.crop_x + c.crop_w - 1) / 2 + 1);
       c.base[0] = 0x100000u;
       derive_walks(c);
       c.ring[0] = Ring{0, 1, 4, 4, 2};
@@ -2122,7 +2122,7 @@ int main(int argc, char** argv) {
         c.src_w = c.crop_h;
         c.src_y = r.vcrop_y;
         c.src_h = c.crop_w;
-        c.pitch[0] = 128u * 80u;
+        c.pitch[0] = 80u;
         c.base[0] = 0x1000000u * uint32_t(l + 1);
         derive_walks(c);
         c.ring[0] = Ring{12 * l, 12, 48, 48, 4};
@@ -2166,7 +2166,7 @@ int main(int argc, char** argv) {
       c.src_w = c.crop_h;
       c.src_y = r.vcrop_y;
       c.src_h = c.crop_w;
-      c.pitch[0] = 128u * 16u;
+      c.pitch[0] = 16u;
       c.base[0] = 0x100000u;
       derive_walks(c);
       c.ring[0] = Ring{0, 2, 8, 8, 4};
