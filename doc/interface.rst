@@ -832,8 +832,8 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
    * - 8
      - Window
      - ``CROP_W``, ``CROP_H``, ``WIN_W``, ``WIN_H`` >= 1; ``CROP_W`` <= 3840; ``CROP_X`` + ``CROP_W``
-       and ``CROP_Y`` + ``CROP_H`` (2 x ``CROP_H`` with ``FIELD_FETCH``, whose crop spans twice its
-       rows) <= 65535; ``WIN_X`` + ``WIN_W`` and ``WIN_Y`` + ``WIN_H`` <= 32767.
+       and ``CROP_Y`` + ``CROP_H`` (``CROP_Y`` + 2 x ``CROP_H`` with ``FIELD_FETCH``, also on a rotated
+       layer) <= 65535; ``WIN_X`` + ``WIN_W`` and ``WIN_Y`` + ``WIN_H`` <= 32767.
        For a rotated layer, ``CROP_H`` <= 3840 in place of ``CROP_W`` <= 3840, and ``CROP_X`` + n_c
        <= 65535 in place of ``CROP_X`` + ``CROP_W`` <= 65535.
    * - 9
