@@ -30,8 +30,10 @@ module mdp_regs_check_layer
 
   // Signed constants, so that no operand turns an expression unsigned
   localparam logic signed [X_W-1:0] X_ONE = X_W'(1);
-  localparam logic signed [X_W-1:0] X_U16_MAX = X_W'(16'hFFFF);
   localparam logic signed [X_W-1:0] X_S16_MAX = X_W'(16'h7FFF);
+
+  // Largest crop end of rule 8
+  localparam logic [X_W:0] SPAN_MAX = (X_W + 1)'(16'hFFFF);
 
   logic [CHK_STEP_W-1:0] step_r;
   logic step_run_r;
@@ -80,8 +82,8 @@ module mdp_regs_check_layer
   logic signed [X_W-1:0] vis_x1_r;
   logic signed [X_W-1:0] vis_y1_r;
   logic signed [X_W-1:0] crop_xe_r;
-  logic signed [X_W-1:0] crop_ye_r;
   logic [X_W:0] span_xe_r;
+  logic [X_W:0] span_ye_r;
   logic signed [X_W-1:0] crop_w_m1_r;
   logic signed [X_W-1:0] crop_h_m1_r;
   logic signed [X_W-1:0] crop_last_r;
@@ -286,8 +288,10 @@ module mdp_regs_check_layer
       vis_x0_r <= (win_x_r < 0) ? '0 : win_x_r;
       vis_y0_r <= (win_y_r < 0) ? '0 : win_y_r;
       crop_xe_r <= X_W'(vcrop_x) + X_W'(vcrop_w);
-      crop_ye_r <= X_W'(cfg_r.crop_y) + X_W'(cfg_r.crop_h);
       span_xe_r <= (X_W + 1)'(cfg_r.crop_x) + (X_W + 1)'(cols);
+      // Bound twice the rows of a field-fetched crop, rotated or not
+      span_ye_r <= (X_W + 1)'(cfg_r.crop_y) +
+          (cfg_r.field_fetch ? (X_W + 1)'({cfg_r.crop_h, 1'b0}) : (X_W + 1)'(cfg_r.crop_h));
       crop_w_m1_r <= X_W'(vcrop_w) - X_ONE;
       crop_h_m1_r <= X_W'(vcrop_h) - X_ONE;
       rows0_r <= cfg_r.scale_en ? RSTEP_W'((23'(cfg_r.vstep) + 23'hFFFF) >> STEP_FRAC_W) : 4'd1;
@@ -304,7 +308,7 @@ module mdp_regs_check_layer
       rows1_r <= (rows0_r + 1'b1) >> 1;
       fail_window_r <= (cfg_r.crop_w == '0) || (cfg_r.crop_h == '0) || (cfg_r.win_w == '0) ||
           (cfg_r.win_h == '0) || (vcrop_w > COORD_W'(MAX_LINE_PIXELS)) ||
-          (span_xe_r > (X_W + 1)'(16'hFFFF)) || (crop_ye_r > X_U16_MAX) || (wend_x_r > X_S16_MAX) ||
+          (span_xe_r > SPAN_MAX) || (span_ye_r > SPAN_MAX) || (wend_x_r > X_S16_MAX) ||
           (wend_y_r > X_S16_MAX);
     end
   end

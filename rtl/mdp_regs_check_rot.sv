@@ -203,8 +203,8 @@ module mdp_regs_check_rot
 
   // Check that the pitch holds the tiles up to the crop's last column
   always_ff @(posedge i_clk) begin
-    fail_pitch_r <= (i_used0 && ((right_r >>> 1) >= POS_W'(i_cfg.pitch0))) ||
-        (i_used1 && ((right_r >>> 2) >= POS_W'(i_cfg.pitch1)));
+    fail_pitch_r <= (i_used0 && ((right_r >>> 1) >= signed'(POS_W'(i_cfg.pitch0)))) ||
+        (i_used1 && ((right_r >>> 2) >= signed'(POS_W'(i_cfg.pitch1))));
   end
 
   assign o_fail_pitch = fail_pitch_r;
