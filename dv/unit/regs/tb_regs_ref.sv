@@ -468,8 +468,9 @@ package tb_regs_ref;
       base  = (p == 0) ? longint'(r[2]) : longint'(r[3]);
       if (rotated) begin
         x_max = (p == 0) ? crop_x + n_c - 1 : floor_div(crop_x + n_c - 1, 2);
-        if (pitch < 128 * (floor_div(x_max, 2) + 1)) cause |= 1 << R_PITCH;
-        if ((base % 128) || (pitch % 128)) cause |= 1 << R_ALIGN;
+        // The pitch counts tiles of 128 bytes and has no alignment
+        if (pitch < floor_div(x_max, 2) + 1) cause |= 1 << R_PITCH;
+        if (base % 128) cause |= 1 << R_ALIGN;
       end else begin
         plane_range(fmt, p, crop_x, crop_w, crop_x, crop_w, first, last_end);
         if (last_end > pitch) cause |= 1 << R_PITCH;
@@ -477,9 +478,10 @@ package tb_regs_ref;
       end
     end
 
-    // Window
-    if (crop_w < 1 || crop_h < 1 || win_w < 1 || win_h < 1 || crop_y + crop_h > 65535 ||
-        win_x + win_w > 32767 || win_y + win_h > 32767)
+    // Window, with twice the rows of a field-fetched crop
+    if (crop_w < 1 || crop_h < 1 || win_w < 1 || win_h < 1 ||
+        crop_y + (ffetch ? 2 : 1) * crop_h > 65535 || win_x + win_w > 32767 ||
+        win_y + win_h > 32767)
       cause |= 1 << R_WINDOW;
     if (rotated ? (crop_h > 3840 || crop_x + n_c > 65535) : (crop_w > 3840 || crop_x + crop_w > 65535))
       cause |= 1 << R_WINDOW;

@@ -23,7 +23,7 @@ task test_rot_rules();
   $display("rot_rules: G0 ARGB8888 rotated 90, 1024 rows in 64 tiles a strip");
   set_1080p(0);
   release_layer(2);
-  set_layer(0, 0, 0, 0, 0, 0, 64, 1024, 0, 0, 1024, 64, 4096, 0, 8, 0, 'h10000, 'h10000, 0, 0, 1);
+  set_layer(0, 0, 0, 0, 0, 0, 64, 1024, 0, 0, 1024, 64, 32, 0, 8, 0, 'h10000, 'h10000, 0, 0, 1);
   set_rings(0, 0, 8);
   wr(A_GO, 1);
   settle_and_check("rot_rules: rotated G0 committed", all_owners);
@@ -40,16 +40,17 @@ task test_rot_rules();
   rule_case("G0 270, ring of exactly two strips", -1);
   wr(a_layer(0, L_FORMAT), 32'h1000);
 
-  // Pitch of plane 0
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd3968});
+  // Pitch of plane 0, in tiles
+  rule_case("G0 pitch of exactly 32 tiles", -1);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd31});
   rule_case("G0 pitch one tile short of 32 tiles", R_PITCH);
   wr(a_layer(0, L_CROP_POS), {16'd0, 16'd1});
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd4096});
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd32});
   rule_case("G0 crop at 1, pitch one tile short of 33 tiles", R_PITCH);
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd4224});
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd33});
   rule_case("G0 crop at 1, pitch of 33 tiles", -1);
   wr(a_layer(0, L_CROP_POS), 0);
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd4096});
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd32});
 
   // Alignment of plane 0
   wr(a_layer(0, L_BASE0), base0 + 64);
@@ -59,13 +60,15 @@ task test_rot_rules();
   wr(a_layer(0, L_BASE0), base0 + 128);
   rule_case("G0 base a multiple of 128", -1);
   wr(a_layer(0, L_BASE0), base0);
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd4160});
-  rule_case("G0 pitch 64 off 128", R_ALIGN);
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd4192});
-  rule_case("G0 pitch 96 off 128", R_ALIGN);
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd4224});
-  rule_case("G0 pitch a multiple of 128", -1);
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd4096});
+
+  // A pitch in tiles has no alignment
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd33});
+  rule_case("G0 pitch of 33 tiles, an odd count", -1);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd96});
+  rule_case("G0 pitch of 96 tiles, a multiple of 32 only", -1);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd65535});
+  rule_case("G0 pitch of 65535 tiles", -1);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd32});
 
   // Rotation codes and formats
   wr(a_layer(0, L_FORMAT), 32'h2000);
@@ -94,36 +97,47 @@ task test_rot_rules();
   set_rings(0, 0, 8);
 
   $display("rot_rules: window of a rotated layer");
-  set_layer(0, 0, 0, 0, 0, 0, 64, 3840, 0, 0, 3840, 64, 4096, 0, 31, 0, 'h10000, 'h10000, 0, 0, 1);
+  set_layer(0, 0, 0, 0, 0, 0, 64, 3840, 0, 0, 3840, 64, 32, 0, 31, 0, 'h10000, 'h10000, 0, 0, 1);
   set_rings(0, 0, 31);
   rule_case("G0 90, CROP_H 3840", -1);
   wr(a_layer(0, L_CROP_SIZE), {16'd3841, 16'd64});
   wr(a_layer(0, L_WIN_SIZE), {16'd64, 16'd3841});
   rule_case("G0 90, CROP_H 3841", R_WINDOW);
+  wr(a_layer(0, L_CROP_SIZE), {16'd64, 16'd0});
+  wr(a_layer(0, L_WIN_SIZE), {16'd0, 16'd64});
+  rule_case("G0 90, CROP_W 0 at CROP_X 0", R_WINDOW);
   set_layer(0, 0, 0, 0, 0, 0, 3841, 64, 0, 0, 3841, 64, 15392, 0, 8);
   rule_case("G0 unrotated, CROP_W 3841", R_WINDOW);
-  set_layer(0, 0, 0, 0, 65408, 0, 64, 64, 0, 0, 64, 64, 4096, 0, 8, 0, 'h10000, 'h10000, 0, 0, 3);
+  set_layer(0, 0, 0, 0, 65407, 0, 64, 64, 0, 0, 64, 64, 32768, 0, 8, 0, 'h10000, 'h10000, 0, 0,
+            3);
   wr(a_layer(0, L_CTRL), 32'h00FF_0010);
+  rule_case("G0 270 FIELD_FETCH, CROP_X + 2 CROP_W = 65535", -1);
+  wr(a_layer(0, L_CROP_POS), {16'd0, 16'd65408});
   rule_case("G0 270 FIELD_FETCH, CROP_X + 2 CROP_W = 65536", R_WINDOW);
+  wr(a_layer(0, L_CROP_POS), {16'd65407, 16'd0});
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd64});
+  rule_case("G0 270 FIELD_FETCH, CROP_Y + 2 CROP_H = 65535", -1);
+  wr(a_layer(0, L_CROP_POS), {16'd65408, 16'd0});
+  rule_case("G0 270 FIELD_FETCH, CROP_Y + 2 CROP_H = 65536", R_WINDOW);
   wr(a_layer(0, L_CTRL), 32'h00FF_0000);
 
   // Fetch budget of a full-width layer rotated 90 with an odd crop: 240 tiles
   // of 128 bytes a strip, half a strip per line
   $display("rot_rules: fetch budget on a 3840-wide output");
   set_timing(0, 3840, 4400, 4016, 4104, 1080, 1125, 1084, 1089, 0, 1100, 3333, 0);
-  set_layer(0, 0, 0, 0, 1, 0, 16, 3840, 0, 0, 3840, 16, 1152, 0, 30, 0, 'h10000, 'h10000, 0, 0, 1);
+  set_layer(0, 0, 0, 0, 1, 0, 16, 3840, 0, 0, 3840, 16, 9, 0, 30, 0, 'h10000, 'h10000, 0, 0, 1);
   set_rings(0, 0, 30);
   wr(a_layer(0, L_BUDGET), 15360);
   rule_case("G0 90, CROP_X 1, 3840 rows, budget 15360", -1);
   wr(a_layer(0, L_BUDGET), 15359);
   rule_case("G0 90, CROP_X 1, 3840 rows, budget 15359", R_FETCH);
   wr(a_layer(0, L_CTRL), 32'h00FF_0010);
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd2176});
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd17});
   wr(a_layer(0, L_BUDGET), 30720);
   rule_case("G0 90 FIELD_FETCH, budget 30720", -1);
   wr(a_layer(0, L_BUDGET), 30719);
   rule_case("G0 90 FIELD_FETCH, budget 30719", R_FETCH);
-  wr(a_layer(0, L_PITCH), {16'd0, 16'd2048});
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd16});
   wr(a_layer(0, L_BUDGET), 30720);
   rule_case("G0 90 FIELD_FETCH, pitch one tile short of 17 tiles", R_PITCH);
   wr(a_layer(0, L_CTRL), 32'h00FF_0000);
@@ -131,8 +145,8 @@ task test_rot_rules();
 
   $display("rot_rules: V0 NV12 rotated 270, 1024 rows");
   release_layer(0);
-  set_layer(2, 0, 1, 12, 0, 0, 64, 1024, 0, 0, 1024, 64, 4096, 16, 2, 0, 'h10000, 'h10000, 0, 0, 3);
-  wr(a_layer(2, L_PITCH), {16'd2048, 16'd4096});
+  set_layer(2, 0, 1, 12, 0, 0, 64, 1024, 0, 0, 1024, 64, 32, 16, 2, 0, 'h10000, 'h10000, 0, 0, 3);
+  wr(a_layer(2, L_PITCH), {16'd16, 16'd32});
   set_rings(2, 16, 2, 18, 2);
   base1 = sh.layer_r[2][L_BASE1];
   rule_case("V0 NV12 270, rings of exactly two strips", -1);
@@ -141,15 +155,15 @@ task test_rot_rules();
   set_rings(2, 16, 2, 18, 1);
   rule_case("V0 chroma ring one segment short", R_STRIPS);
   set_rings(2, 16, 2, 18, 2);
-  wr(a_layer(2, L_PITCH), {16'd1920, 16'd4096});
+  wr(a_layer(2, L_PITCH), {16'd15, 16'd32});
   rule_case("V0 chroma pitch one tile short of 16 tiles", R_PITCH);
-  wr(a_layer(2, L_PITCH), {16'd2048, 16'd3968});
+  wr(a_layer(2, L_PITCH), {16'd16, 16'd31});
   rule_case("V0 luma pitch one tile short of 32 tiles", R_PITCH);
-  wr(a_layer(2, L_PITCH), {16'd2112, 16'd4096});
-  rule_case("V0 chroma pitch 64 off 128", R_ALIGN);
-  wr(a_layer(2, L_PITCH), {16'd2176, 16'd4096});
-  rule_case("V0 chroma pitch a multiple of 128", -1);
-  wr(a_layer(2, L_PITCH), {16'd2048, 16'd4096});
+  wr(a_layer(2, L_PITCH), {16'd17, 16'd32});
+  rule_case("V0 chroma pitch of 17 tiles, an odd count", -1);
+  wr(a_layer(2, L_PITCH), {16'd16, 16'd33});
+  rule_case("V0 luma pitch of 33 tiles, an odd count", -1);
+  wr(a_layer(2, L_PITCH), {16'd16, 16'd32});
   wr(a_layer(2, L_BASE1), base1 + 64);
   rule_case("V0 chroma base 64 off 128", R_ALIGN);
   wr(a_layer(2, L_BASE1), base1 + 96);
@@ -182,7 +196,7 @@ task test_rot_rules();
   wr(a_layer(2, L_FORMAT), 32'h300B);
   rule_case("V0 YUY2 rotated 270", R_ROTATION);
   wr(a_layer(2, L_FORMAT), 32'h300E);
-  wr(a_layer(2, L_PITCH), {16'd4096, 16'd8192});
+  wr(a_layer(2, L_PITCH), {16'd32, 16'd64});
   set_rings(2, 16, 4, 20, 4);
   rule_case("V0 P010 rotated 270", -1);
   wr(a_layer(2, L_FORMAT), 32'h200E);
@@ -192,7 +206,7 @@ task test_rot_rules();
   // tiles of 32 pixels, so 244 groups of 8 pixels four times a line
   $display("rot_rules: line work of a rotated video layer");
   for (int rotation = 1; rotation <= 3; rotation += 2) begin
-    set_layer(2, 0, 1, 5, 0, 0, 256, 2048, 0, 0, 1920, 64, 16384, 0, 8, 1, 'h10000, 'h40000, 0, 0,
+    set_layer(2, 0, 1, 5, 0, 0, 256, 2048, 0, 0, 1920, 64, 128, 0, 8, 1, 'h10000, 'h40000, 0, 0,
               rotation);
     set_rings(2, 0, 8);
     wr(a_out(0, 7), 976);
@@ -204,7 +218,7 @@ task test_rot_rules();
   // FIELD_FETCH charges 128 bytes a tile of plane 0 whatever the scaling,
   // here 32 tiles of a 512-row ARGB8888 source
   set_1080p(0);
-  set_layer(2, 0, 1, 0, 0, 0, 64, 512, 0, 0, 512, 64, 8192, 0, 8, 1, 'h10000, 'h40000, 0, 0, 1);
+  set_layer(2, 0, 1, 0, 0, 0, 64, 512, 0, 0, 512, 64, 64, 0, 8, 1, 'h10000, 'h40000, 0, 0, 1);
   set_rings(2, 0, 8);
   wr(a_layer(2, L_CTRL), 32'h00FF_0014);
   wr(a_layer(2, L_BUDGET), 4096);
@@ -224,8 +238,8 @@ task rot_case(string name, int l, int fmt, int rotation, bit ffetch, int crop_x,
   bit all_owners[3] = '{1, 1, 1};
   verdict_t v;
   for (int m = 0; m < 4; m++) if (m != l) release_layer(m);
-  set_layer(l, 0, l, fmt, crop_x, crop_y, crop_w, crop_h, win_x, win_y, win_w, win_h, 32768, 0,
-            24, scale, hstep, vstep, hphase, vphase, rotation);
+  set_layer(l, 0, l, fmt, crop_x, crop_y, crop_w, crop_h, win_x, win_y, win_w, win_h, 256, 0, 24,
+            scale, hstep, vstep, hphase, vphase, rotation);
   set_rings(l, 0, 24, 24, 24);
   if (ffetch) wr(a_layer(l, L_CTRL), 32'h00FF_0010 | 32'(l << 2));
   wr(A_GO, 1);
@@ -320,7 +334,9 @@ task test_rot_random();
     ch = $urandom_range(1, 1400);
     ww = scale ? $urandom_range(1, 2500) : ch;
     wh = scale ? $urandom_range(1, 1500) : cw;
-    pitch = ($urandom_range(0, 7) == 0) ? 32 * $urandom_range(0, 2047) : 65408;
+    // Pitch in tiles when rotated, in bytes otherwise
+    if (rotation % 2) pitch = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 511) : 511;
+    else pitch = ($urandom_range(0, 7) == 0) ? 32 * $urandom_range(0, 2047) : 65408;
     ring0 = $urandom_range(1, 24);
     ring1 = $urandom_range(1, 24);
     for (int m = 0; m < 4; m++) if (m != l) release_layer(m);

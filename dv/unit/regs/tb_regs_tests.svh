@@ -672,6 +672,19 @@ task test_rules();
   rule_case("G0 CROP_Y + CROP_H = 65535", -1);
   wr(a_layer(0, L_CROP_POS), {16'd64456, 16'd0});
   rule_case("G0 CROP_Y + CROP_H = 65536", R_WINDOW);
+
+  // A field-fetched crop spans twice its rows
+  wr(a_layer(0, L_CTRL), 32'h00FF_0010);
+  wr(a_layer(0, L_CROP_POS), {16'd63375, 16'd0});
+  rule_case("G0 FIELD_FETCH, CROP_Y + 2 CROP_H = 65535", -1);
+  wr(a_layer(0, L_CROP_POS), {16'd63376, 16'd0});
+  rule_case("G0 FIELD_FETCH, CROP_Y + 2 CROP_H = 65536", R_WINDOW);
+  wr(a_layer(0, L_CROP_POS), {16'd60000, 16'd0});
+  wr(a_layer(0, L_CROP_SIZE), {16'd5000, 16'd1920});
+  wr(a_layer(0, L_WIN_POS), {-16'sd4000, 16'd0});
+  wr(a_layer(0, L_WIN_SIZE), {16'd5000, 16'd1920});
+  rule_case("G0 FIELD_FETCH, CROP_Y 60000, CROP_H 5000 clipped at the top", R_WINDOW);
+  set_gfx_full(0, 0, 0, 0);
   wr(a_layer(0, L_CROP_POS), {16'd0, 16'd63616});
   rule_case("G0 CROP_X + CROP_W = 65536", R_WINDOW);
   wr(a_layer(0, L_CROP_POS), 0);
