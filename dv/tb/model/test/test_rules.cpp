@@ -329,6 +329,11 @@ int main() {
   setup::write(m, MDP_LAYER_FETCH_BUDGET(0), 128);
   setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(3, 0));
   setup::verdict("G0 FIELD_FETCH pitch one tile short of columns 2 to 7", m.check(0), MDP_RULE_PITCH, 0x1);
+  setup::write(m, MDP_LAYER_PITCH(0), MDP_PAIR(4, 0));
+  setup::write(m, MDP_LAYER_CROP_POS(0), MDP_PAIR(2, 65515));
+  setup::rule("G0 FIELD_FETCH rotated, CROP_Y + 2 x CROP_H = 65535", m.check(0), 8, false);
+  setup::write(m, MDP_LAYER_CROP_POS(0), MDP_PAIR(2, 65516));
+  setup::rule("G0 FIELD_FETCH rotated, CROP_Y + 2 x CROP_H = 65536", m.check(0), 8, true);
 
   // Write-back's size and alignment rules hold apart from its source and format rules
   check::section("write-back rules apart");
