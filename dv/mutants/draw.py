@@ -260,6 +260,20 @@ def mutate(raw, start):
     return None, None
 
 
+def changed_lines(path, since):
+    """Return the numbers of the lines of path that were added or changed after revision since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT, capture_output=True,
+                          text=True, check=False)
+    if diff.returncode != 0:
+        sys.exit(f"draw: git diff against {since} failed: {diff.stderr.strip()}")
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def random_source(seed):
     """Write a file of seed-derived bytes for shuf and return its path."""
     folder = ROOT / "build" / "mutants"
@@ -290,6 +304,10 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     parser.add_argument("--refill", choices=("control", "data"),
                         help="draw one more line of this kind for a unit whose row left the table")
+    parser.add_argument("--changed", metavar="REVISION",
+                        help="draw later rows of a unit from the lines added or changed since REVISION")
+    parser.add_argument("--count", type=int, help="rows to draw with --changed")
+    parser.add_argument("--control", type=int, default=0, help="of them in control logic, with --changed")
     args = parser.parse_args()
 
     shares = read_shares()
@@ -298,7 +316,10 @@ def main():
     if args.test not in read_tests():
         sys.exit(f"draw: {args.test} is not in dv/tests.txt")
     rows = read_table()
-    if not args.list and not args.refill and any(unit_of(row["file"], shares) == args.unit for row in rows):
+    if args.changed and (args.refill or not args.count or not 0 <= args.control <= args.count):
+        sys.exit("draw: --changed takes --count N and --control M with 0 <= M <= N, and no --refill")
+    if not args.list and not args.refill and not args.changed and \
+            any(unit_of(row["file"], shares) == args.unit for row in rows):
         sys.exit(f"draw: {args.unit} already has rows in mutants.tsv, it is drawn only once")
 
     pattern, total, control = shares[args.unit]
@@ -308,9 +329,13 @@ def main():
 
     # List candidate lines with the mutant each would get
     candidates = {"control": {}, "data": {}}
+    taken = {f"{row['file']}:{row['line']}" for row in rows}
     for path in files:
         relative = path.relative_to(ROOT).as_posix()
+        allowed = changed_lines(path, args.changed) if args.changed else None
         for number, raw, start, kind in logic_lines(path):
+            if allowed is not None and (number not in allowed or f"{relative}:{number}" in taken):
+                continue
             new, operator = mutate(raw, start)
             if new is not None:
                 candidates[kind][f"{relative}:{number}"] = (raw, new, operator)
@@ -323,13 +348,14 @@ def main():
         return 0
 
     wanted = {"control": control, "data": total - control}
+    if args.changed:
+        wanted = {"control": args.control, "data": args.count - args.control}
 
     # Refill a row that left the table, from lines that no row names yet
     if args.refill:
         have = sum(1 for row in rows if unit_of(row["file"], shares) == args.unit and row["kind"] == args.refill)
         if have >= wanted[args.refill]:
             sys.exit(f"draw: {args.unit} already has its {wanted[args.refill]} {args.refill} rows")
-        taken = {f"{row['file']}:{row['line']}" for row in rows}
         for kind in candidates:
             candidates[kind] = {key: value for key, value in candidates[kind].items() if key not in taken}
         wanted = {kind: (1 if kind == args.refill else 0) for kind in wanted}
