@@ -63,6 +63,11 @@ module mdp_pbuf
   };
   localparam logic [NUM_PLANES-1:0] PLANE_CHROMA = 6'b101000;
 
+  // Element sizes of a 90-degree pass, as the pass sequencer codes them; 0 is none
+  localparam logic [1:0] REVERSE_1 = 2'd1;
+  localparam logic [1:0] REVERSE_2 = 2'd2;
+  localparam logic [1:0] REVERSE_4 = 2'd3;
+
   logic [   NUM_PLANES-1:0]                   flush;
   logic [   NUM_PLANES-1:0]                   load;
 
@@ -342,7 +347,7 @@ module mdp_pbuf
       cmd_rwords_r   <= plane_words[pick];
       cmd_rfirst_r   <= plane_first[pick];
       cmd_rrelease_r <= pass_retire[pick];
-      cmd_rreverse_r <= rotated[pick] ? pass_reverse[pick] : 2'd0;
+      cmd_rreverse_r <= pass_reverse[pick];
       cmd_row_r[0]   <= plane_row0[pick];
       cmd_row_r[1]   <= plane_row1[pick];
     end
@@ -407,18 +412,20 @@ module mdp_pbuf
   end
 
   // Reverse the order of the elements of a word for a 90-degree pass
-  // The element size is a registered code, so this is one 4:1 mux per bit
+  // The element size is a registered code (the pass sequencer's: none, or
+  // elements of one, two or four bytes), so this is one 4:1 mux per bit
   // between the RAM and the push register.
   function automatic logic [AXI_DATA_W-1:0] reverse(input logic [AXI_DATA_W-1:0] word,
                                                     input logic [1:0] code);
+    localparam int unsigned BYTES = AXI_BEAT_BYTES;
     logic [AXI_DATA_W-1:0] result;
     result = word;
-    for (int i = 0; i < AXI_BEAT_BYTES; i++) begin
+    for (int i = 0; i < BYTES; i++) begin
       unique case (code)
-        2'd1: result[8*i+:8] = word[8*(AXI_BEAT_BYTES-1-i)+:8];
-        2'd2: result[8*i+:8] = word[8*((AXI_BEAT_BYTES/2-1-i/2)*2+i%2)+:8];
-        2'd3: result[8*i+:8] = word[8*((AXI_BEAT_BYTES/4-1-i/4)*4+i%4)+:8];
-        default: ;
+        REVERSE_1: result[8*i+:8] = word[8*(BYTES-1-i)+:8];
+        REVERSE_2: result[8*i+:8] = word[8*((BYTES/2-1-i/2)*2+i%2)+:8];
+        REVERSE_4: result[8*i+:8] = word[8*((BYTES/4-1-i/4)*4+i%4)+:8];
+        default:   ;
       endcase
     end
     return result;

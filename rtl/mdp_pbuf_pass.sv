@@ -102,14 +102,16 @@ module mdp_pbuf_pass
 
   // Element size of the plane's tiles
   function automatic logic [1:0] element_code(input fmt_e fmt);
-    if (CHROMA) begin
-      return (fmt == FMT_P010) ? REVERSE_4 : REVERSE_2;
-    end
+    logic [1:0] code;
     unique case (fmt)
-      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_P010: return REVERSE_2;
-      FMT_INDEX8, FMT_NV12, FMT_NV21: return REVERSE_1;
-      default: return REVERSE_4;
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_P010: code = REVERSE_2;
+      FMT_INDEX8, FMT_NV12, FMT_NV21: code = REVERSE_1;
+      default: code = REVERSE_4;
     endcase
+    if (CHROMA) begin
+      code = (fmt == FMT_P010) ? REVERSE_4 : REVERSE_2;
+    end
+    return code;
   endfunction
 
   // Take the walk at the layer's start
