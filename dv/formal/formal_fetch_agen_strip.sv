@@ -5,9 +5,9 @@ module formal_fetch_agen_strip
 #(
     parameter  bit          CHROMA        = 1'b0,
     // Bounds on the crop's surface columns and rows and on the pitch in bytes
-    parameter  int unsigned COLUMN_LIMIT  = 64,
-    parameter  int unsigned ROW_LIMIT     = 256,
-    parameter  int unsigned PITCH_LIMIT   = 2048,
+    parameter  int unsigned COLUMN_LIMIT  = 128,
+    parameter  int unsigned ROW_LIMIT     = 512,
+    parameter  int unsigned PITCH_LIMIT   = 4096,
     localparam int unsigned BEAT_SHIFT    = $clog2(AXI_BEAT_BYTES),
     localparam int unsigned BEAT_ADDR_W   = AXI_ADDR_W - BEAT_SHIFT,
     localparam int unsigned TILE_SHIFT    = $clog2(TILE_BYTES),
@@ -261,9 +261,10 @@ module formal_fetch_agen_strip
     if (i_rst_n) begin
       assume (!i_take || o_valid);
     end
-    // Unrotated layers walk rows, which fetch_agen proves
+    // An unrotated layer walks rows, which fetch_agen proves, so its start
+    // needs no settings here
     if (i_start) begin
-      assume (rotated);
+      assume (i_cfg.rotation != ROT_180);
     end
     if (i_start && i_walk && cfg_used && rotated) begin
       assume (rotatable(i_cfg.fmt) && !(i_cfg.field_fetch && two_plane(i_cfg.fmt)));
@@ -361,7 +362,6 @@ module formal_fetch_agen_strip
   // Tile of the reference position and its address
   logic [31:0] tx;
   logic [31:0] ty;
-  logic [31:0] strip_ty;
 
   assign tx = (rotation_r == ROT_90) ? walk.strip_first + strip_r : walk.strip_first - strip_r;
   assign ty = (rotation_r == ROT_90) ? walk.tile_first - tile_r : walk.tile_first + tile_r;
@@ -393,10 +393,11 @@ module formal_fetch_agen_strip
       (strip_r < walk.strips && tile_r < walk.tiles && walk.strips <= 32'(COLUMN_LIMIT) &&
        walk.tiles <= 32'(ROW_LIMIT)));
 
-  // and the walk ends with its last tile, or when the frame is aborted
+  // and the walk ends with its last tile, at an abort or at the next start,
+  // while the row walk rests
   walk_ends :
-  assert property (@(posedge i_clk) !check || (o_active == active_r &&
-      (active_r || i_state_strip_state == 2'(STATE_IDLE)) && i_state_state == 2'(STATE_IDLE) &&
+  assert property (@(posedge i_clk) !check || ((active_r ?
+      (o_active && i_state_state == 2'(STATE_IDLE)) : i_state_strip_state == 2'(STATE_IDLE)) &&
       i_state_strip_state != 2'd3));
 
   // A walk leaves its setup within three cycles and then offers a tile in
@@ -440,7 +441,6 @@ module formal_fetch_agen_strip
   ))));
 
   // Walk counters and addresses of the running walk
-  assign strip_ty = walk.tile_first;
 
   run_follows :
   assert property (@(posedge i_clk) !check || !active_r ||
@@ -449,7 +449,7 @@ module formal_fetch_agen_strip
        32'(i_state_strips_left) == walk.strips - strip_r && i_state_tile == tile_addr(
       tx, ty
   ) && i_state_strip_tile == tile_addr(
-      tx, strip_ty
+      tx, walk.tile_first
   )));
 
 endmodule
