@@ -401,6 +401,22 @@ module mdp_pbuf_pass
 
   read_releases_last_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick && ref_last_pass |-> o_retire != '0);
+
+  // The walk's next tile is offered within two cycles a tile of a skipped
+  // strip and the entries of two strips once it is published
+  int ref_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || o_ready || !rotated_r || ref_done ||
+        ref_read_tile >= ref_published) begin
+      ref_wait <= 0;
+    end else begin
+      ref_wait <= ref_wait + 1;
+    end
+  end
+
+  read_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_wait <= 2 * ref_tiles + 4);
 `endif
 
 endmodule

@@ -114,7 +114,9 @@ module mdp_pbuf_ring
         wr_r <= wr_next;
       end
       rd_r <= rd_next;
-      level_r <= level_r + FILL_W'(i_publish) - FILL_W'(i_grant) - FILL_W'(i_retire);
+      // A plane either is granted reads or retires tiles, never both, so
+      // one operand of the late level sum serves both
+      level_r <= level_r + FILL_W'(i_publish) - FILL_W'({1'b0, i_grant} | i_retire);
       used_r <= used_r + FILL_W'(i_reserve) - FILL_W'(i_release);
       free_r <= free_r - FILL_W'(i_reserve) + FILL_W'(i_release);
       filling_r <= request;
