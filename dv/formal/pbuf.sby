@@ -7,7 +7,8 @@
 # reserved-space accounts (ring0 to ring5). Each task proves its group by
 # induction and assumes that the other groups held in every earlier cycle,
 # which together proves every group. The staging queue has 4 entries instead
-# of 8. The task reach covers the tagged beat's ways.
+# of 8, and layers are unrotated (pbuf_pass.sby proves the passes of rotated
+# planes). The task reach covers the tagged beat's ways.
 
 [tasks]
 queue

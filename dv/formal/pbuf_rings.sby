@@ -1,6 +1,7 @@
 # mdp_pbuf: the reserved-space accounts of each plane's ring, the groups ring0
 # to ring5 of the write-side proof (see pbuf.sby and formal_pbuf.sv), in a
-# proof of their own so that each proof stays within the time limit
+# proof of their own so that each proof stays within the time limit; layers
+# are unrotated, as in pbuf.sby
 
 [tasks]
 ring0

@@ -41,6 +41,7 @@ int error_count = 0;
 
 // Staging queue of eight beats; RREADY is high while it has room for three
 constexpr int STAGE_DEPTH = 8;
+constexpr int FREE_W = 12;
 constexpr int STAGE_MARGIN = 3;
 
 // Occupancy of the staging queue at the clock edge, from the probe bound to its ports
@@ -220,7 +221,7 @@ struct Plan {
   // A tiled plane: the words each pass pushes, and the window's tiles
   bool tiled = false;
   std::vector<std::array<uint32_t, 8>> words;
-  uint64_t base = 0, pitch = 0;
+  uint64_t base = 0, pitch = 0, ring_words = 0;
   int tx0 = 0, tx1 = 0, ty0 = 0, ty1 = 0;
   int passes = 0, skipped = 0, dropped = 0;
   bool skipped_first = false, skipped_last = false;
@@ -247,6 +248,7 @@ Plan make_rotated_plan(const LayerCfg& c, bool chroma, int parity) {
   p.tiled = true;
   int pi = chroma ? 1 : 0;
   p.urgent = c.ring[pi].urgent;
+  p.ring_words = uint64_t(c.ring[pi].size) * 64;
   p.base = c.base[pi];
   p.pitch = c.pitch[pi];
   const Walk& w = c.walk[pi];
@@ -605,7 +607,16 @@ class Bench {
     int arqos = top_->o_arqos;
     bool urgent = top_->o_urgent;
     unsigned starved = top_->o_starved;
-    unsigned ring_empty = top_->o_ring_empty;
+    // A ring is empty when all of its space is free
+    unsigned ring_empty = 0;
+    for (int p = 0; p < NUM_PLANES; p++) {
+      uint64_t free = 0;
+      for (int b = 0; b < FREE_W; b++) {
+        int bit = p * FREE_W + b;
+        free |= uint64_t(top_->o_plane_free[bit / 32] >> (bit % 32) & 1) << b;
+      }
+      if (free == cons[p].plan.ring_words) ring_empty |= 1u << p;
+    }
     last_starved = starved;
     last_pushed = pb_valid != 0;
     unsigned layer_starved = top_->o_layer_starved;

@@ -41,7 +41,7 @@ module tb_memory
     output logic [NUM_LAYERS-1:0] o_layer_starved,
     output logic                  o_urgent,
     output logic [NUM_PLANES-1:0] o_plane_urgent,
-    output logic [NUM_PLANES-1:0] o_ring_empty,
+    output logic [NUM_PLANES*$clog2(PBUF_WORDS+1)-1:0] o_plane_free,
 
     output logic [                 NUM_PLANES-1:0] o_pb_valid,
     output logic [           PBUF_GRANT_WORDS-1:0] o_pb_wvalid,
@@ -201,11 +201,7 @@ module tb_memory
 
   assign o_pb_data = pb_data;
   assign o_plane_urgent = plane_urgent;
-
-  // A ring is empty when all of its space is free
-  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_empty
-    assign o_ring_empty[p] = plane_free[p] == FREE_W'(u_pbuf.g_plane[p].u_ring.size_r);
-  end
+  assign o_plane_free = plane_free;
 
   mdp_mon_starve u_starve (
       .i_clk        (i_clk),
