@@ -102,14 +102,16 @@ module mdp_pbuf_pass
 
   // Element size of the plane's tiles
   function automatic logic [1:0] element_code(input fmt_e fmt);
-    if (CHROMA) begin
-      return (fmt == FMT_P010) ? REVERSE_4 : REVERSE_2;
-    end
+    logic [1:0] code;
     unique case (fmt)
-      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_P010: return REVERSE_2;
-      FMT_INDEX8, FMT_NV12, FMT_NV21: return REVERSE_1;
-      default: return REVERSE_4;
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_P010: code = REVERSE_2;
+      FMT_INDEX8, FMT_NV12, FMT_NV21: code = REVERSE_1;
+      default: code = REVERSE_4;
     endcase
+    if (CHROMA) begin
+      code = (fmt == FMT_P010) ? REVERSE_4 : REVERSE_2;
+    end
+    return code;
   endfunction
 
   // Take the walk at the layer's start
@@ -399,6 +401,22 @@ module mdp_pbuf_pass
 
   read_releases_last_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick && ref_last_pass |-> o_retire != '0);
+
+  // The walk's next tile is offered within two cycles a tile of a skipped
+  // strip and the entries of two strips once it is published
+  int ref_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || o_ready || !rotated_r || ref_done ||
+        ref_read_tile >= ref_published) begin
+      ref_wait <= 0;
+    end else begin
+      ref_wait <= ref_wait + 1;
+    end
+  end
+
+  read_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_wait <= 2 * ref_tiles + 4);
 `endif
 
 endmodule
