@@ -1382,9 +1382,12 @@ order. A strip stays in the ring until the last pass that needs it, which releas
 tile by tile as it reads it, and a strip with no needed line (possible only with ``FIELD_FETCH`` at the
 first and last strip) is released without being read, as soon as its tiles have arrived.
 
-The data level of a rotated plane's ring (see Pixel buffer and rings) counts every byte that has arrived
-and has not been released, including the strip that passes are reading. A pass that waits for a tile
-that has not arrived is starved (see Starvation), as a linear plane is when its ring is empty.
+A tile has arrived when all four beats of its burst have returned without error. The data level of a
+rotated plane's ring (see Pixel buffer and rings) counts every byte that has arrived and has not been
+released, including the strip that passes are reading. A pass that waits for a tile that has not arrived
+is starved (see Starvation), as a linear plane is when its ring is empty, and so is a plane that waits
+for the tiles of a first strip that it releases without reading. A last strip released without reading
+starves nothing, since no line follows it.
 
 Budgets and driver rules
 ------------------------
