@@ -260,6 +260,21 @@ def mutate(raw, start):
     return None, None
 
 
+def base_texts(pattern, since):
+    """Return the stripped lines of the files that matched pattern at revision since."""
+    listing = subprocess.run(["git", "ls-tree", "-r", "--name-only", since], cwd=ROOT, capture_output=True,
+                             text=True, check=False)
+    if listing.returncode != 0:
+        sys.exit(f"draw: git ls-tree of {since} failed: {listing.stderr.strip()}")
+    texts = set()
+    for name in listing.stdout.splitlines():
+        if Path(name).match(pattern):
+            shown = subprocess.run(["git", "show", f"{since}:{name}"], cwd=ROOT, capture_output=True, text=True,
+                                   check=True)
+            texts.update(line.strip() for line in shown.stdout.splitlines())
+    return texts
+
+
 def changed_lines(path, since):
     """Return the numbers of the lines of path that were added or changed after revision since."""
     diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT, capture_output=True,
@@ -329,12 +344,16 @@ def main():
 
     # List candidate lines with the mutant each would get
     candidates = {"control": {}, "data": {}}
+    # With --changed, a line counts only when the unit had no line of its text
+    # at the revision, so code that an edit only moved between files is left out
     taken = {f"{row['file']}:{row['line']}" for row in rows}
+    old_texts = base_texts(pattern, args.changed) if args.changed else set()
     for path in files:
         relative = path.relative_to(ROOT).as_posix()
         allowed = changed_lines(path, args.changed) if args.changed else None
         for number, raw, start, kind in logic_lines(path):
-            if allowed is not None and (number not in allowed or f"{relative}:{number}" in taken):
+            if allowed is not None and (number not in allowed or raw.strip() in old_texts or
+                                        f"{relative}:{number}" in taken):
                 continue
             new, operator = mutate(raw, start)
             if new is not None:
