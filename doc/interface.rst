@@ -856,7 +856,7 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
        its plane (see Strip walk).
 
 A layer whose shadow ``OWNER`` is none is not checked. A layer with an undefined ``FMT`` uses no plane, so it
-fails rule 2 only. A layer with ``ROTATION`` 2 fails rule 12 and is otherwise checked as an unrotated
+fails rule 2 only, and also rule 12 when its ``ROTATION`` is 2. A layer with ``ROTATION`` 2 fails rule 12 and is otherwise checked as an unrotated
 layer. A rotated layer that is not visible, or whose format cannot be rotated, has no strips, so it passes
 rules 6, 7 and 13.
 Write-back's own rules (source, format, size,
@@ -973,8 +973,9 @@ for as long as that lasts, so no lead is sufficient for it.
        each turn of the planes of every other layer. This is the time in which the layer has taken its
        rows if the memory returns its bytes after those of every other turn.
    * - T_rows(L)
-     - (m_0 + 1) x ceil(``src_w`` / G) for a scaled layer (G as in rule 7), which takes these rows before
-       it ends its first output row; 0 for other layers, which take their row as they emit it
+     - (m_0 + 1) x ceil(``src_w`` / G) for a scaled layer (G as in rule 7, and ``src_w`` replaced by
+       ``tiles`` x T of plane 0 for a rotated layer, as in rule 7), which takes these rows before it ends
+       its first output row; 0 for other layers, which take their row as they emit it
    * - T_first(L)
      - 32 for a scaled layer: its first output beat within 24 cycles of the starting beat and 8 for the
        row (see Scaler throughput); 0 for other layers
@@ -1400,15 +1401,18 @@ not needed until three line times after the space of the strip before it has bee
 
 A ring must hold two strips, so that one strip can be read while the next one arrives. Two strips cover
 a memory stall only when passes are slow, and you must size the ring of a rotated plane for the longest
-stall of the memory system. With P passes per output line (R0 of rule 6 for plane 0 and R1 for plane 1,
-or 1 with ``FIELD_FETCH``), a line time of t_line, and a stall plus memory latency of t_stall, give the
-ring
+stall of the memory system. A tile's space is released by the last pass of its strip, and the same place
+of the strip n strips later is read 2 x (n - 1) passes after that, so a ring of n strips covers a memory
+that is late by up to 2 x (n - 1) x t_line / P. With P passes per output line (R0 of rule 6 for plane 0
+and R1 for plane 1, or 1 with ``FIELD_FETCH``), a line time of t_line, and a stall plus memory latency of
+t_stall, give the ring
 
-  2 + ceil(P x t_stall / (2 x t_line))
+  max(2, 1 + ceil(P x t_stall / (2 x t_line)))
 
-strips, rounded up to whole 2 KB segments. For example a 1/4 vertical downscale (P = 4) of a 1,024-row
-NV12 source on a 3840-wide 60 Hz output (t_line = 7.41 us) with a 4 us stall and 1.5 us latency needs
-four luma strips (8 KB) and three chroma strips (6 KB).
+strips, rounded up to whole 2 KB segments. For example a full-width ARGB8888 layer (P = 1) on a
+3840-wide 60 Hz output (t_line = 7.41 us) with a 4 us stall and 1.5 us latency needs two strips, and a
+1/4 vertical downscale (P = 4) of a 1,024-row NV12 source on the same output needs three luma strips
+(6 KB) and two chroma strips (4 KB).
 
 Because the level counts the strip being read, set the thresholds of a rotated plane so that the fetch
 asks for space as soon as a strip is released: ``HIGH`` = 4 x ``SIZE`` and ``LOW`` = ``HIGH``. Set

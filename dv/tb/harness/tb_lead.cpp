@@ -116,7 +116,8 @@ LeadRule lead_rule(const mdp::Model& model, int port, int parity, int64_t copy_c
     }
     if (c.scale_en) {
       int64_t group = (c.fmt <= mdp::kRgb888 || c.fmt == mdp::kArgb2101010) ? 4 : 8;
-      item.rows_cycles = (last + 1) * ceil_div(c.src_w, group);
+      const int64_t pass = c.rotated() ? c.walk[0].tiles * mdp::tile_rows(c.fmt, 0) : c.src_w;
+      item.rows_cycles = (last + 1) * ceil_div(pass, group);
       item.first = 32;
     }
   }

@@ -493,7 +493,7 @@ RingSetup strip_ring(int base, int64_t strip_bytes, int count) {
 }
 
 int stall_cover_strips(int passes, double stall_ns, double line_ns) {
-  return 2 + int(std::ceil(double(passes) * stall_ns / (2.0 * line_ns)));
+  return std::max(2, 1 + int(std::ceil(double(passes) * stall_ns / (2.0 * line_ns))));
 }
 
 int size_rotated_rings(LayerSetup& setup, int layer, int64_t area_w, int64_t area_h, int first, const int strips[2]) {

@@ -197,8 +197,8 @@ TOP_TEST(rot_quarter) {
   log().info("stall cover: line %.0f ns, stall and latency %.0f ns, %d luma and %d chroma strips, %d segments",
              line_ns, stall_ns, strips[0], strips[1], used);
   log_layer("V0", 2, v0, out.hact, out.vact);
-  if (strips[0] != 4 || strips[1] != 3)
-    log().error("the stall-cover rule gives %d and %d strips, the worked example 4 and 3", strips[0], strips[1]);
+  if (strips[0] != 3 || strips[1] != 2)
+    log().error("the stall-cover rule gives %d and %d strips, the worked example 3 and 2", strips[0], strips[1]);
 
   bench.write(MDP_QOS, 0x00000F82);
   bring_up_v0(bench, out, v0);
