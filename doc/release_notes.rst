@@ -1,14 +1,37 @@
 ============================
-Murree-DPU 1.0 release notes
+Murree-DPU 1.1 release notes
 ============================
 
-Murree-DPU 1.0 reads pixel surfaces over a 256-bit AXI4 master, composes two graphics layers and two
+Murree-DPU 1.1 reads pixel surfaces over a 256-bit AXI4 master, composes two graphics layers and two
 video layers into two outputs, and drives two parallel pixel ports of up to 3840x2160 at 60 Hz at two
 pixels per clock. You program it over an APB4 slave through shadow banks that commit at a programmed
 commit line. The core runs at 450 MHz and each port on its own pixel clock (297 MHz target). The
 interface specification defines everything that software and the ports see, and the C register header
-``sw/include/mdp_regs.h`` is its software view. In this release ``VERSION`` reads major 1, minor 0 (the
+``sw/include/mdp_regs.h`` is its software view. In this release ``VERSION`` reads major 1, minor 1 (the
 interface specification, section Global registers).
+
+What 1.1 adds
+=============
+
+Every layer can now be rotated clockwise by 90 or 270 degrees (``FORMAT.ROTATION``), in every format
+but RGB888, UYVY and YUY2. A rotated layer reads a tiled surface of 128-byte tiles, two columns wide,
+and shows its crop turned, so scaling, the window, blending, post-processing and write-back see an
+ordinary image. Write-back can therefore store a rotated layer. The interface specification, section
+Rotation, defines the tiled layout, the rotated image and its chroma, the strip walk of the fetch, the
+passes of the pixel buffer and the rules for sizing rings. The checker has two new rules, 12
+(rotation code and format) and 13 (two strips per ring), and rules 3 to 8 have rotated forms.
+
+The changes by unit:
+
+- ``mdp_regs``: ``ROTATION`` in every layer bank, the rotated crop and strip walk among the derived
+  values, rules 12 and 13 and the rotated rules. Rule 8 now also bounds the doubled rows of a
+  ``FIELD_FETCH`` crop. The checker's verdict still comes ``CHECK_LATENCY`` cycles after the last write.
+- ``mdp_fetch``: the strip walk, one aligned 128-byte burst per tile. The reservation that the fetch
+  sends to the buffer is registered, so that no path crosses the unit without a register.
+- ``mdp_pbuf``: passes over the strips of a rotated plane, with the element reversal of 90 degrees, the
+  last needed pass releasing each tile, and strips with no needed line released unread.
+- ``mdp_unpack``: the first byte of a rotated line from the strip walk, and the crop limits from the
+  rotated image. Its frame constants are now in a module of their own (``mdp_unpack_frame``).
 
 Contents
 ========
@@ -152,6 +175,21 @@ the interface specification that gives each rule.
      - The checker counts the line work at these rates, so a set sized for eight pixels per cycle in a
        format of three or four bytes per pixel can be rejected by rule 7.
      - Checker rules, Scaler throughput
+   * - Rotated pitch
+     - Give a rotated layer's ``PITCH0`` and ``PITCH1`` in units of 128 bytes, the distance between two
+       rows of tiles, and its bases on 128-byte boundaries. The pitch must hold the tiles up to the crop's
+       last column.
+     - The checker rejects the commit (rule 4 or 5).
+     - Rotation, subsection Tiled surfaces; Checker rules
+   * - Rotated rings
+     - Give each ring of a rotated plane at least two strips (rule 13), and for the longest memory stall
+       max(2, 1 + ceil(P x t_stall / (2 x t_line))) strips, with P the passes per output line. Set
+       ``HIGH`` = 4 x ``SIZE``, ``LOW`` = ``HIGH`` and ``URGENT`` x 512 to at least one strip and to the
+       strips of the first output line.
+     - Below two strips the checker rejects the commit. Below the stall cover, a stall can show
+       underflow pixels. With lower thresholds the fetch asks for space late, because the level counts
+       the strip being read.
+     - Rotation, subsection Budgets and driver rules
    * - Fetch budget
      - Set ``FETCH_BUDGET`` to at least 32 x (W0 x R0 + W1 x R1) bytes, where Wn is the largest number
        of beats of a row of plane n and Rn its source rows per output line (1 without scaling,
