@@ -163,7 +163,8 @@ the interface specification that gives each rule.
      - Set the output's ``LINE_BUDGET`` to at least ``HACT``/2 and to at least the line work of every
        layer that the output owns: ceil(``src_w`` / 2) for a graphics layer, and max(ceil(``src_w`` / G)
        x R, ceil(``vis_w`` / 2)) for a video layer, with R = ceil(``VSTEP`` / 2^16) with scaling and 1
-       without. Write-back's layers are not counted.
+       without. For a rotated layer, count a line as the pixels of a strip's tiles in place of ``src_w``.
+       Write-back's layers are not counted.
      - The checker rejects the commit (``REJECT_CAUSEk`` bit 7, or bit 0 for ``HACT``/2). GO clears,
        ``REJECTk`` is raised and the active banks stay as they were.
      - Checker rules
@@ -193,7 +194,9 @@ the interface specification that gives each rule.
    * - Fetch budget
      - Set ``FETCH_BUDGET`` to at least 32 x (W0 x R0 + W1 x R1) bytes, where Wn is the largest number
        of beats of a row of plane n and Rn its source rows per output line (1 without scaling,
-       ceil(``VSTEP`` / 2^16) with it, ceil(R0 / 2) for a 4:2:0 chroma plane).
+       ceil(``VSTEP`` / 2^16) with it, ceil(R0 / 2) for a 4:2:0 chroma plane). For a rotated layer the
+       figure is 64 x (T0 x R0 + T1 x R1), with Tn the tiles of a strip of plane n, or 128 x T0 with
+       ``FIELD_FETCH``.
      - The checker rejects the commit (``REJECT_CAUSEk`` bit 6).
      - Fetch, Checker rules
    * - Moving a layer between owners
