@@ -215,6 +215,17 @@ task test_rot_rules();
     rule_case($sformatf("V0 RGB565 %0d, budget 975", 90 * rotation), R_WORK);
   end
 
+  // Fetch budget of a 1/4 downscale of NV12, two chroma lines per output line
+  $display("rot_rules: fetch budget with two chroma lines a line");
+  for (int rotation = 1; rotation <= 3; rotation += 2) begin
+    set_layer(2, 0, 1, 12, 0, 0, 256, 2048, 0, 0, 1920, 64, 128, 0, 16, 1, 'h10000, 'h40000, 0, 0,
+              rotation);
+    wr(a_out(0, 7), 3333);
+    rule_case($sformatf("V0 NV12 %0d 1/4, budget 0xFFFFF", 90 * rotation), -1);
+    wr(a_layer(2, L_BUDGET), 64 * 32 * 4);
+    rule_case($sformatf("V0 NV12 %0d 1/4, budget of the luma alone", 90 * rotation), R_FETCH);
+  end
+
   // FIELD_FETCH charges 128 bytes a tile of plane 0 whatever the scaling,
   // here 32 tiles of a 512-row ARGB8888 source
   set_1080p(0);
