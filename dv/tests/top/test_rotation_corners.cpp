@@ -45,33 +45,6 @@ int64_t ceil_div(int64_t value, int64_t divisor) { return (value + divisor - 1) 
 
 int64_t floor16(int64_t value) { return value >= 0 ? value >> 16 : -((-value + 0xFFFF) >> 16); }
 
-// A tiled surface of random bytes, plane 0 width x height
-struct Tiled {
-  int fmt = 0;
-  int width = 0;
-  int height = 0;
-  uint32_t base[2] = {0, 0};
-  uint32_t pitch[2] = {0, 0};
-};
-
-Tiled tiled_noise(Bench& bench, int fmt, int width, int height) {
-  Tiled surface;
-  surface.fmt = fmt;
-  surface.width = width;
-  surface.height = height;
-  for (int plane = 0; plane < 2; ++plane) {
-    int e = element_bytes(fmt, plane);
-    if (e == 0) continue;
-    int columns = plane ? (width + 1) / 2 : width;
-    int rows = plane ? (height + 1) / 2 : height;
-    surface.pitch[plane] = 128u * uint32_t((columns + 1) / 2 + bench.rng.range(0, 1));
-    uint32_t bytes = surface.pitch[plane] * uint32_t(ceil_div(rows, 64 / e));
-    surface.base[plane] = bench.alloc(bytes);
-    bench.axi.mem.fill_random(surface.base[plane], bytes, bench.rng);
-  }
-  return surface;
-}
-
 // Geometry of the rotated image
 struct Image {
   bool quarter = false;
@@ -101,7 +74,7 @@ Image rotated_image(const LayerSetup& s) {
 }
 
 // Byte of element (x, y) of a tiled plane
-uint32_t tiled_address(uint32_t base, uint32_t pitch, int e, int64_t x, int64_t y) {
+uint32_t tile_byte(uint32_t base, uint32_t pitch, int e, int64_t x, int64_t y) {
   int64_t rows = 64 / e;
   return uint32_t(base + (y / rows) * pitch + (x / 2) * 128 + (x % 2) * 64 + (y % rows) * e);
 }
@@ -180,16 +153,11 @@ int set_rings(LayerSetup& s, const OutputSetup& out, int first, int strips = 3) 
 }
 
 // A rotated layer over a surface crop, unscaled, at a screen position
-LayerSetup rotated_layer(int owner, const Tiled& surface, int rotation, int crop_x, int crop_y, int crop_w, int crop_h,
+LayerSetup rotated_layer(int owner, const TiledSurface& surface, int rotation, int crop_x, int crop_y, int crop_w, int crop_h,
                          int win_x, int win_y) {
   LayerSetup s;
   s.owner = owner;
-  s.fmt = surface.fmt;
-  s.rotation = rotation;
-  s.base0 = surface.base[0];
-  s.base1 = surface.base[1];
-  s.pitch0 = surface.pitch[0];
-  s.pitch1 = surface.pitch[1];
+  use_tiled(s, surface, rotation);
   s.crop_x = crop_x;
   s.crop_y = crop_y;
   s.crop_w = crop_w;
@@ -388,7 +356,7 @@ class Reference {
       for (int64_t x = 0; x < columns; ++x) {
         int64_t sx = r.quarter ? y + s.crop_x - r.vcrop_y : r.c - y;
         int64_t sy = r.quarter ? r.c - x : x + s.crop_y - r.vcrop_x;
-        uint32_t from = tiled_address(s.base0, s.pitch0, e0, sx, sy);
+        uint32_t from = tile_byte(s.base0, s.pitch0, e0, sx, sy);
         for (int byte = 0; byte < e0; ++byte)
           arena_[base0 - kArena + size_t(y) * pitch0 + size_t(x * e0 + byte)] = bench_.axi.mem.read8(from + uint32_t(byte));
       }
@@ -407,7 +375,7 @@ class Reference {
         for (int64_t k = 0; k < samples; ++k) {
           int64_t column = r.quarter ? s.crop_x / 2 + q : (r.c - 1) / 2 - q;
           int64_t row = r.quarter ? (r.c - 1) / 2 - k : s.crop_y / 2 + k;
-          uint32_t from = tiled_address(s.base1, s.pitch1, e1, column, row);
+          uint32_t from = tile_byte(s.base1, s.pitch1, e1, column, row);
           for (int byte = 0; byte < e1; ++byte)
             arena_[base1 - kArena + size_t(q) * pitch1 + size_t(k * e1 + byte)] =
                 bench_.axi.mem.read8(from + uint32_t(byte));
@@ -498,13 +466,13 @@ TOP_TEST(rot_odd_edges) {
     int g_fmt = formats[round / 2 % 2][0];
     int v_fmt = formats[round / 2 % 2][1];
 
-    Tiled g_surface = tiled_noise(bench, g_fmt, 40, 160);
+    TiledSurface g_surface = tiled_surface(bench, g_fmt, 40, 160, Pattern::kNoise, int(rng.range(0, 1)));
     int crop_x = odd(rng, 1, 15);
     int crop_w = odd(rng, 3, 23);
     LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, g_surface, first, crop_x, int(rng.range(0, 20)), crop_w,
                                   int(rng.range(40, 140)), int(rng.range(0, 20)), 24 - crop_w);
     set_rings(g0, scene.out, 0);
-    Tiled v_surface = tiled_noise(bench, v_fmt, 40, 200);
+    TiledSurface v_surface = tiled_surface(bench, v_fmt, 40, 200);
     crop_x = odd(rng, 1, 15);
     crop_w = odd(rng, 3, 23);
     LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, v_surface, second, crop_x, int(rng.range(0, 15)), crop_w,
@@ -534,7 +502,7 @@ TOP_TEST(rot_tile_rows) {
   for (int fmt : formats) {
     int rows_per_tile = 64 / element_bytes(fmt, 0);
     for (int rotation : {int(MDP_ROT_90), int(MDP_ROT_270)}) {
-      Tiled surface = tiled_noise(bench, fmt, 24, 3 * rows_per_tile + 300);
+      TiledSurface surface = tiled_surface(bench, fmt, 24, 3 * rows_per_tile + 300);
       int crop_y = rows_per_tile * int(rng.range(0, 2)) + int(rng.range(1, rows_per_tile - 1));
       int crop_h = rows_per_tile * int(rng.range(1, 3)) + int(rng.range(1, rows_per_tile - 2));
       if ((crop_y + crop_h) % rows_per_tile == 0) ++crop_h;
@@ -565,7 +533,7 @@ TOP_TEST(rot_yuv_odd) {
   int rounds = int(args.get("rounds", 8));
   for (int round = 0; round < rounds; ++round) {
     bool scaled = round >= rounds / 2;
-    Tiled surface = tiled_noise(bench, fmt, 40, 200);
+    TiledSurface surface = tiled_surface(bench, fmt, 40, 200, Pattern::kNoise, int(rng.range(0, 1)));
     for (int layer = 2; layer < 4; ++layer) {
       int rotation = (round + layer) % 2 == 0 ? int(MDP_ROT_90) : int(MDP_ROT_270);
       int crop_x = odd(rng, 1, 15);
@@ -604,8 +572,8 @@ TOP_TEST(rot_scaled_edge) {
   Scene scene(bench, test_output(bench, 0, 320, 480, 16, 24, MDP_COLOR(300, 600, 900)));
   scene.reference.scaler(MDP_SCALER_V0, scaler_lanczos());
   scene.reference.scaler(MDP_SCALER_V1, scaler_lanczos());
-  Tiled nv12 = tiled_noise(bench, MDP_FMT_NV12, 24, 140);
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 24, 160);
+  TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 24, 140);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 160);
   int round = 0;
   for (int rotation : {int(MDP_ROT_90), int(MDP_ROT_270)}) {
     // V0 up 1.6x, V1 down 0.75x, both against the bottom-right corner
@@ -659,8 +627,8 @@ TOP_TEST(rot_scaled_edge) {
 TOP_TEST(rot_clipped) {
   Bench bench(args.options());
   Scene scene(bench, test_output(bench, 0, 256, 400, 12, 20, MDP_COLOR(700, 200, 400)));
-  Tiled argb = tiled_noise(bench, MDP_FMT_ABGR8888, 20, 200);
-  Tiled rgb565 = tiled_noise(bench, MDP_FMT_RGB565, 20, 200);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ABGR8888, 20, 200);
+  TiledSurface rgb565 = tiled_surface(bench, MDP_FMT_RGB565, 20, 200);
   struct Place {
     int x, y;
     const char* name;
@@ -669,7 +637,7 @@ TOP_TEST(rot_clipped) {
   const int h = 9;
   const Place places[] = {{-97, 1, "across the left edge"}, {180, 2, "across the right edge"},
                           {40, -5, "across the top edge"},  {60, 8, "across the bottom edge"},
-                          {-140, -8, "one pixel past the top left"}, {256, 0, "wholly right"},
+                          {-140, -8, "one row at the top left"}, {256, 0, "wholly right"},
                           {10, -9, "wholly above"}};
   int round = 0;
   for (const Place& place : places) {
@@ -713,7 +681,7 @@ TOP_TEST(rot_index8) {
       scene.reference.clut(0, random_clut(rng));
       scene.reference.clut(1, random_clut(rng));
     }
-    Tiled surface = tiled_noise(bench, MDP_FMT_INDEX8, 32, 300);
+    TiledSurface surface = tiled_surface(bench, MDP_FMT_INDEX8, 32, 300);
     for (int layer = 0; layer < 2; ++layer) {
       int rotation = (round + layer) % 2 == 0 ? int(MDP_ROT_90) : int(MDP_ROT_270);
       int crop_h = int(rng.range(60, 150));
@@ -751,8 +719,8 @@ TOP_TEST(rot_field_fetch) {
   Scene scene(bench, out);
   log().info("output: %s", describe(out).c_str());
 
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 32, 160);
-  Tiled rgb565 = tiled_noise(bench, MDP_FMT_RGB565, 32, 160);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 32, 160);
+  TiledSurface rgb565 = tiled_surface(bench, MDP_FMT_RGB565, 32, 160);
   struct Shape {
     int crop_x, crop_w;
     const char* what;
@@ -796,11 +764,11 @@ TOP_TEST(rot_last_beat) {
   tiles.attach(bench);
 
   // Rings of about two strips keep reads going through the active lines
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 24, 300);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 300);
   LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 3, 10, 290, 0, 0);
   g0.fill_color = MDP_COLOR(0, 0, 1023);
   set_rings(g0, out, 0, 2);
-  Tiled nv12 = tiled_noise(bench, MDP_FMT_NV12, 24, 300);
+  TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 24, 300);
   LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 3, 1, 9, 251, 30, 0);
   v0.zorder = 1;
   v0.chroma_interp = true;
@@ -885,10 +853,10 @@ TOP_TEST(rot_commit_in_flight) {
   v0_linear.global_alpha = 0xA0;
 
   // Rotated programs in other rings
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 24, 320);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 320);
   LayerSetup g0_rotated = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 2, 11, 310, 5, 0);
   set_rings(g0_rotated, out, 20);
-  Tiled nv12 = tiled_noise(bench, MDP_FMT_NV12, 24, 300);
+  TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 24, 300);
   LayerSetup v0_rotated = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 3, 1, 11, 281, 20, 1);
   v0_rotated.zorder = 1;
   v0_rotated.global_alpha = 0xA0;
@@ -960,10 +928,10 @@ TOP_TEST(rot_stall_mid_strip) {
   tiles.attach(bench);
 
   // Strips of 19 tiles reach the frame's last line
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 40, 310);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 40, 310);
   LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 1, 24, 300, 10, -12);
   set_rings(g0, out, 0, 2);
-  Tiled nv12 = tiled_noise(bench, MDP_FMT_NV12, 40, 310);
+  TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 40, 310);
   LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 3, 0, 13, 301, 15, 0);
   v1.zorder = 1;
   v1.global_alpha = 0x80;

@@ -46,36 +46,8 @@ int64_t floor_div(int64_t value, int64_t divisor) {
 
 int64_t ceil_div(int64_t value, int64_t divisor) { return (value + divisor - 1) / divisor; }
 
-// A tiled surface of random bytes, plane 0 width x height
-struct Tiled {
-  int fmt = 0;
-  int width = 0;
-  int height = 0;
-  uint32_t base[2] = {0, 0};
-  uint32_t pitch[2] = {0, 0};
-};
-
-Tiled tiled_noise(Bench& bench, int fmt, int width, int height, bool fill = true) {
-  Tiled surface;
-  surface.fmt = fmt;
-  surface.width = width;
-  surface.height = height;
-  for (int plane = 0; plane < 2; ++plane) {
-    int e = element_bytes(fmt, plane);
-    if (e == 0) continue;
-    int columns = plane ? (width + 1) / 2 : width;
-    int rows = plane ? (height + 1) / 2 : height;
-    uint32_t tile_rows = uint32_t(ceil_div(rows, 64 / e));
-    surface.pitch[plane] = 128u * uint32_t((columns + 1) / 2);
-    uint32_t bytes = surface.pitch[plane] * tile_rows;
-    surface.base[plane] = bench.alloc(bytes);
-    if (fill) bench.axi.mem.fill_random(surface.base[plane], bytes, bench.rng);
-  }
-  return surface;
-}
-
 // Thresholds by the driver rule, urgent over the first two strips
-RingSetup strip_ring(int base, int size, int64_t strip_bytes) {
+RingSetup ring_of_strips(int base, int size, int64_t strip_bytes) {
   RingSetup ring;
   ring.base = base;
   ring.size = size;
@@ -86,16 +58,11 @@ RingSetup strip_ring(int base, int size, int64_t strip_bytes) {
 }
 
 // A rotated layer over a whole surface crop, unscaled, at a screen position
-LayerSetup rotated_layer(int owner, const Tiled& surface, int rotation, int crop_x, int crop_y, int crop_w, int crop_h,
+LayerSetup rotated_layer(int owner, const TiledSurface& surface, int rotation, int crop_x, int crop_y, int crop_w, int crop_h,
                          int win_x, int win_y) {
   LayerSetup s;
   s.owner = owner;
-  s.fmt = surface.fmt;
-  s.rotation = rotation;
-  s.base0 = surface.base[0];
-  s.base1 = surface.base[1];
-  s.pitch0 = surface.pitch[0];
-  s.pitch1 = surface.pitch[1];
+  use_tiled(s, surface, rotation);
   s.crop_x = crop_x;
   s.crop_y = crop_y;
   s.crop_w = crop_w;
@@ -274,7 +241,7 @@ void size_rings(LayerSetup& s, bool graphics, const OutputSetup& out, int first,
     if (!r.walk[plane].used) continue;
     int64_t strip_bytes = 128 * std::max<int64_t>(1, r.walk[plane].tiles);
     int size = int(std::max<int64_t>(1, ceil_div(strips * strip_bytes, 2048)));
-    s.ring[plane] = strip_ring(segment, size, strip_bytes);
+    s.ring[plane] = ring_of_strips(segment, size, strip_bytes);
     segment += size;
   }
 }
@@ -330,6 +297,7 @@ struct Scene {
 
   // The model's verdict and figures against the rule text, before GO
   void compare_model(int layer, const LayerSetup& setup, uint32_t want, const char* what) {
+    bench.flush();
     mdp::Verdict verdict = bench.model().check(0);
     if (verdict.reject_cause() != want)
       log().error("%s: the model's verdict gives 0x%05x (%s), the rules 0x%05x (%s)", what, verdict.reject_cause(),
@@ -390,32 +358,32 @@ TOP_TEST(rot_rule_strips) {
   Scene scene(bench, 640, 800, 12, 20);
 
   // G0 ARGB8888 at 90 degrees, 256 rows in 16 tiles
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 16, 256);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 16, 256);
   LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 2, 0, 12, 256, 20, 0);
-  g0.ring[0] = strip_ring(0, 2, 16 * 128);
+  g0.ring[0] = ring_of_strips(0, 2, 16 * 128);
   log().info("G0: %s", describe_rotated(g0).c_str());
   LayerSetup short_g0 = g0;
-  short_g0.ring[0] = strip_ring(0, 1, 16 * 128);
+  short_g0.ring[0] = ring_of_strips(0, 1, 16 * 128);
   scene.rejected(0, short_g0, MDP_RULE_STRIPS, "G0 ring of one segment for strips of 2 KB");
   scene.taken(0, g0, "G0 ring of two segments for strips of 2 KB");
 
   // V0 NV12 at 270 degrees, 1,024 luma rows halved into a window of 512
-  Tiled nv12 = tiled_noise(bench, MDP_FMT_NV12, 16, 1024);
+  TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 16, 1024);
   LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 2, 0, 12, 1024, 40, 0);
   v0.scale_en = true;
   v0.win_w = 512;
   v0.win_h = 12;
   v0.hstep = 0x20000;
   v0.vstep = 0x10000;
-  v0.ring[0] = strip_ring(24, 2, 16 * 128);
-  v0.ring[1] = strip_ring(26, 2, 16 * 128);
+  v0.ring[0] = ring_of_strips(24, 2, 16 * 128);
+  v0.ring[1] = ring_of_strips(26, 2, 16 * 128);
   log().info("V0: %s", describe_rotated(v0).c_str());
   Rotated r = rotate(v0, false, scene.out.hact, scene.out.vact);
   log().info("V0 strips: luma %" PRId64 " tiles, chroma %" PRId64 " tiles", r.walk[0].tiles, r.walk[1].tiles);
   if (r.walk[0].tiles != 16 || r.walk[1].tiles != 16) log().error("V0 does not span 16 tiles in each plane");
   for (int plane = 0; plane < 2; ++plane) {
     LayerSetup short_v0 = v0;
-    short_v0.ring[plane] = strip_ring(short_v0.ring[plane].base, 1, 16 * 128);
+    short_v0.ring[plane] = ring_of_strips(short_v0.ring[plane].base, 1, 16 * 128);
     scene.rejected(2, short_v0, MDP_RULE_STRIPS, plane ? "V0 chroma ring of one segment" : "V0 luma ring of one segment");
   }
   scene.taken(2, v0, "V0 rings of two segments each");
@@ -427,13 +395,13 @@ TOP_TEST(rot_rule_alignment) {
   Bench bench(args.options());
   Scene scene(bench, 320, 480, 12, 20);
 
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 24, 96);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 96);
   LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 3, 11, 90, 7, 0);
-  g0.ring[0] = strip_ring(0, 4, 6 * 128);
-  Tiled nv12 = tiled_noise(bench, MDP_FMT_NV12, 40, 200);
+  g0.ring[0] = ring_of_strips(0, 4, 6 * 128);
+  TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 40, 200);
   LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 3, 1, 9, 191, 100, 2);
-  v0.ring[0] = strip_ring(24, 2, 4 * 128);
-  v0.ring[1] = strip_ring(26, 2, 4 * 128);
+  v0.ring[0] = ring_of_strips(24, 2, 4 * 128);
+  v0.ring[1] = ring_of_strips(26, 2, 4 * 128);
   log().info("G0: %s", describe_rotated(g0).c_str());
   log().info("V0: %s", describe_rotated(v0).c_str());
 
@@ -480,11 +448,11 @@ TOP_TEST(rot_rule_rotation) {
                         {2, MDP_FMT_YUY2, MDP_ROT_90, MDP_FMT_NV12},
                         {3, MDP_FMT_YUY2, MDP_ROT_270, MDP_FMT_ARGB1555}};
   for (const Case& c : cases) {
-    Tiled surface = tiled_noise(bench, MDP_FMT_ARGB8888, 32, 64);
-    Tiled chroma = tiled_noise(bench, MDP_FMT_NV12, 32, 64);
+    TiledSurface surface = tiled_surface(bench, MDP_FMT_ARGB8888, 32, 64);
+    TiledSurface chroma = tiled_surface(bench, MDP_FMT_NV12, 32, 64);
     LayerSetup s = rotated_layer(MDP_OWNER_OUT0, surface, c.rotation, 3, 5, 12, 12, 30, 0);
     s.fmt = c.fmt;
-    s.ring[0] = strip_ring(c.layer * 12, 4, 4 * 128);
+    s.ring[0] = ring_of_strips(c.layer * 12, 4, 4 * 128);
     std::string what = strf("%s%d format %d at %s", c.layer < 2 ? "G" : "V", c.layer % 2, c.fmt,
                             c.rotation == int(MDP_ROT_90) ? "90 degrees" : "270 degrees");
     scene.rejected(c.layer, s, MDP_RULE_ROTATION, what.c_str());
@@ -492,16 +460,17 @@ TOP_TEST(rot_rule_rotation) {
     if (mdp::format_two_plane(c.inside_fmt)) {
       s.base1 = chroma.base[1];
       s.pitch1 = chroma.pitch[1];
-      s.ring[1] = strip_ring(c.layer * 12 + 4, 4, 4 * 128);
+      s.ring[1] = ring_of_strips(c.layer * 12 + 4, 4, 4 * 128);
     }
     what = strf("%s%d format %d at %s", c.layer < 2 ? "G" : "V", c.layer % 2, c.inside_fmt,
                 c.rotation == int(MDP_ROT_90) ? "90 degrees" : "270 degrees");
     scene.taken(c.layer, s, what.c_str(), 1);
   }
 
-  // ROTATION 2 on a square crop of a linear surface, which every other rule takes
+  // ROTATION 2 on a square crop of a linear surface whose base, pitch and ring
+  // also meet the rules of a rotated layer, so that rule 12 alone can fail
   for (int layer : {0, 2}) {
-    LayerSetup s = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 64, 12, ring_of(layer * 12, 4));
+    LayerSetup s = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 192, 12, ring_of(layer * 12, 4));
     s.crop_w = 12;
     s.win_w = 12;
     s.win_x = 40;
@@ -540,11 +509,11 @@ TOP_TEST(rot_rule_pitch) {
   std::vector<uint32_t> clut = random_clut(bench.rng);
   bench.write_clut(1, clut);
   for (const Case& c : cases) {
-    Tiled surface = tiled_noise(bench, c.fmt, 24, 48);
+    TiledSurface surface = tiled_surface(bench, c.fmt, 24, 48);
     LayerSetup s = rotated_layer(MDP_OWNER_OUT0, surface, c.rotation, c.crop_x, 2, c.crop_w, 40, 10, 0);
     s.field_fetch = c.field_fetch;
-    s.ring[0] = strip_ring(c.layer * 12, 3, 3 * 128);
-    if (mdp::format_two_plane(c.fmt)) s.ring[1] = strip_ring(c.layer * 12 + 4, 3, 3 * 128);
+    s.ring[0] = ring_of_strips(c.layer * 12, 3, 3 * 128);
+    if (mdp::format_two_plane(c.fmt)) s.ring[1] = ring_of_strips(c.layer * 12 + 4, 3, 3 * 128);
     int64_t x_max = c.crop_x + (c.field_fetch ? 2 * c.crop_w : c.crop_w) - 1;
     if (c.plane == 1) x_max /= 2;
     if (x_max / 2 + 1 != c.tiles) log().error("case table: %" PRId64 " tiles, the rule gives %" PRId64, c.tiles, x_max / 2 + 1);
@@ -569,7 +538,7 @@ TOP_TEST(rot_rule_window) {
   Scene scene(bench, 640, 800, 12, 20);
 
   // CROP_H 3841 and 3840 at 90 degrees, the window as wide as the crop is tall
-  Tiled tall = tiled_noise(bench, MDP_FMT_ARGB8888, 10, 3841);
+  TiledSurface tall = tiled_surface(bench, MDP_FMT_ARGB8888, 10, 3841);
   LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, tall, MDP_ROT_90, 1, 0, 8, 3841, 0, 0);
   size_rings(g0, true, scene.out, 0);
   log().info("G0: %s", describe_rotated(g0).c_str());
@@ -579,7 +548,7 @@ TOP_TEST(rot_rule_window) {
   scene.taken(0, g0, "G0 CROP_H 3840");
 
   // The same at 270 degrees on V1, ending at the screen's right edge
-  Tiled tall565 = tiled_noise(bench, MDP_FMT_RGB565, 12, 3845);
+  TiledSurface tall565 = tiled_surface(bench, MDP_FMT_RGB565, 12, 3845);
   LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, tall565, MDP_ROT_270, 3, 4, 7, 3841, 640 - 3841, 2);
   size_rings(v1, false, scene.out, 36);
   scene.rejected(3, v1, MDP_RULE_WINDOW, "V1 CROP_H 3841 at 270 degrees");
@@ -589,7 +558,7 @@ TOP_TEST(rot_rule_window) {
   scene.taken(3, v1, "V1 CROP_H 3840 at 270 degrees");
 
   // CROP_Y + CROP_H one past 65535 and at it
-  Tiled deep = tiled_noise(bench, MDP_FMT_ARGB8888, 10, 65536, false);
+  TiledSurface deep = tiled_surface(bench, MDP_FMT_ARGB8888, 10, 65536);
   LayerSetup low = rotated_layer(MDP_OWNER_OUT0, deep, MDP_ROT_270, 2, 65535 - 600, 6, 601, 20, 3);
   size_rings(low, true, scene.out, 0);
   scene.rejected(0, low, MDP_RULE_WINDOW, "G0 CROP_Y + CROP_H 65536");
@@ -614,18 +583,18 @@ TOP_TEST(rot_rule_fetch_budget) {
   std::vector<Case> cases;
 
   // G0 ARGB8888 at 270 degrees with an odd crop
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 12, 310);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 12, 310);
   LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 3, 5, 7, 300, 17, 2);
   cases.push_back({0, g0, "G0 ARGB8888 at 270 degrees"});
 
   // G1 RGB565 fetched by field at 90 degrees
-  Tiled rgb565 = tiled_noise(bench, MDP_FMT_RGB565, 16, 210);
+  TiledSurface rgb565 = tiled_surface(bench, MDP_FMT_RGB565, 16, 210);
   LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, rgb565, MDP_ROT_90, 1, 3, 6, 200, 100, 1);
   g1.field_fetch = true;
   cases.push_back({1, g1, "G1 RGB565 by field at 90 degrees"});
 
   // V0 NV12 at 90 degrees scaled over two lines a step, chroma over one
-  Tiled nv12 = tiled_noise(bench, MDP_FMT_NV12, 28, 340);
+  TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 28, 340);
   LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 1, 3, 21, 333, 30, 0);
   v0.scale_en = true;
   v0.win_w = 200;
@@ -635,7 +604,7 @@ TOP_TEST(rot_rule_fetch_budget) {
   cases.push_back({2, v0, "V0 NV12 at 90 degrees, VSTEP 1.5"});
 
   // V1 P010 at 270 degrees, unscaled and partly off the left edge
-  Tiled p010 = tiled_noise(bench, MDP_FMT_P010, 20, 170);
+  TiledSurface p010 = tiled_surface(bench, MDP_FMT_P010, 20, 170);
   LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, p010, MDP_ROT_270, 5, 1, 9, 161, -40, 1);
   cases.push_back({3, v1, "V1 P010 at 270 degrees"});
 
@@ -665,9 +634,9 @@ TOP_TEST(rot_rule_fetch_budget_full) {
   bench.bring_up(MDP_GO_OUT(0));
 
   Scene scene(bench, out);
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 8, 3840);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 8, 3840);
   LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 0, 4, 3840, 0, 0);
-  g0.ring[0] = strip_ring(0, 30, 240 * 128);
+  g0.ring[0] = ring_of_strips(0, 30, 240 * 128);
   Rotated r = rotate(g0, true, out.hact, out.vact);
   log().info("G0: %s, %" PRId64 " strips of %" PRId64 " tiles, %" PRId64 " bytes per line, %" PRId64
              " cycles of line work",
@@ -687,12 +656,12 @@ TOP_TEST(rot_rule_line_work) {
   Scene scene(bench, 640, 800, 12, 20);
 
   // G0 at 270 degrees: 640 samples from surface row 5 span 41 tiles
-  Tiled argb = tiled_noise(bench, MDP_FMT_ARGB8888, 12, 650);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 12, 650);
   LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 5, 8, 640, 0, 0);
   size_rings(g0, true, scene.out, 0);
 
   // V1 at 90 degrees: a quarter in each direction, four passes per line
-  Tiled wide = tiled_noise(bench, MDP_FMT_ARGB8888, 20, 410);
+  TiledSurface wide = tiled_surface(bench, MDP_FMT_ARGB8888, 20, 410);
   LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, wide, MDP_ROT_90, 2, 0, 16, 410, 300, 0);
   v1.scale_en = true;
   v1.win_w = 100;
