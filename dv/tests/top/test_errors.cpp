@@ -23,7 +23,7 @@ struct Program {
   bool has_scaler[2] = {false, false};
 };
 
-Program make_program(Bench& bench, const Program* previous, double scale_chance) {
+Program make_program(Bench& bench, const Program* previous, double scale_chance, double rotation_chance) {
   Rng& rng = bench.rng;
   Program program;
   for (int port = 0; port < 2; ++port) {
@@ -48,7 +48,7 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance)
     RandomLayer random;
     if (layer < 2) {
       random = random_graphics_layer(bench, owner, layer, program.out[owner], random_ring(rng, layer * 12, 12, 1, 2),
-                                     Placement::kAny, program.out[owner].hact / 2);
+                                     Placement::kAny, program.out[owner].hact / 2, rotation_chance);
       if (random.setup.fmt == MDP_FMT_INDEX8) {
         program.clut[layer] = random_clut(rng);
         bench.write_clut(layer, program.clut[layer]);
@@ -56,7 +56,8 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance)
         program.clut[layer] = previous->clut[layer];
       }
     } else {
-      random = random_video_layer(bench, owner, layer, program.out[owner], layer * 12, 12, Placement::kAny, scale_chance);
+      random = random_video_layer(bench, owner, layer, program.out[owner], layer * 12, 12, Placement::kAny, scale_chance,
+                                  rotation_chance);
       if (random.setup.scale_en) {
         program.scaler[layer - 2] = random_scaler(rng);
         program.has_scaler[layer - 2] = true;
@@ -68,6 +69,7 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance)
     }
     program.layer[layer] = random.setup;
     program.text[layer] = random.text;
+    if (layer < 2 && random.setup.rotation) program.text[layer] += strf(" rotation %d", random.setup.rotation);
   }
   return program;
 }
@@ -97,6 +99,8 @@ std::string write_bad_program(Bench& bench, const Program& good, int* owner, int
   std::string what;
   int pick = int(rng.range(0, 9));
   if (layer >= 2 && rng.chance(0.5)) pick = 10 + int(rng.range(0, 4));
+  bool rotated = s.rotation == int(MDP_ROT_90) || s.rotation == int(MDP_ROT_270);
+  if (rng.chance(rotated ? 0.5 : 0.1)) pick = 15 + int(rng.range(0, rotated ? 3 : 1));
   switch (pick) {
     case 0:
       s.pitch0 = (uint32_t(s.crop_x + s.crop_w) * uint32_t(mdp::format_bytes(s.fmt)) - 1u) & ~31u;
@@ -156,6 +160,37 @@ std::string write_bad_program(Bench& bench, const Program& good, int* owner, int
       s.scale_en = false;
       s.win_w = s.crop_w + 1;
       what = "window larger than the crop without scaling";
+      break;
+    case 15:
+      s.rotation = int(MDP_ROT_180);
+      what = "ROTATION 2";
+      break;
+    case 16:
+      s.fmt = layer < 2 ? MDP_FMT_RGB888 : (rng.chance(0.5) ? MDP_FMT_UYVY : MDP_FMT_YUY2);
+      s.rotation = rng.chance(0.5) ? int(MDP_ROT_90) : int(MDP_ROT_270);
+      what = strf("format %d rotated", s.fmt);
+      break;
+    case 17: {
+      // A ring one segment short of two strips, where the layer has strips
+      const OutputSetup& out = bad.out[*owner];
+      mdp::LayerCfg cfg = preview_layer(layer, s, out.hact, out.vact);
+      int size = int((2 * strip_bytes(cfg, 0) + 2047) / 2048) - 1;
+      if (cfg.vis && size >= 1) {
+        RingSetup& ring = s.ring[0];
+        ring.size = size;
+        ring.high = std::min(ring.high, 4 * size);
+        ring.low = std::min(ring.low, ring.high);
+        ring.urgent = std::min(ring.urgent, ring.low);
+        what = strf("ring of %d segments for two strips of %" PRId64 " bytes", size, strip_bytes(cfg, 0));
+        break;
+      }
+      s.base0 += 64;
+      what = "tiled base off 128 bytes";
+      break;
+    }
+    case 18:
+      s.base0 += 64;
+      what = "tiled base off 128 bytes";
       break;
     default:
       bad.out[*owner].line_budget = 1;
@@ -730,7 +765,8 @@ TOP_TEST(errors) {
   bench.write(MDP_QOS, 0x00000F31);
 
   double scale_chance = args.get_double("video_scale", 0.6);
-  Program program = make_program(bench, nullptr, scale_chance);
+  double rotation_chance = args.get_double("rotation", 0.25);
+  Program program = make_program(bench, nullptr, scale_chance, rotation_chance);
   for (int layer = 0; layer < 4; ++layer)
     log().info("%s%d: %s", layer < 2 ? "G" : "V", layer % 2, program.text[layer].c_str());
   write_program(bench, program);
@@ -799,7 +835,7 @@ TOP_TEST(errors) {
         break;
       }
       case 2: {
-        program = make_program(bench, &program, scale_chance);
+        program = make_program(bench, &program, scale_chance, rotation_chance);
         for (int layer = 0; layer < 4; ++layer)
           log().info("round %d: new %s%d: %s", round, layer < 2 ? "G" : "V", layer % 2, program.text[layer].c_str());
         write_program(bench, program, wb.lent);

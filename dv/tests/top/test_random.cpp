@@ -22,7 +22,7 @@ struct Program {
 };
 
 // Owners and layers of one random program
-Program make_program(Bench& bench, const Program* previous, double scale_chance) {
+Program make_program(Bench& bench, const Program* previous, double scale_chance, double rotation_chance) {
   Rng& rng = bench.rng;
   Program program;
   for (int port = 0; port < 2; ++port) {
@@ -52,13 +52,15 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance)
     int out = owner[layer] == MDP_OWNER_NONE ? 0 : owner[layer];
     if (layer < 2) {
       RingSetup ring = random_ring(rng, layer * 12, 12, 2);
-      program.layer[layer] = random_graphics_layer(bench, owner[layer], zorder[layer], program.out[out], ring, Placement::kAny);
+      program.layer[layer] =
+          random_graphics_layer(bench, owner[layer], zorder[layer], program.out[out], ring, Placement::kAny, 4, rotation_chance);
       program.clut[layer] = program.layer[layer].setup.fmt == MDP_FMT_INDEX8;
       continue;
     }
     int v = layer - 2;
     program.layer[layer] =
-        random_video_layer(bench, owner[layer], zorder[layer], program.out[out], layer * 12, 12, Placement::kAny, scale_chance);
+        random_video_layer(bench, owner[layer], zorder[layer], program.out[out], layer * 12, 12, Placement::kAny, scale_chance,
+                           rotation_chance);
     bool loaded = previous && previous->scaler_loaded[v];
     program.scaler[v] = program.layer[layer].setup.scale_en && (!loaded || rng.chance(0.25));
     program.scaler_loaded[v] = loaded || program.scaler[v];
@@ -88,7 +90,8 @@ void write_program(Bench& bench, const Program& program) {
 
 // Formats, crops, positions (partly and wholly off screen), keys, alpha modes,
 // output matrix, gamma and dither, with new timings at some commits; the
-// video layers add scaling, chroma modes, range mapping and layer matrices
+// video layers add scaling, chroma modes, range mapping and layer matrices,
+// and any layer may be rotated over a tiled surface
 TOP_TEST(random) {
   BenchOptions opt = args.options();
   Rng setup_rng(opt.seed * 31 + 7);
@@ -103,13 +106,17 @@ TOP_TEST(random) {
   int programs = int(args.get("programs", 4));
   int frames = int(args.get("frames", 2));
   double scale_chance = args.get_double("video_scale", 0.6);
-  Program program = make_program(bench, nullptr, scale_chance);
+  double rotation_chance = args.get_double("rotation", 0.25);
+  Program program = make_program(bench, nullptr, scale_chance, rotation_chance);
   for (int index = 0; index < programs; ++index) {
-    if (index > 0) program = make_program(bench, &program, scale_chance);
+    if (index > 0) program = make_program(bench, &program, scale_chance, rotation_chance);
     log().info("program %d of %d", index + 1, programs);
     for (int port = 0; port < 2; ++port) log().info("  output %d: %s", port, describe(program.out[port]).c_str());
-    for (int layer = 0; layer < 4; ++layer)
-      log().info("  %s%d: %s", layer < 2 ? "G" : "V", layer % 2, program.layer[layer].text.c_str());
+    for (int layer = 0; layer < 4; ++layer) {
+      int rotation = program.layer[layer].setup.rotation;
+      log().info("  %s%d: %s%s", layer < 2 ? "G" : "V", layer % 2, program.layer[layer].text.c_str(),
+                 layer < 2 && rotation ? strf(" rotation %d", rotation).c_str() : "");
+    }
     write_program(bench, program);
 
     // Commit both outputs; a layer that changes owner commits on the second try
