@@ -320,6 +320,7 @@ class Reference {
       }
     }
   }
+  mdp::Frame compose(int out, int parity) const { return model_.compose(out, parity, memory_); }
   uint64_t compared() const { return compared_; }
   uint64_t differing() const { return differing_; }
 
@@ -425,14 +426,37 @@ struct Scene {
     }
   }
 
-  // Commit output 0 and compare from the frame after the commit's
-  void commit(bool first, int frames) {
-    commit_output(bench, 0, first);
-    expect_committed(bench, 0, "the program was not committed");
+  // Commit output 0 and compare from the frame after the commit's; false
+  // when the program does not run, which ends the test
+  bool commit(bool first, int frames) {
+    bool done = false;
+    if (first) {
+      done = bench.bring_up(MDP_GO_OUT(0), 400000);
+    } else {
+      bench.go(MDP_GO_OUT(0));
+      done = bench.wait_go_done(0);
+    }
+    if (!done || !expect_committed(bench, 0, "the program was not committed")) return false;
     reference.commit(0);
-    bench.run_frames(0, 1);
+    compare_model();
+    if (!bench.run_frames(0, 1)) return false;
     reference.arm();
-    bench.run_frames(0, frames);
+    return bench.run_frames(0, frames);
+  }
+
+  // The model's own frame against the unrotated twins, at the commit
+  void compare_model() {
+    const mdp::Model& model = bench.model();
+    for (int parity = 0; parity < (out.interlaced ? 2 : 1); ++parity) {
+      mdp::Frame want = reference.compose(0, parity);
+      mdp::Frame got = model.compose(0, parity, bench.axi.mem);
+      for (size_t i = 0; i < got.pixels.size(); ++i) {
+        if (got.pixels[i] == want.pixels[i]) continue;
+        log().error("the model's frame (parity %d) differs from the unrotated twins at (%zu, %zu): 0x%08x, not 0x%08x",
+                    parity, i % size_t(got.width), i / size_t(got.width), got.pixels[i], want.pixels[i]);
+        break;
+      }
+    }
   }
 
   int finish(const std::string& name, const char* what, bool underflow_target = true) {
@@ -485,7 +509,7 @@ TOP_TEST(rot_odd_edges) {
     log().info("round %d V1: %s", round, describe_rotated(v1).c_str());
     scene.layer(0, g0);
     scene.layer(3, v1);
-    scene.commit(round == 0, 2);
+    if (!scene.commit(round == 0, 2)) return scene.finish(args.name, "odd edges");
   }
   return scene.finish(args.name, "odd edges");
 }
@@ -514,7 +538,7 @@ TOP_TEST(rot_tile_rows) {
       log().info("round %d G1: %s, rows %d to %d in tiles of %d", round, describe_rotated(g1).c_str(), crop_y,
                  crop_y + crop_h - 1, rows_per_tile);
       scene.layer(1, g1);
-      scene.commit(round == 0, 2);
+      if (!scene.commit(round == 0, 2)) return scene.finish(args.name, "tile rows");
       ++round;
     }
   }
@@ -560,7 +584,7 @@ TOP_TEST(rot_yuv_odd) {
       log().info("round %d V%d: %s", round, layer - 2, describe_rotated(v).c_str());
       scene.layer(layer, v);
     }
-    scene.commit(round == 0, 2);
+    if (!scene.commit(round == 0, 2)) return scene.finish(args.name, "rotated 4:2:0 with odd crops");
   }
   return scene.finish(args.name, "rotated 4:2:0 with odd crops");
 }
@@ -601,7 +625,7 @@ TOP_TEST(rot_scaled_edge) {
     log().info("round %d V1: %s", round, describe_rotated(v1).c_str());
     scene.layer(2, v0);
     scene.layer(3, v1);
-    scene.commit(round == 0, 2);
+    if (!scene.commit(round == 0, 2)) return scene.finish(args.name, "rotated and scaled at the screen edge");
 
     for (int layer : {2, 3}) {
       const LayerSetup& s = layer == 2 ? v0 : v1;
@@ -653,9 +677,17 @@ TOP_TEST(rot_clipped) {
     scene.layer(0, g0);
     scene.layer(1, g1);
     bool visible = derive_rotated(g0, scene.out.hact, scene.out.vact).vis;
-    commit_output(bench, 0, round == 0);
-    expect_committed(bench, 0, strf("G0 %s: not committed", place.name));
+    bool done = false;
+    if (round == 0) {
+      done = bench.bring_up(MDP_GO_OUT(0), 400000);
+    } else {
+      bench.go(MDP_GO_OUT(0));
+      done = bench.wait_go_done(0);
+    }
+    if (!done || !expect_committed(bench, 0, strf("G0 %s: not committed", place.name)))
+      return scene.finish(args.name, "rotated and clipped");
     scene.reference.commit(0);
+    scene.compare_model();
     bench.run_frames(0, 1);
     scene.reference.arm();
     uint64_t before = scene.tiles.bursts(0);
@@ -694,7 +726,7 @@ TOP_TEST(rot_index8) {
       log().info("round %d G%d: %s", round, layer, describe_rotated(g).c_str());
       scene.layer(layer, g);
     }
-    scene.commit(round == 0, 2);
+    if (!scene.commit(round == 0, 2)) return scene.finish(args.name, "INDEX8 rotated");
   }
   return scene.finish(args.name, "INDEX8 rotated");
 }
@@ -743,7 +775,7 @@ TOP_TEST(rot_field_fetch) {
       log().info("round %d %s V1: %s", round, shape.what, describe_rotated(v1).c_str());
       scene.layer(0, g0);
       scene.layer(3, v1);
-      scene.commit(round == 0, int(args.get("fields", 4)));
+      if (!scene.commit(round == 0, int(args.get("fields", 4)))) return scene.finish(args.name, "rotated by field");
       ++round;
     }
   }
@@ -780,7 +812,7 @@ TOP_TEST(rot_last_beat) {
   tiles.watch(0, g0);
   tiles.watch(2, v0);
   bring_up_both(bench, out, test_output(bench, 1, 160, 240, 6, 12, MDP_COLOR(600, 400, 200)), {{0, g0}, {2, v0}});
-  bench.run_frames(0, 1);
+  if (!bench.run_frames(0, 1)) return bench.finish(args.name);
 
   // A certain hit leaves the window's last pixel filled
   int filled_checked = 0;
@@ -863,7 +895,7 @@ TOP_TEST(rot_commit_in_flight) {
   set_rings(v0_rotated, out, 32);
   bring_up_both(bench, out, test_output(bench, 1, 160, 240, 6, 12, MDP_COLOR(10, 20, 30)),
                 {{0, g0_linear}, {2, v0_linear}});
-  bench.run_frames(0, 1);
+  if (!bench.run_frames(0, 1)) return bench.finish(args.name);
 
   auto switch_at_commit_line = [&](const LayerSetup& g0, const LayerSetup& v0, const char* what) {
     // Slow the layers down, so that the commit meets their bursts in flight
@@ -941,7 +973,7 @@ TOP_TEST(rot_stall_mid_strip) {
   tiles.watch(0, g0);
   tiles.watch(3, v1);
   bring_up_both(bench, out, test_output(bench, 1, 160, 240, 6, 12, MDP_COLOR(10, 20, 30)), {{0, g0}, {3, v1}});
-  bench.run_frames(0, 1);
+  if (!bench.run_frames(0, 1)) return bench.finish(args.name);
 
   int mid_strip = 0;
   int rounds = int(args.get("rounds", 6));
