@@ -898,20 +898,16 @@ TOP_TEST(rot_commit_in_flight) {
   if (!bench.run_frames(0, 1)) return bench.finish(args.name);
 
   auto switch_at_commit_line = [&](const LayerSetup& g0, const LayerSetup& v0, const char* what) {
-    // Slow the layers down, so that the commit meets their bursts in flight
-    bench.axi.cfg.extra_latency_ns[0] = 6000;
-    bench.axi.cfg.extra_latency_ns[2] = 6000;
+    // Slow the layers down by more than the lines from their last fetch to
+    // the commit line, so that the commit meets their bursts in flight
+    bench.axi.cfg.extra_latency_ns[0] = 12000;
+    bench.axi.cfg.extra_latency_ns[2] = 12000;
     bench.run_frames(0, 1);
     bench.run_to_line(0, 1);
     bench.program_layer(0, g0);
     bench.program_layer(2, v0);
-    if (g0.rotation) {
-      tiles.watch(0, g0);
-      tiles.watch(2, v0);
-    } else {
-      tiles.forget(0);
-      tiles.forget(2);
-    }
+    tiles.forget(0);
+    tiles.forget(2);
     bench.go(MDP_GO_OUT(0));
     bench.flush();
     int in_flight = -1;
@@ -924,6 +920,12 @@ TOP_TEST(rot_commit_in_flight) {
     bench.axi.cfg.extra_latency_ns[0] = 0;
     bench.axi.cfg.extra_latency_ns[2] = 0;
     expect_committed(bench, 0, strf("%s: not committed", what));
+
+    // Watch the tiles from the commit on, since the old program fetched until then
+    if (g0.rotation) {
+      tiles.watch(0, g0);
+      tiles.watch(2, v0);
+    }
     log().info("%s: %d of G0 and V0 had bursts in flight at the commit line", what, in_flight);
     if (in_flight <= 0) log().error("%s: no burst of G0 or V0 in flight at the commit", what);
 
@@ -979,11 +981,13 @@ TOP_TEST(rot_stall_mid_strip) {
   int rounds = int(args.get("rounds", 6));
   uint64_t line_ps = uint64_t(out.htotal / 2) * opt.port_period_ps[0];
   for (int round = 0; round < rounds; ++round) {
-    // Stall from within the last active lines to just past the next frame
-    // start, which leaves most of the lead for the new frame's first strips
-    int line = out.vact - int(rng.range(1, 3));
+    // Stall a strip's returns from a burst late in the frame to just past
+    // the next frame start, which leaves most of the lead for the new frame
+    int line = int(rng.range(3, 6));
     bench.run_to_line(0, line);
-    bench.run_cycles(uint64_t(rng.range(0, 300)));
+    uint64_t issued = tiles.bursts(0) + tiles.bursts(3);
+    bench.run_until([&] { return tiles.bursts(0) + tiles.bursts(3) > issued; }, 20000, "a burst of G0 or V1");
+    bench.run_cycles(uint64_t(rng.range(60, 200)));
     uint64_t stall_ps = line_ps * uint64_t(out.commit_line - line) + uint64_t(rng.range(200, 1500)) * 1000;
     bench.axi.stall(bench.now_ps(), stall_ps);
     bool seen = false;
