@@ -69,7 +69,6 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance,
     }
     program.layer[layer] = random.setup;
     program.text[layer] = random.text;
-    if (layer < 2 && random.setup.rotation) program.text[layer] += strf(" rotation %d", random.setup.rotation);
   }
   return program;
 }

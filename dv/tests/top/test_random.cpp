@@ -112,11 +112,8 @@ TOP_TEST(random) {
     if (index > 0) program = make_program(bench, &program, scale_chance, rotation_chance);
     log().info("program %d of %d", index + 1, programs);
     for (int port = 0; port < 2; ++port) log().info("  output %d: %s", port, describe(program.out[port]).c_str());
-    for (int layer = 0; layer < 4; ++layer) {
-      int rotation = program.layer[layer].setup.rotation;
-      log().info("  %s%d: %s%s", layer < 2 ? "G" : "V", layer % 2, program.layer[layer].text.c_str(),
-                 layer < 2 && rotation ? strf(" rotation %d", rotation).c_str() : "");
-    }
+    for (int layer = 0; layer < 4; ++layer)
+      log().info("  %s%d: %s", layer < 2 ? "G" : "V", layer % 2, program.layer[layer].text.c_str());
     write_program(bench, program);
 
     // Commit both outputs; a layer that changes owner commits on the second try

@@ -1017,3 +1017,82 @@ TOP_TEST(rot_stall_mid_strip) {
   bench.check_status();
   return bench.finish(args.name);
 }
+
+// Rotated programs in banks that the commit does not show: a rotated layer
+// with no owner, one of the other output, and a rotated layer released
+TOP_TEST(rot_unshown) {
+  Bench bench(args.options());
+  OutputSetup out0 = test_output(bench, 0, 320, 480, 12, 20, MDP_COLOR(300, 300, 300));
+  OutputSetup out1 = test_output(bench, 1, 160, 240, 6, 12, MDP_COLOR(600, 200, 100), MDP_COLOR(0, 1023, 0));
+  LayerSetup g0 = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 200, 12, ring_of(0, 4));
+  TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 24, 200);
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 200);
+  LayerSetup v0 = rotated_layer(MDP_OWNER_NONE, nv12, MDP_ROT_90, 1, 3, 9, 151, 20, 1);
+  v0.zorder = 2;
+  set_rings(v0, out0, 24);
+  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT1, argb, MDP_ROT_270, 2, 1, 5, 131, 10, 0);
+  v1.zorder = 1;
+  set_rings(v1, out1, 36);
+  bring_up_both(bench, out0, out1, {{0, g0}, {2, v0}, {3, v1}});
+  if (!bench.run_frames(0, 1)) return bench.finish(args.name);
+
+  struct Step {
+    const char* what;
+    int layer;
+    int owner;
+    uint32_t go;
+  };
+  const Step steps[] = {{"V0 rotated with no owner, output 0 commits", 2, MDP_OWNER_NONE, MDP_GO_OUT(0)},
+                        {"V1 rotated on output 1, output 0 commits", 3, MDP_OWNER_OUT1, MDP_GO_OUT(0)},
+                        {"V0 rotated on output 0", 2, MDP_OWNER_OUT0, MDP_GO_OUT(0)},
+                        {"V0 released by output 0", 2, MDP_OWNER_NONE, MDP_GO_OUT(0)},
+                        {"V1 released by output 1", 3, MDP_OWNER_NONE, MDP_GO_OUT(1)},
+                        {"V1 rotated with no owner, output 1 commits", 3, MDP_OWNER_NONE, MDP_GO_OUT(1)}};
+  for (const Step& step : steps) {
+    LayerSetup s = step.layer == 2 ? v0 : v1;
+    s.owner = step.owner;
+    bench.program_layer(step.layer, s);
+    bench.write(MDP_OUT_BG_COLOR(step.go == MDP_GO_OUT(0) ? 0 : 1), MDP_COLOR(bench.rng.range(0, 1023), 500, 500));
+    log().info("%s", step.what);
+    bench.commit_each(step.go);
+    int port = step.go == MDP_GO_OUT(0) ? 0 : 1;
+    if (!expect_committed(bench, port, strf("%s: not committed", step.what))) break;
+    if (!bench.run_frames(port, 2)) break;
+  }
+
+  // Reject output 0 with rotated V0 pending or shown, then GO output 1, which
+  // shows a linear V1, at once
+  VideoSurface uyvy = video_surface(bench, MDP_FMT_UYVY, 100, 6, Pattern::kNoise);
+  LayerSetup linear = video_layer(MDP_OWNER_OUT1, uyvy, 0, 0, 100, 6, 30, 0, 100, 6, ring_of(36, 4));
+  linear.zorder = 1;
+  bench.program_layer(3, linear);
+  bench.commit_each(MDP_GO_OUT(1));
+  bench.run_frames(1, 1);
+  for (int round = 0; round < 4; ++round) {
+    LayerSetup shown = v0;
+    shown.owner = MDP_OWNER_OUT0;
+    if (round >= 2) shown.win_x = -140;
+    bench.program_layer(2, shown);
+    if (round % 2 == 1) {
+      bench.go(MDP_GO_OUT(0));
+      bench.wait_go_done(0);
+      bench.run_frames(0, 1);
+    }
+    LayerSetup bad = g0;
+    bad.base0 += 8;
+    bench.program_layer(0, bad);
+    bench.go(MDP_GO_OUT(0));
+    bench.wait_go_done(0);
+    log().info("round %d: G0 off the 32-byte grid %s, GO of output 1 follows", round,
+               bench.last_outcome(0) == mdp::Model::Outcome::kRejected ? "rejected" : "taken");
+    bench.write(MDP_OUT_BG_COLOR(1), MDP_COLOR(100 * round, 700, 100));
+    bench.go(MDP_GO_OUT(1));
+    bench.wait_go_done(1);
+    expect_committed(bench, 1, strf("round %d: output 1 not committed", round));
+    bench.program_layer(0, g0);
+    bench.program_layer(2, v0);
+    bench.run_frames(1, 2);
+  }
+  bench.check_status();
+  return bench.finish(args.name);
+}
