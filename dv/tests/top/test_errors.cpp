@@ -73,6 +73,31 @@ Program make_program(Bench& bench, const Program* previous, double scale_chance,
   return program;
 }
 
+// A rotated draw that the checker rejects: the harness's rotated layers break
+// rule 4, 5 or 13 of their first plane now and then
+bool breaks_rotation_rule(const LayerSetup& s, int layer, const OutputSetup& out) {
+  if (s.rotation != int(MDP_ROT_90) && s.rotation != int(MDP_ROT_270)) return false;
+  mdp::LayerCfg cfg = preview_layer(layer, s, out.hact, out.vact);
+  int64_t x_max = s.crop_x + cfg.crop_columns() - 1;
+  if (s.base0 % 128 != 0 || s.pitch0 % 128 != 0 || int64_t(s.pitch0) < 128 * (x_max / 2 + 1)) return true;
+  return cfg.vis && int64_t(s.ring[0].size) * 2048 < 2 * strip_bytes(cfg, 0);
+}
+
+// Draw again while a rotated layer breaks a rule, since the first program and
+// every new one must commit here; rejected programs come from their own round
+Program draw_program(Bench& bench, const Program* previous, double scale_chance, double rotation_chance) {
+  for (int attempt = 1;; ++attempt) {
+    Program program = make_program(bench, previous, scale_chance, rotation_chance);
+    int broken = -1;
+    for (int layer = 0; layer < 4; ++layer) {
+      const LayerSetup& s = program.layer[layer];
+      if (breaks_rotation_rule(s, layer, program.out[s.owner == 1 ? 1 : 0])) broken = layer;
+    }
+    if (broken < 0 || attempt == 8) return program;
+    log().info("drawn %s%d breaks a rule of rotated layers, drawn again", broken < 2 ? "G" : "V", broken % 2);
+  }
+}
+
 // A layer lent to write-back keeps its program, owned by write-back and with
 // no fetch budget to meet, since its whole window is captured
 LayerSetup lent_setup(const LayerSetup& setup) {
@@ -765,7 +790,7 @@ TOP_TEST(errors) {
 
   double scale_chance = args.get_double("video_scale", 0.6);
   double rotation_chance = args.get_double("rotation", 0.25);
-  Program program = make_program(bench, nullptr, scale_chance, rotation_chance);
+  Program program = draw_program(bench, nullptr, scale_chance, rotation_chance);
   for (int layer = 0; layer < 4; ++layer)
     log().info("%s%d: %s", layer < 2 ? "G" : "V", layer % 2, program.text[layer].c_str());
   write_program(bench, program);
@@ -834,7 +859,7 @@ TOP_TEST(errors) {
         break;
       }
       case 2: {
-        program = make_program(bench, &program, scale_chance, rotation_chance);
+        program = draw_program(bench, &program, scale_chance, rotation_chance);
         for (int layer = 0; layer < 4; ++layer)
           log().info("round %d: new %s%d: %s", round, layer < 2 ? "G" : "V", layer % 2, program.text[layer].c_str());
         write_program(bench, program, wb.lent);
