@@ -1093,6 +1093,42 @@ TOP_TEST(rot_unshown) {
     bench.program_layer(2, v0);
     bench.run_frames(1, 2);
   }
+
+  bench.check_status();
+  return bench.finish(args.name);
+}
+
+// A layer moved between the outputs beside a rotated layer: GO of output 0
+// comes first, so each move back is rejected once, until output 1 releases it
+TOP_TEST(rot_move_beside) {
+  Bench bench(args.options());
+  OutputSetup out0 = test_output(bench, 0, 320, 480, 12, 20, MDP_COLOR(300, 300, 300));
+  OutputSetup out1 = test_output(bench, 1, 160, 240, 6, 12, MDP_COLOR(600, 200, 100), MDP_COLOR(0, 1023, 0));
+  LayerSetup g0 = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 200, 12, ring_of(0, 4));
+  TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 200);
+  LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 2, 7, 120, 150, 2);
+  g1.zorder = 3;
+  set_rings(g1, out0, 12);
+  VideoSurface uyvy = video_surface(bench, MDP_FMT_UYVY, 100, 6, Pattern::kNoise);
+  LayerSetup v1 = video_layer(MDP_OWNER_OUT1, uyvy, 0, 0, 100, 6, 30, 0, 100, 6, ring_of(36, 4));
+  v1.zorder = 1;
+  bring_up_both(bench, out0, out1, {{0, g0}, {1, g1}, {3, v1}});
+  if (!bench.run_frames(0, 1)) return bench.finish(args.name);
+
+  for (int round = 0; round < int(args.get("rounds", 4)); ++round) {
+    LayerSetup moved = g0;
+    moved.owner = round % 2 == 0 ? MDP_OWNER_OUT1 : MDP_OWNER_OUT0;
+    bench.program_layer(0, moved);
+    bench.commit_each(MDP_GO_OUT(0) | MDP_GO_OUT(1));
+    uint32_t rejected = 0;
+    for (int owner = 0; owner < 2; ++owner) {
+      if (bench.last_outcome(owner) == mdp::Model::Outcome::kRejected) rejected |= 1u << owner;
+    }
+    log().info("round %d: G0 to output %d, GO rejected for mask 0x%x", round, moved.owner, rejected);
+    if (rejected) bench.commit_each(rejected);
+    if (!expect_committed(bench, moved.owner, strf("round %d: G0 not taken by output %d", round, moved.owner))) break;
+    if (!bench.run_frames(0, 2)) break;
+  }
   bench.check_status();
   return bench.finish(args.name);
 }
