@@ -79,7 +79,7 @@ bool breaks_rotation_rule(const LayerSetup& s, int layer, const OutputSetup& out
   if (s.rotation != int(MDP_ROT_90) && s.rotation != int(MDP_ROT_270)) return false;
   mdp::LayerCfg cfg = preview_layer(layer, s, out.hact, out.vact);
   int64_t x_max = s.crop_x + cfg.crop_columns() - 1;
-  if (s.base0 % 128 != 0 || s.pitch0 % 128 != 0 || int64_t(s.pitch0) < 128 * (x_max / 2 + 1)) return true;
+  if (s.base0 % 128 != 0 || int64_t(s.pitch0) < x_max / 2 + 1) return true;
   return cfg.vis && int64_t(s.ring[0].size) * 2048 < 2 * strip_bytes(cfg, 0);
 }
 

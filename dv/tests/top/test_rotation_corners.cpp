@@ -73,10 +73,10 @@ Image rotated_image(const LayerSetup& s) {
   return r;
 }
 
-// Byte of element (x, y) of a tiled plane
+// Byte of element (x, y) of a tiled plane, whose pitch counts tiles
 uint32_t tile_byte(uint32_t base, uint32_t pitch, int e, int64_t x, int64_t y) {
   int64_t rows = 64 / e;
-  return uint32_t(base + (y / rows) * pitch + (x / 2) * 128 + (x % 2) * 64 + (y % rows) * e);
+  return uint32_t(base + (y / rows) * 128 * int64_t(pitch) + (x / 2) * 128 + (x % 2) * 64 + (y % rows) * e);
 }
 
 // Derived source rectangle of a layer on its rotated image
@@ -241,8 +241,8 @@ class TileWatch {
     for (const Window& w : windows_[layer]) {
       if (burst.addr < w.base || w.pitch == 0) continue;
       int64_t offset = int64_t(burst.addr) - w.base;
-      int64_t ty = offset / w.pitch;
-      int64_t tx = (offset % w.pitch) / 128;
+      int64_t ty = offset / (128 * int64_t(w.pitch));
+      int64_t tx = (offset % (128 * int64_t(w.pitch))) / 128;
       if (tx >= w.tx0 && tx <= w.tx1 && ty >= w.ty0 && ty <= w.ty1) inside = true;
     }
     if (whole && inside) return;

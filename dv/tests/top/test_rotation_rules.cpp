@@ -210,24 +210,27 @@ uint32_t rotated_rules(const LayerSetup& s, bool graphics, const OutputSetup& ou
   uint32_t rules = 0;
   if (s.rotation == int(MDP_ROT_180)) rules |= MDP_RULE_ROTATION;
   bool rotated = s.rotation == int(MDP_ROT_90) || s.rotation == int(MDP_ROT_270);
-  if (rotated && (s.fmt == MDP_FMT_RGB888 || s.fmt == MDP_FMT_UYVY || s.fmt == MDP_FMT_YUY2))
-    rules |= MDP_RULE_ROTATION;
-  if (!rotated || (rules & MDP_RULE_ROTATION)) return rules;
+  if (!rotated) return rules;
+  bool rotatable = !(s.fmt == MDP_FMT_RGB888 || s.fmt == MDP_FMT_UYVY || s.fmt == MDP_FMT_YUY2);
+  if (!rotatable) rules |= MDP_RULE_ROTATION;
 
+  // A format that cannot be rotated has no strips: rules 6, 7 and 13 hold
   Rotated r = rotate(s, graphics, out.hact, out.vact);
+  bool strips = rotatable && r.vis;
   uint32_t base[2] = {s.base0, s.base1};
   uint32_t pitch[2] = {s.pitch0, s.pitch1};
   int64_t x_max[2] = {s.crop_x + r.n_c - 1, (s.crop_x + r.n_c - 1) / 2};
   for (int plane = 0; plane < 2; ++plane) {
-    if (element_bytes(s.fmt, plane) == 0) continue;
-    if (int64_t(pitch[plane]) < 128 * (x_max[plane] / 2 + 1)) rules |= MDP_RULE_PITCH;
-    if (base[plane] % 128 != 0 || pitch[plane] % 128 != 0) rules |= MDP_RULE_ALIGN;
-    if (r.vis && int64_t(s.ring[plane].size) * 2048 < 2 * 128 * r.walk[plane].tiles) rules |= MDP_RULE_STRIPS;
+    if (plane == 1 && !mdp::format_two_plane(s.fmt)) continue;
+    if (int64_t(pitch[plane]) < x_max[plane] / 2 + 1) rules |= MDP_RULE_PITCH;
+    if (base[plane] % 128 != 0) rules |= MDP_RULE_ALIGN;
+    if (strips && int64_t(s.ring[plane].size) * 2048 < 2 * 128 * r.walk[plane].tiles) rules |= MDP_RULE_STRIPS;
   }
-  if (r.vis && r.fetch_bytes > int64_t(s.fetch_budget)) rules |= MDP_RULE_FETCH_BUDGET;
-  if (r.vis && r.line_work > out.line_budget) rules |= MDP_RULE_LINE_WORK;
+  if (strips && r.fetch_bytes > int64_t(s.fetch_budget)) rules |= MDP_RULE_FETCH_BUDGET;
+  if (strips && r.line_work > out.line_budget) rules |= MDP_RULE_LINE_WORK;
+  int64_t rows = s.field_fetch ? 2 * int64_t(s.crop_h) : s.crop_h;
   if (s.crop_w < 1 || s.crop_h < 1 || s.win_w < 1 || s.win_h < 1 || s.crop_h > 3840 ||
-      int64_t(s.crop_x) + r.n_c > 65535 || int64_t(s.crop_y) + s.crop_h > 65535 ||
+      int64_t(s.crop_x) + r.n_c > 65535 || int64_t(s.crop_y) + rows > 65535 ||
       int64_t(s.win_x) + s.win_w > 32767 || int64_t(s.win_y) + s.win_h > 32767)
     rules |= MDP_RULE_WINDOW;
   return rules;
@@ -390,7 +393,8 @@ TOP_TEST(rot_rule_strips) {
   return finish_without_underflow(bench, args.name, "rule 13");
 }
 
-// Rule 5: base and pitch of each plane of a rotated layer on the 128-byte grid
+// Rule 5: the base of each plane of a rotated layer on the 128-byte grid, and
+// no alignment of its pitch, which counts tiles
 TOP_TEST(rot_rule_alignment) {
   Bench bench(args.options());
   Scene scene(bench, 320, 480, 12, 20);
@@ -405,25 +409,34 @@ TOP_TEST(rot_rule_alignment) {
   log().info("G0: %s", describe_rotated(g0).c_str());
   log().info("V0: %s", describe_rotated(v0).c_str());
 
-  // Each field off the grid by 64 or 32 bytes, then moved by a whole tile
+  // Each base off the grid by 64 bytes, then moved by a whole tile
   struct Move {
     int layer;
     int plane;
-    bool pitch;
   };
-  const Move moves[] = {{0, 0, false}, {0, 0, true}, {2, 0, false}, {2, 0, true}, {2, 1, false}, {2, 1, true}};
+  const Move moves[] = {{0, 0}, {2, 0}, {2, 1}};
   for (const Move& move : moves) {
     const char* name = move.layer == 0 ? "G0" : "V0";
-    for (uint32_t step : {move.pitch ? 32u : 64u, 128u}) {
+    for (uint32_t step : {64u, 128u}) {
       LayerSetup s = move.layer == 0 ? g0 : v0;
-      uint32_t& field = move.pitch ? (move.plane ? s.pitch1 : s.pitch0) : (move.plane ? s.base1 : s.base0);
-      field += step;
-      std::string what = strf("%s %s%d + %u", name, move.pitch ? "PITCH" : "BASE", move.plane, step);
+      (move.plane ? s.base1 : s.base0) += step;
+      std::string what = strf("%s BASE%d + %u", name, move.plane, step);
       if (step % 128 != 0) {
         scene.rejected(move.layer, s, MDP_RULE_ALIGN, what.c_str());
       } else {
         scene.taken(move.layer, s, what.c_str(), 1);
       }
+    }
+  }
+
+  // A pitch counts tiles, so an odd count and one that is no multiple of 32 commit
+  for (const Move& move : moves) {
+    for (uint32_t extra : {1u, 5u}) {
+      LayerSetup s = move.layer == 0 ? g0 : v0;
+      uint32_t& pitch = move.plane ? s.pitch1 : s.pitch0;
+      pitch += extra;
+      std::string what = strf("%s PITCH%d of %u tiles", move.layer == 0 ? "G0" : "V0", move.plane, pitch);
+      scene.taken(move.layer, s, what.c_str(), 1);
     }
   }
   return finish_without_underflow(bench, args.name, "rule 5");
@@ -467,8 +480,7 @@ TOP_TEST(rot_rule_rotation) {
     scene.taken(c.layer, s, what.c_str(), 1);
   }
 
-  // ROTATION 2 on a square crop of a linear surface whose base, pitch and ring
-  // also meet the rules of a rotated layer, so that rule 12 alone can fail
+  // ROTATION 2 on a square crop of a linear surface, checked as unrotated
   for (int layer : {0, 2}) {
     LayerSetup s = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 192, 12, ring_of(layer * 12, 4));
     s.crop_w = 12;
@@ -521,18 +533,18 @@ TOP_TEST(rot_rule_pitch) {
     std::string name = strf("%s%d format %d%s at %s, crop x %d w %d", c.layer < 2 ? "G" : "V", c.layer % 2, c.fmt,
                             c.field_fetch ? " field fetch" : "",
                             c.rotation == int(MDP_ROT_90) ? "90 degrees" : "270 degrees", c.crop_x, c.crop_w);
-    pitch = uint32_t(128 * (c.tiles - 1));
-    std::string what = strf("%s, PITCH%d %u one tile short", name.c_str(), c.plane, pitch);
+    pitch = uint32_t(c.tiles - 1);
+    std::string what = strf("%s, PITCH%d of %u tiles, one short", name.c_str(), c.plane, pitch);
     scene.rejected(c.layer, s, MDP_RULE_PITCH, what.c_str());
-    pitch = uint32_t(128 * c.tiles);
-    what = strf("%s, PITCH%d %u", name.c_str(), c.plane, pitch);
+    pitch = uint32_t(c.tiles);
+    what = strf("%s, PITCH%d of %u tiles", name.c_str(), c.plane, pitch);
     scene.taken(c.layer, s, what.c_str(), 1);
   }
   return finish_without_underflow(bench, args.name, "rule 4");
 }
 
 // Rule 8: a rotated layer bounds CROP_H by 3840 in place of CROP_W, and
-// CROP_Y + CROP_H by 65535
+// CROP_Y + CROP_H, or CROP_Y + 2 x CROP_H with FIELD_FETCH, by 65535
 TOP_TEST(rot_rule_window) {
   Bench bench(args.options());
   Scene scene(bench, 640, 800, 12, 20);
@@ -565,6 +577,14 @@ TOP_TEST(rot_rule_window) {
   low.crop_h = 600;
   low.win_w = 600;
   scene.taken(0, low, "G0 CROP_Y + CROP_H 65535");
+
+  // CROP_Y + 2 x CROP_H with FIELD_FETCH, one past 65535 and at it
+  LayerSetup fielded = rotated_layer(MDP_OWNER_OUT0, deep, MDP_ROT_90, 2, 65535 - 1200 + 1, 3, 600, 30, 2);
+  fielded.field_fetch = true;
+  size_rings(fielded, true, scene.out, 0);
+  scene.rejected(0, fielded, MDP_RULE_WINDOW, "G0 by field, CROP_Y + 2 x CROP_H 65536");
+  fielded.crop_y -= 1;
+  scene.taken(0, fielded, "G0 by field, CROP_Y + 2 x CROP_H 65535");
   return finish_without_underflow(bench, args.name, "rule 8");
 }
 
