@@ -290,8 +290,10 @@ module mdp_regs_check_rot
   check_rot_stages_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({stage_r, i_walk}));
 
+  // A restart of the checker can load another bank while a walk is in flight,
+  // so the walk is judged by the decision taken at its own start
   check_rot_walk_only_rotated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_r[STAGES-1] && !o_rotated |=> (walk_r == '0));
+      stage_r[STAGES-1] && !keep_r[0] && !keep_r[1] |=> (walk_r == '0));
 
 endmodule
