@@ -284,7 +284,7 @@ Global registers
    * - 0x004
      - ``VERSION``
      - status
-     - 0x00010000
+     - 0x00010001
      - Major [31:16], minor [15:0].
    * - 0x008
      - ``GO``

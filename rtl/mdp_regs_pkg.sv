@@ -36,7 +36,7 @@ package mdp_regs_pkg;
   localparam logic [REG_IDX_W-1:0] WB_START = 6'd19;
 
   localparam logic [31:0] ID_VALUE = 32'h4D44_5055;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [31:0] QOS_RESET = 32'h0000_0F00;
 
   // Interrupt sources

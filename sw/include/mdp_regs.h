@@ -21,7 +21,7 @@
 #define MDP_STARVE_COUNT(l)    (0x070u + 4u * (l))
 
 #define MDP_ID_VALUE           0x4D445055u
-#define MDP_VERSION_VALUE      0x00010000u
+#define MDP_VERSION_VALUE      0x00010001u
 
 /* Owners */
 #define MDP_OWNER_OUT0         0u

@@ -22,7 +22,7 @@ constexpr uint32_t kRegIrqEnable = 0x024;
 constexpr uint32_t kRegQos = 0x028;
 constexpr uint32_t kRegWbStatus = 0x060;
 constexpr uint32_t kIdValue = 0x4D445055u;
-constexpr uint32_t kVersionValue = 0x00010000u;
+constexpr uint32_t kVersionValue = 0x00010001u;
 constexpr uint32_t kIrqMask = 0x03FFFFFFu;
 
 // Bank layout

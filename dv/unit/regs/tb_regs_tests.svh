@@ -8,7 +8,7 @@ task test_apb();
 
   $display("apb: identity and reset values");
   rd_check(A_ID, 32'h4D44_5055, "ID");
-  rd_check(A_VERSION, 32'h0001_0000, "VERSION");
+  rd_check(A_VERSION, 32'h0001_0001, "VERSION");
   rd_check(A_GO, 0, "GO");
   rd_check(A_ACTIVE_OWNERS, 32'hFF, "ACTIVE_OWNERS");
   rd_check(A_QOS, 32'hF00, "QOS");

@@ -25,7 +25,7 @@ int main() {
   // Identification and reset values
   check::section("reset values");
   expect_read(m, "ID", MDP_ID, 0x4D445055);
-  expect_read(m, "VERSION", MDP_VERSION, 0x00010000);
+  expect_read(m, "VERSION", MDP_VERSION, 0x00010001);
   expect_read(m, "ACTIVE_OWNERS", MDP_ACTIVE_OWNERS, 0xFF);
   expect_read(m, "QOS", MDP_QOS, 0xF00);
   expect_read(m, "GO", MDP_GO, 0);
