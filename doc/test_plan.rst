@@ -158,6 +158,84 @@ specification widens a 4-bit component by replication (15 gives 255), while ffmp
 a shift (15 gives 240). The port matches the specification and the model, and is therefore up to 15 LSB
 away from ffmpeg.
 
+Rotation
+========
+
+Rotation is tested at every level. The unit tests feed each unit what its neighbours would give it under
+the interface specification, section Rotation, and take their expected values from references of their
+own. The top-level tests check every frame, capture and read request against the reference model, whose
+rotated layer reads the tiled surface through a view of the rotated image and then runs the unrotated path.
+The model's own tests check that view against the textbook rotation of an unrotated surface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Case and target
+   * - ``top_rot_uc1``, ``top_rot_uc1_swapped``
+     - The acceptance mix: port 0 on the 3840-wide CEA-861 line for 16 active lines with G0 full-width
+       ARGB8888 rotated 90 degrees (3,840 source rows) and V0 NV12 rotated 270 degrees and upscaled 2x
+       (1,920 source rows), port 1 on a 1920-wide line with G1 RGB565 rotated 270 degrees, under the use
+       case 1 memory; then every direction swapped. Zero underflow pixels, 4 frames of port 0 and 2 of
+       port 1 bit-exact, every AR a whole tile of its window.
+   * - ``top_rot_uc1_odd_crop``
+     - The same mix with an odd ``CROP_X`` on G0, accepted at its real fetch budget and run with zero
+       underflow pixels (DR-31).
+   * - ``top_rot_quarter``
+     - NV12 rotated and downscaled 1/4 vertically on a 4K60 line, rings sized by the stall-cover rule
+       (three luma and two chroma strips), under the use case 1 memory, zero underflow pixels (DR-32).
+   * - ``top_rot_interlaced``, ``top_rot_interlaced_scaled``
+     - NV12 rotated in interlaced output with an odd line total, unscaled and upscaled 2x, 6 fields
+       bit-exact (DR-30).
+   * - ``top_rot_wb_argb``, ``top_rot_wb_nv12``
+     - Write-back storing a rotated ARGB8888 or NV12 layer, scaled and unscaled, in both directions, every
+       byte equal to the model.
+   * - ``top_rot_odd_edges``, ``top_rot_tile_rows``, ``top_rot_nv12_odd``, ``top_rot_nv21_odd``,
+       ``top_rot_p010_odd``, ``top_rot_index8``
+     - One-pass edge strips from an odd ``CROP_X`` or ``CROP_W``, crop rows off the tile rows at both
+       ends, the 4:2:0 formats with an odd crop origin and width, INDEX8 with its CLUT.
+   * - ``top_rot_scaled_edge``, ``top_rot_clipped``
+     - A rotated scaled layer ending exactly at the screen edge, and rotated layers clipped at each of the
+       four edges and wholly off screen (which fetch nothing).
+   * - ``top_rot_field_fetch``
+     - ``FIELD_FETCH`` on a rotated layer in interlaced output with an odd crop origin, so that each field
+       releases a first or last strip unread.
+   * - ``top_rot_last_beat``, ``top_rot_commit_in_flight``, ``top_rot_stall_mid_strip``
+     - An AXI error on a tile's last beat (fill from no later than the first lost pixel to the end of the
+       frame, exact from the next frame), a commit that turns rotation on and moves rings while the old
+       epoch's bursts are in flight, and a frame start in the middle of a strip.
+   * - ``top_rot_unshown``, ``top_rot_move_beside``, ``top_rot_random_layers``
+     - Rotated programs in banks that are not shown, a layer moved between the outputs beside a rotated
+       layer, and random rotated graphics and video layers on both outputs.
+   * - ``top_rot_rule_*`` (8 entries)
+     - Rules 4, 5, 6, 7, 8, 12 and 13 of a rotated layer, each rejected at its boundary with exactly its
+       cause bits and committed one step inside, the expected bits computed from the rule text and
+       compared with the model's verdict.
+   * - ``top_random_*``, ``top_errors_*``
+     - The random and error seeds draw rotated layers in some programs, with every rule of use case 2,
+       the window rule of tiled planes included. The error seeds also break rules 5, 12 and 13 among
+       their rejected programs.
+   * - ``regs_rot_rules``, ``regs_rot_derived``, ``regs_rot_random``
+     - The checker's rotated rules at their boundaries, and the rotated crop and strip walk of both
+       planes against the register file testbench's reference.
+   * - ``fetch_agen_strip_*``, ``fetch_io_paths``
+     - The address generator's strip walk over 1,000 frames a seed against a reference of the walk, and a
+       check that no input of ``mdp_fetch`` reaches an output without a register, except the two gates
+       given in the implementation guide.
+   * - ``memory_rot_*`` (12 entries)
+     - Fetch and buffer together: passes of every element size and both directions, head and tail words
+       dropped, ``FIELD_FETCH`` with skipped strips, a ring of exactly two strips, a frame start in mid
+       strip, a hit on a tile's last beat, a commit in flight, full rate with interleaved IDs, starvation
+       on a tile not yet arrived, and random rotated traffic.
+   * - ``unpack_g_rot_*``, ``unpack_v_rot_*``, ``layer_rotated``
+     - Every rotatable format on graphics and video unpackers from passes built from tiled surfaces,
+       against the rotated image of the specification, and a rotated graphics layer as a whole with hits
+       and restarts.
+   * - ``model_formats``, ``model_rules``
+     - The model's rotation against the textbook rotation, tiled addresses and strip walks computed by
+       hand, the rotated rules, and the chroma of the rotated image.
+
 Port starts and table contents
 ==============================
 
@@ -262,7 +340,7 @@ commit-line event after the reset, not at every cycle.
 Mutants
 =======
 
-The mutant table (``dv/mutants/mutants.tsv``) lists 30 deliberate test bugs in the RTL. Each row replaces
+The mutant table (``dv/mutants/mutants.tsv``) lists 35 deliberate test bugs in the RTL. Each row replaces
 one line of one RTL file and names the test that must fail on the changed design. The rows never change
 the shipped files. ``make mutants`` applies each row to its own copy of the tree under ``build/mutants/``
 and runs the row's test there.
@@ -299,9 +377,17 @@ committed to the table before any of its mutants runs. A row leaves the table on
 build or its line is gone, and its unit then draws one more line of the same kind with ``--refill``. Later
 draws only add rows.
 
-One row has left the table. m09 inverted the reset of the port's commit-event register in ``mdp_vp.sv``.
-That register moved into the held word crossing (``mdp_word_sync``), so the line is gone from the port,
-and m31 was drawn in its place with seed 2.
+Two rows have left the table. m09 inverted the reset of the port's commit-event register in
+``mdp_vp.sv``. That register moved into the held word crossing (``mdp_word_sync``), so the line is gone
+from the port, and m31 was drawn in its place with seed 2. m20 changed the grant size of the buffer's read
+arbiter, whose line the arbiter's per-plane grants of rotation replaced, and m37 was drawn in its place
+with seed 4.
+
+Rotation added five rows, m32 to m36, drawn with ``--changed`` from the lines that rotation added to the
+register file (two rows), the fetch, the buffer and the unpacker (one row each), three of them in control
+logic. With ``--changed REVISION`` the draw takes only lines added or changed since the revision whose text
+the unit did not have at that revision, so code that an edit only moved between files is left out.
+m32 to m36 were drawn against the release before rotation with seed 3.
 
 Running the mutants
 -------------------
@@ -363,12 +449,20 @@ them as ``mutant-m05-proof`` and ``mutant-m07-proof``.
        output stage's header assertion, which synthesis drops. At ``mdp_vp_timing`` alone its output
        shows the reset value until a settings load, so the port is checked as a whole, with its
        unchanged crossings, FIFO and writer as black boxes.
+   * - m35
+     - The chroma head of ``mdp_unpack_frame`` for a layer without a chroma plane is all ones instead of 0
+     - Proved equivalent by eqy at ``mdp_unpack`` with its default ``OUT_PPC`` of 2 (a graphics
+       unpacker). Only the video unpacker reads the chroma head, so the graphics unpacker is checked as a
+       whole, with its head nets unmatched and its unchanged aligner, decoder, FIFO and RAM wrappers as
+       black boxes. The format decode becomes a ROM in ``prep``, which ``memory_map`` turns back into
+       logic for the solvers.
 
 Results
 -------
 
-The figures below were measured by ``make mutants`` with ``JOBS=2`` on a fresh checkout, on three
-processors that other jobs shared.
+The rows up to m31 were measured by ``make mutants`` with ``JOBS=2`` on a fresh checkout, on three
+processors that other jobs shared, and the rows from m32 on by ``dv/mutants/run.py`` and
+``dv/mutants/proofs/prove.py`` with their ids, on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -377,18 +471,21 @@ processors that other jobs shared.
      - Rows
      - Count
    * - Killed by the row's test
-     - every row but the four below
-     - 26
+     - every row but the five below
+     - 30
    * - Proved equivalent by eqy
-     - m29, m31
-     - 2
+     - m29, m31, m35
+     - 3
    * - Waived
      - m05, m07
      - 2
 
-No mutant survived. The whole target took 22 minutes. The 26 mutant runs took 16.5 minutes, from 26
+No mutant survived. The first full run of the rows up to m31 took 22 minutes, its 26 mutant runs from 26
 seconds to 4.5 minutes each. The eqy proofs of m29 and m31 took 90 and 170 seconds and split their units
-into 650 and 1,968 partitions, and the x-propagation proofs of m05 and m07 took 77 and 6 seconds.
+into 650 and 1,968 partitions, and the x-propagation proofs of m05 and m07 took 77 and 6 seconds. Of the
+rotation rows, m33 survived its first test, ``regs_rot_random``, since no random program scales a 4:2:0
+layer by more than 1/2 vertically, where a plane reads two chroma lines per output line, and is killed by
+a case of ``regs_rot_rules`` added for it. The eqy proof of m35 took 207 seconds.
 
 Harness checks shown by probes
 ==============================
