@@ -483,9 +483,10 @@ processors that other jobs shared, and the rows from m32 on by ``dv/mutants/run.
 No mutant survived. The first full run of the rows up to m31 took 22 minutes, its 26 mutant runs from 26
 seconds to 4.5 minutes each. The eqy proofs of m29 and m31 took 90 and 170 seconds and split their units
 into 650 and 1,968 partitions, and the x-propagation proofs of m05 and m07 took 77 and 6 seconds. Of the
-rotation rows, m33 survived its first test, ``regs_rot_random``, since no random program scales a 4:2:0
-layer by more than 1/2 vertically, where a plane reads two chroma lines per output line, and is killed by
-a case of ``regs_rot_rules`` added for it. The eqy proof of m35 took 207 seconds.
+rotation rows, m33 survived its first test, ``regs_rot_random``, and is killed by a case of
+``regs_rot_rules`` added for it: a rotated NV12 layer downscaled by 1/4, whose chroma plane reads two
+chroma lines per output line, accepted at the largest budget and rejected at the budget of its luma
+alone. The eqy proof of m35 took 207 seconds.
 
 Harness checks shown by probes
 ==============================
