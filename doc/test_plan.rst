@@ -1214,6 +1214,29 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
      - full
      - under 1 s
      - proved
+   * - ``fetch_agen_strip``, tasks ``luma`` and ``chroma``
+     - ``mdp_fetch_agen`` with its strip walk, crops of up to 128 surface columns and 512 rows, pitches
+       below 32 tiles
+     - for a rotated plane, whose walk the harness derives from the crop and the source rectangle by the
+       specification's tables, every burst is one whole tile inside the plane's window of tiles, at
+       ``BASE`` + (ty x ``PITCH`` + tx) x 128, in walk order (strip by strip, tile by tile in the
+       rotation's directions), each tile once a frame, and the walk ends after its last tile; an
+       unrotated start leaves the strip walk idle
+     - smtbmc (k-induction)
+     - full
+     - 57 s (``luma``), 32 s (``chroma``)
+     - proved
+   * - ``pbuf_pass``, tasks ``luma``, ``chroma`` and ``reach``
+     - ``mdp_pbuf_pass`` with ``mdp_pbuf_ring``, a buffer of 16 words in segments of one tile, walks of at
+       most 3 strips of 3 tiles
+     - a pass reads every published tile of its strip once per needed line, never before the tile's
+       publication or after its release; words are released only by the last needed pass of their
+       strip or by a strip with no needed line; the level stays within the reservation and the ring;
+       ``reach`` covers a pass, a last pass, a skipped first and last strip and a wrapped ring
+     - abc pdr (``reach``: smtbmc cover)
+     - full (``reach``: 40)
+     - 93 s (``luma``), 140 s (``chroma``), 7 s (``reach``)
+     - proved, all covers reached
    * - ``fetch_ret``, tasks ``legal_slave`` and ``any_slave``
      - ``mdp_fetch_ret``, MAX_READS 2, LOST_CYCLES 8
      - never more than MAX_READS bursts in flight, counted at the unit and, with a legal slave, at
