@@ -1222,7 +1222,7 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
        ``BASE`` + (ty x ``PITCH`` + tx) x 128, in walk order (strip by strip, tile by tile in the
        rotation's directions), each tile once a frame, and the walk ends after its last tile; an
        unrotated start leaves the strip walk idle
-     - smtbmc (k-induction)
+     - smtbmc bitwuzla (k-induction)
      - full
      - 57 s (``luma``), 32 s (``chroma``)
      - proved
@@ -1232,7 +1232,8 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
      - a pass reads every published tile of its strip once per needed line, never before the tile's
        publication or after its release; words are released only by the last needed pass of their
        strip or by a strip with no needed line; the level stays within the reservation and the ring;
-       ``reach`` covers a pass, a last pass, a skipped first and last strip and a wrapped ring
+       ``reach`` covers a pass that is not its strip's last, a read after the ring wrapped, both word
+       drops, a skipped strip and a whole frame read and released
      - abc pdr (``reach``: smtbmc cover)
      - full (``reach``: 40)
      - 93 s (``luma``), 140 s (``chroma``), 7 s (``reach``)
