@@ -287,7 +287,7 @@ entry of the project's test list.
      - Minor
      - Rule 6 charges every strip over the two lines it serves, edge strips included, and a strip per
        line only with ``FIELD_FETCH``.
-     - ``regs_rot_budget``, ``top_rot_rule_budget``, ``top_rot_uc1_odd_crop``
+     - ``regs_rot_rules``, ``top_rot_rule_fetch_budget_full``, ``top_rot_uc1_odd_crop``
    * - DR-32
      - Two strips do not cover a memory stall when passes are fast. A rotated NV12 source of 1,024 rows
        downscaled by 1/4 vertically on a 4K60 line needs the strip after next 5.6 us after it releases a
