@@ -88,6 +88,13 @@ to paths that start in another clock's domain, so a crossing that bypasses the w
      - the word is stable while the crossing is busy and is captured only after the request has passed
        the synchronizer
 
+No input of ``mdp_fetch`` reaches one of its outputs without a register, so a unit layout of the fetch
+times no path through it from pin to pin. The entry ``fetch_io_paths`` of the test list checks this on the
+elaborated unit. Two gates are the exceptions. ``o_rready`` follows the buffer's registered staging ready,
+because a register there would let one more beat arrive after the staging queue fills than the buffer's
+margin allows. ``o_arvalid`` and ``o_rready`` are also gated by ``i_rst_n``, because the interface
+specification requires them low in every cycle of a core reset, its first included.
+
 RAM macros
 ==========
 
