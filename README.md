@@ -40,8 +40,9 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Video ports: progressive and interlaced timing, underflow fill and per-line recovery, settings handshake, resets of each domain | built, unit and top-level tests |
 | Monitor: CRC-32 over a region per frame or field, expected-value check, frozen-frame detection | built, unit and top-level tests |
 | Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
+| Rotation by 90 and 270 degrees of every layer, in every format but RGB888, UYVY and YUY2: tiled surfaces of 128-byte tiles, the strip walk of the fetch, passes of the pixel buffer, checker rules 12 and 13 and the rotated rules, write-back of a rotated layer | built, unit and top-level tests, in the random and error seeds; strip walk and passes proved at reduced sizes (see Measured results and Known issues) |
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
-| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 49 tasks (see Measured results) |
+| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the passes of a rotated plane, the fetch address generator with its strip walk and the read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 54 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
 | `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon` and `mdp_mon_starve` have been taken through routing (see Known issues) |
 
@@ -90,6 +91,10 @@ the compile leaves idle. It prints each test's CPU time and the total.
 
 | Result | Figure | Measured by |
 |---|---|---|
+| Rotation, acceptance mix: port 0 on the 3840-wide CEA-861 line for 16 active lines with G0 full-width ARGB8888 rotated 90 degrees (3,840 source rows) and V0 NV12 rotated 270 degrees and upscaled 2x (1,920 source rows), port 1 at 1920 wide with G1 RGB565 rotated 270 degrees, use case 1 memory | 0 underflow pixels, 4 frames of port 0 and 2 of port 1 bit-exact, every read request a whole tile of its window; the same with every direction swapped, and with an odd `CROP_X` on G0 accepted at its real fetch budget of 15,360 bytes per line | `make test TESTS=top_rot_uc1` (also `top_rot_uc1_swapped`, `top_rot_uc1_odd_crop`) |
+| Rotation, stall cover (DR-32): NV12 rotated and downscaled 1/4 vertically on a 4K60 line, rings of three luma and two chroma strips by the stall-cover rule, use case 1 memory | 0 underflow pixels, 4 frames bit-exact | `make test TESTS=top_rot_quarter` |
+| Rotation in interlaced output (DR-30): NV12 rotated, odd line total, unscaled and upscaled 2x | 6 fields bit-exact each, 0 underflow pixels | `make test TESTS=top_rot_interlaced` |
+| Write-back of a rotated layer (ARGB8888 and NV12 sources, both directions, scaled and unscaled) | 4 captures each, every byte equal to the model | `make test TESTS=top_rot_wb_` |
 | Use case 1, display (port 0 at 3840 wide with two full-width ARGB8888 layers and NV12 upscaled 2x, port 1 at 1920 wide with V1, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines) | 0 underflow pixels, 10 frames of port 0 and 5 of port 1 bit-exact to the model | `make test TESTS=top_uc1_video` |
 | Use case 1 with write-back storing port 0 as half-size NV12 | 0 underflow pixels on both ports (5 frames of port 0, 2 of port 1, bit-exact), 3 captures written completely and bit-exact, no overflow, at most 22 writes outstanding | `make test TESTS=top_wb_uc1` |
 | Use case 2: 200 error seeds (201 to 400) with read errors on random beats, random shadow writes, rejected programs, layers partly or wholly off screen, domain resets in one seed in ten and write-back captures throughout | 200 of 200 seeds pass, 190 in the four ranges and the 10 settled seeds in entries of their own. In each, every frame of both ports keeps its pixel count and sync timing, layers not hit stay bit-exact, a hit layer shows its fill color from no later than its first lost pixel to the end of the frame, output is correct from the first frame after a commit and unchanged after a rejection, every AR and AW lies inside its surface window without crossing 4 KB, and every capture's outcome and written bytes match the model | `make test TESTS=top_errors_` |
@@ -161,8 +166,7 @@ configuration and one set of constraints) are in the implementation guide, with 
 
 Each row is a feature, target or check that is missing or weak, with its reason and the best figure
 that has been measured, named by the make target that measured it. A test that fails is kept in the
-suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it. No test is listed there
-now.
+suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it, with its reason.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. `mdp_layer` (G0), `mdp_vp` and one blender stage (`mdp_blend_stage`) are routed and
