@@ -135,7 +135,7 @@ int64_t strip_tiles(const LayerSetup& s, int plane, int hact, int vact) {
   return std::abs(row(k1) / rows - row(k0) / rows) + 1;
 }
 
-// Rings of strips strips each from segment first, thresholds by the driver rule
+// Rings from segment first, each of the given strips, thresholds by the driver rule
 int set_rings(LayerSetup& s, const OutputSetup& out, int first, int strips = 3) {
   int segment = first;
   for (int plane = 0; plane < 2; ++plane) {

@@ -236,7 +236,7 @@ uint32_t rotated_rules(const LayerSetup& s, bool graphics, const OutputSetup& ou
   return rules;
 }
 
-// Rings of a rotated layer from segment first, each of strips strips
+// Rings of a rotated layer from segment first, each of the given strips
 void size_rings(LayerSetup& s, bool graphics, const OutputSetup& out, int first, int strips = 3) {
   Rotated r = rotate(s, graphics, out.hact, out.vact);
   int segment = first;
