@@ -555,6 +555,15 @@ does one of these:
 - a beat with a random stray ``RID``;
 - nothing more.
 
+Each layer of a seed's programs is rotated by 90 or 270 degrees with a chance of 1 in 4 (``+rotation=``
+changes it), on a tiled surface with rings and thresholds by the specification's driver rules, so the
+window rule of use case 2 covers tiled planes too: every read of a rotated plane must be a whole tile of
+its window. The programs that break a rule also break rule 12 (``ROTATION`` 2 or a format that cannot be
+rotated), rule 13 and the base alignment of rule 5 on rotated layers. A rotated draw of the harness breaks
+rule 4, 5 or 13 about once in 16 draws, so the error test draws a seed's good programs again, up to eight
+times, until none of its rotated layers breaks a rule. Adding rotation changed what each seed draws, so the
+seeds of these ranges run other programs than they did before rotation.
+
 One seed in ten (seeds ending in 5) replaces the actions of rounds 1, 4 and 6 with a reset of each domain in
 turn: the core, port 0 and port 1, in an order that changes from seed to seed. The reset lasts one to 600
 cycles (one to 400 for the core) and comes at a random point of one of these kinds:
