@@ -562,7 +562,9 @@ its window. The programs that break a rule also break rule 12 (``ROTATION`` 2 or
 rotated), rule 13 and the base alignment of rule 5 on rotated layers. A rotated draw of the harness breaks
 rule 4, 5 or 13 about once in 16 draws, so the error test draws a seed's good programs again, up to eight
 times, until none of its rotated layers breaks a rule. Adding rotation changed what each seed draws, so the
-seeds of these ranges run other programs than they did before rotation.
+seeds of these ranges run other programs than they did before rotation. The ten settled seeds run in their
+own entries with ``+rotation=0``, which draws exactly the programs on which each of them was settled, so
+each entry keeps the case of its row in the table of settled seeds.
 
 One seed in ten (seeds ending in 5) replaces the actions of rounds 1, 4 and 6 with a reset of each domain in
 turn: the core, port 0 and port 1, in an order that changes from seed to seed. The reset lasts one to 600
