@@ -1766,10 +1766,15 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
       count_certain = false;
       record_hit(port, seq->serial, hit);
       record_hit(port, newest, hit);
-      if (pending_[layer].valid && !pending_[layer].hit) {
-        pending_[layer].hit = true;
-        pending_[layer].hit_unsure = true;
-        pending_[layer].hit_cycle = cycle;
+      // Mark the newest frame as possibly hit
+      // A frame's first burst may go out right after its start (the interface
+      // specification, section Fetch, Frame start), so when the burst's own
+      // frame is already the newest, that frame may have taken the hit
+      FetchSeq* newest_seq = seq->serial == newest ? seq : &pending_[layer];
+      if (newest_seq->valid && !newest_seq->hit) {
+        newest_seq->hit = true;
+        newest_seq->hit_unsure = true;
+        newest_seq->hit_cycle = cycle;
       }
       log().info("%s on layer %d near the start of frame %" PRIu64 " of port %d: the hit may fall in either frame",
                  fault_name(kind), layer, newest, port);
