@@ -96,6 +96,7 @@ struct WbFrame {
   mdp::WbResult want;
   bool interlaced = false;
   std::array<size_t, 2> issued{{0, 0}};   // AWs taken per plane
+  uint64_t last_aw_cycle = 0;             // latest AWVALID rise of its bursts
   std::array<size_t, 2> written{{0, 0}};  // bursts whose last beat was taken
   size_t responses = 0;
   bool error = false;         // a B response other than OKAY

@@ -36,6 +36,29 @@ std::string frame_name(const WbFrame& frame) {
   return frame.serial ? strf("%" PRIu64, frame.serial) : strf("starting at cycle %" PRIu64, frame.start_lo);
 }
 
+// Cycles after the last output beat in which a layer source may still send
+// rows that no output row needs (the interface specification, section Scaler
+// throughput): (src_h - 1 - m_last) x W_in + 8, with W_in = ceil(src_w / 2)
+// and m_last = clamp(floor(P / 2^16) + 2, 0, src_h - 1) of the last row
+uint64_t layer_source_tail(const WbFrame& frame) {
+  int64_t src_w = 0;
+  int64_t src_h = 0;
+  bool interlaced = false;
+  if (frame.cfg.source < 2 || !frame.model || !frame.model->wb_source_size(&src_w, &src_h, &interlaced)) return 0;
+  int64_t rows = frame.want.height;
+  if (src_w <= 0 || src_h <= 0 || rows <= 0 || interlaced) return 0;
+  int64_t m_last = rows - 1;
+  if (frame.cfg.scale_en) {
+    int64_t pos = frame.cfg.vphase + (rows - 1) * int64_t(frame.cfg.vstep);
+    int64_t n = pos >= 0 ? pos / 65536 : -((-pos + 65535) / 65536);
+    m_last = std::min(std::max(n + 2, int64_t(0)), src_h - 1);
+  } else if (rows >= src_h) {
+    return 0;
+  }
+  int64_t w_in = (src_w + 1) / 2;
+  return uint64_t((src_h - 1 - m_last) * w_in + 8);
+}
+
 // Visit each byte a capture has written with the model's value: every byte of
 // a done frame, the strobed bytes of the bursts written of an abandoned one
 template <typename Visit>
@@ -163,7 +186,10 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
       if (!run.ended && (run.may_overflow || run.may_cut) && !run.writes_done) end_unknown(run);
       ++wb_skip_count_;
       wb_status_event(4, cycle, slack + kWbIrqLatency, true);
-      bool receiving = layer_start ? run.issued_all() < run.bursts() : !run.source_done;
+      // A layer source still sends dropped rows after its last burst's data
+      bool receiving = layer_start ? run.issued_all() < run.bursts() ||
+                                         cycle <= run.last_aw_cycle + layer_source_tail(run)
+                                   : !run.source_done;
       if (receiving && !written) {
         run.may_cut = true;
         log().info("write-back: source frame start meets frame %" PRIu64 " while it may still receive pixels: skip, "
@@ -468,6 +494,7 @@ void Bench::wb_on_aw(WriteBurst& burst) {
     log().error("AW 0x%08x after write-back frame %" PRIu64 " was abandoned for overflow", burst.addr, frame->serial);
 
   size_t index = frame->issued[size_t(plane)]++;
+  frame->last_aw_cycle = std::max(frame->last_aw_cycle, burst.valid_cycle);
   burst.tag = wb_tag(frame->serial, plane, index);
   for (auto it = wb_bresp_plans_.begin(); it != wb_bresp_plans_.end(); ++it) {
     if (it->plane == plane && it->index == index) {
@@ -560,7 +587,12 @@ void Bench::wb_try_end(WbFrame& frame, uint64_t cycle) {
   irq_[14].any = true;
   irq_[14].possible = true;
   if (!blender) {
-    wb_end(frame, cycle, cycle + kWbEndMargin, true);
+    // Wait for dropped source rows
+    // Rows after the last output row's newest tap are still taken, so the
+    // frame may receive its last source pixel after its last B. The last
+    // output beat comes before the last AW, which waits for its burst's data.
+    uint64_t received = frame.last_aw_cycle + layer_source_tail(frame);
+    wb_end(frame, cycle, std::max(cycle, received) + kWbEndMargin, true);
   } else if (frame.source_done) {
     wb_end(frame, cycle, std::max(cycle, frame.source_done_cycle) + kWbEndMargin, true);
   }
@@ -942,6 +974,10 @@ void Bench::wb_check_read(uint32_t addr, const ApbResult& result) {
     } else if (idle && busy_bit) {
       log().error("%s: write-back busy after frame %" PRIu64 " ended at cycle %" PRIu64,
                   addr == MDP_WB_STATUS ? "WB_STATUS" : "COMMIT_STATUS", frame.serial, frame.end_hi);
+    } else if (busy_bit && frame.done && frame.cfg.source >= 2 && now > frame.writes_done_cycle + kWbEndMargin) {
+      log().info("write-back busy at cycle %" PRIu64 " after the last B of frame %" PRIu64
+                 " at cycle %" PRIu64 ": its layer source may still send dropped rows",
+                 now, frame.serial, frame.writes_done_cycle);
     }
     if (overflow_bit && frame.may_overflow && !frame.ended) frame.overflowed = true;
   } else if (busy_bit && now > core_release_cycle_ + 200) {
