@@ -190,6 +190,10 @@ void Bench::wb_source_start(int source, uint64_t cycle, uint64_t slack) {
       bool receiving = layer_start ? run.issued_all() < run.bursts() ||
                                          cycle <= run.last_aw_cycle + layer_source_tail(run)
                                    : !run.source_done;
+      if (receiving && !written && layer_start && run.issued_all() == run.bursts())
+        log().info("write-back: START at cycle %" PRIu64 " after every burst of frame %" PRIu64
+                   " was presented, while its layer source may still send dropped rows",
+                   cycle, run.serial);
       if (receiving && !written) {
         run.may_cut = true;
         log().info("write-back: source frame start meets frame %" PRIu64 " while it may still receive pixels: skip, "
