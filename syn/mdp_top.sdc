@@ -18,13 +18,38 @@ foreach pin $port_clock_pins {
   create_clock -name vp_clk$k -period $port_period $pin
 }
 
-# Pins of one video port
+# Pins of one video port's clock domain
 # The top has one bit of each sync pin and one slice of the pixel bus per
-# port. A port unit (mdp_vp) built on its own names its port-side pins.
-proc mdp_port_pins {k num} {
+# port, all chip pins. A unit built on its own with one port clock (mdp_vp or
+# mdp_mon) has two kinds of pins in that domain, told apart by base name:
+# - chip pins of the port, which at the top are pins of the chip: the port's
+#   reset and mdp_vp's sync pins and pixel bus;
+# - taps, which at the top connect a register of mdp_vp to a register of
+#   mdp_mon, both on the port's clock tree: mdp_vp's outputs of its settings,
+#   frame pulse, active flag, line and pair, and the matching inputs of
+#   mdp_mon, whose field and pixel inputs are taken from mdp_vp's field and
+#   pixel pins.
+# Every other pin of a unit is in the core clock domain at the top (mdp_mon's
+# results leave through its word crossing into the core domain).
+set port_chip_names {i_vp_rst_n o_hsync o_vsync o_de o_field o_data}
+set port_tap_names {o_port_cfg o_frame_pulse o_active o_line o_pair
+                    i_port_cfg i_frame_pulse i_active i_line i_pair i_field i_data}
+
+proc mdp_unit_pins {names} {
+  set pins {}
+  foreach pin [concat [all_inputs] [all_outputs]] {
+    regsub {\[[0-9]+\]$} [get_full_name $pin] {} base
+    if {[lsearch -exact $names $base] >= 0} {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+
+# Chip pins of port k of num ports
+proc mdp_port_pins {k num chip_names} {
   if {[llength [get_ports -quiet i_vp_clk]] == 1} {
-    return [get_ports -quiet {i_vp_rst_n o_hsync o_vsync o_de o_field o_data* o_port_cfg*
-                              o_frame_pulse o_active o_line* o_pair*}]
+    return [mdp_unit_pins $chip_names]
   }
   set pins {}
   foreach name {i_vp_rst_n o_vp_hsync o_vp_vsync o_vp_de o_vp_field} {
@@ -36,6 +61,14 @@ proc mdp_port_pins {k num} {
     lappend pins {*}[get_ports "o_vp_data\[$bit\]"]
   }
   return $pins
+}
+
+# Taps of a unit with one port clock; the top has none (its taps are nets)
+proc mdp_tap_pins {tap_names} {
+  if {[llength [get_ports -quiet i_vp_clk]] == 1} {
+    return [mdp_unit_pins $tap_names]
+  }
+  return {}
 }
 
 proc mdp_split {pins inputs_var outputs_var} {
@@ -52,17 +85,54 @@ proc mdp_split {pins inputs_var outputs_var} {
   }
 }
 
+# Reference of a unit layout's port delays
+# The delays of a pin are otherwise relative to the clock edge at the clock
+# port, as if the registers outside the unit had no clock tree. Once the unit
+# has its own tree, every input then misses hold by the whole insertion delay
+# (about 200 ps at BC), although at the top the register at the other end
+# hangs on the same balanced clock tree. A layout run sets MDP_LAYOUT, and the
+# delays of the core-side pins and of the taps are then taken from the clock
+# at one of the unit's own registers of that clock. Chip pins keep the
+# reference of the clock port, since the chip's pads are outside every tree.
+proc mdp_reference {clock} {
+  if {[info exists ::env(MDP_LAYOUT)] && $::env(MDP_LAYOUT)} {
+    set registers [all_registers -clock [get_clocks $clock] -clock_pins]
+    if {[llength $registers] > 0} {
+      return [list -reference_pin [lindex $registers 0]]
+    }
+  }
+  return {}
+}
+
+# Maximum delay of 30% of the period and minimum delay of zero on every data
+# pin, against the clock of the pin's domain at the top, so that setup and
+# hold are both checked at the pin
+proc mdp_delays {clock max min reference pins} {
+  mdp_split $pins inputs outputs
+  if {[llength $inputs] > 0} {
+    set_input_delay -max $max -clock $clock {*}$reference $inputs
+    set_input_delay -min $min -clock $clock {*}$reference $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $max -clock $clock {*}$reference $outputs
+    set_output_delay -min $min -clock $clock {*}$reference $outputs
+  }
+}
+
 # Port delays
-# Every data port is timed against its own clock and is driven by a buffer.
+# Every data pin is timed against its own clock and is driven by a buffer. A
+# unit's pins of the port domain (chip pins and taps) are timed against the
+# port clock, vp_clk0 for a unit with one port clock.
 set port_side {}
 for {set k 0} {$k < $num_port_clocks} {incr k} {
-  set pins [mdp_port_pins $k $num_port_clocks]
+  set pins [mdp_port_pins $k $num_port_clocks $port_chip_names]
   lappend port_side {*}$pins
-  mdp_split $pins inputs outputs
-  set_input_delay -max [expr {$io_share * $port_period}] -clock vp_clk$k $inputs
-  set_input_delay -min $io_min -clock vp_clk$k $inputs
-  set_output_delay -max [expr {$io_share * $port_period}] -clock vp_clk$k $outputs
-  set_output_delay -min $io_min -clock vp_clk$k $outputs
+  mdp_delays vp_clk$k [expr {$io_share * $port_period}] $io_min {} $pins
+}
+set taps [mdp_tap_pins $port_tap_names]
+if {[llength $taps] > 0} {
+  lappend port_side {*}$taps
+  mdp_delays vp_clk0 [expr {$io_share * $port_period}] $io_min [mdp_reference vp_clk0] $taps
 }
 
 set core_side {}
@@ -73,27 +143,7 @@ foreach pin [concat [all_inputs] [all_outputs]] {
     lappend core_side $pin
   }
 }
-mdp_split $core_side inputs outputs
-
-# Refer the core-side port delays of a unit layout to its own clock tree
-# The delays are otherwise relative to the clock edge at the port, as if the
-# registers outside the unit had no clock tree. Once the unit has its own tree,
-# every input then misses hold by the whole insertion delay (about 200 ps at
-# BC), although at the top both registers hang on the same balanced core
-# clock tree. A layout run sets MDP_LAYOUT, and the delays are then taken from
-# the clock at one of the unit's own core registers. Port-side pins are chip
-# pins and keep the port reference.
-set core_reference {}
-if {[info exists ::env(MDP_LAYOUT)] && $::env(MDP_LAYOUT)} {
-  set core_registers [all_registers -clock [get_clocks core_clk] -clock_pins]
-  if {[llength $core_registers] > 0} {
-    set core_reference [list -reference_pin [lindex $core_registers 0]]
-  }
-}
-set_input_delay -max [expr {$io_share * $core_period}] -clock core_clk {*}$core_reference $inputs
-set_input_delay -min $io_min -clock core_clk {*}$core_reference $inputs
-set_output_delay -max [expr {$io_share * $core_period}] -clock core_clk {*}$core_reference $outputs
-set_output_delay -min $io_min -clock core_clk {*}$core_reference $outputs
+mdp_delays core_clk [expr {$io_share * $core_period}] $io_min [mdp_reference core_clk] $core_side
 
 set data_inputs [concat [all_inputs -no_clocks]]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
