@@ -39,12 +39,17 @@ if [ -n "$coverage_suffix" ]; then
   slow_opt=-O0
 fi
 
-# Rebuild under a lock when any source, this script or the coverage
-# configuration changed since the binary was built
+# Rebuild under a lock when any source, the list of sources, this script or
+# the coverage configuration changed since the binary was built
 # Each generated file is compiled on its own (--output-groups 0), since the
 # default grouping left one group compiling alone for most of the build.
 (
   flock 9
+
+  # Write the list of sources aside to compare it with the built one, since
+  # another HARNESS_FILELIST can name other files that are all older than the
+  # binary
+  printf '%s\n' "$filelist" $rtl_files >"$build/sources.txt.new"
 
   # Write the coverage configuration aside to compare it with the built one
   if [ -n "$coverage_suffix" ]; then
@@ -68,6 +73,10 @@ fi
     stale=1
   elif [ dv/tests/top/run.sh -nt "$binary" ] || [ dv/scripts/coverage.sh -nt "$binary" ]; then
     stale=1
+  elif ! cmp -s "$build/sources.txt.new" "$build/sources.txt"; then
+    stale=1
+  elif [ -n "$(find "$filelist" $rtl_files -newer "$binary" | head -n1)" ]; then
+    stale=1
   elif [ -n "$coverage_suffix" ] && ! cmp -s "$build/coverage_off.vlt.new" "$build/coverage_off.vlt"; then
     stale=1
   elif [ -n "$coverage_suffix" ] && [ "$build/coverage_off.vlt" -nt "$binary" ]; then
@@ -77,6 +86,7 @@ fi
   if [ "$stale" -eq 1 ]; then
     echo "harness: building mdp_top"
     [ -z "$coverage_suffix" ] || mv -f "$build/coverage_off.vlt.new" "$build/coverage_off.vlt"
+    rm -f "$build/sources.txt"
     # shellcheck disable=SC2086
     verilator "${coverage_build[@]}" --cc --exe --build --assert --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style -O2 --build-jobs "${HARNESS_JOBS:-2}" --output-groups 0 \
@@ -91,8 +101,9 @@ fi
     # Mark the binary as built from these inputs, since Verilator and make
     # leave it untouched when only this script changed
     touch "$binary"
+    mv -f "$build/sources.txt.new" "$build/sources.txt"
   fi
-  rm -f "$build/coverage_off.vlt.new"
+  rm -f "$build/coverage_off.vlt.new" "$build/sources.txt.new"
 ) 9>"$build/.lock"
 
 # Stop after the build when asked
