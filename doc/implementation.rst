@@ -56,8 +56,12 @@ One constraint file, ``syn/mdp_top.sdc``, is written for synthesis, unit builds 
      - ``i_vp_rst_n[k]``, the sync pins of port k and its slice of ``o_vp_data``
 
 Every input and output has a maximum delay of 30 % of its clock's period and a minimum delay of zero.
-Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF. In a unit build, every port is timed
-against ``core_clk``, except the port-side pins of ``mdp_vp``, which are timed against ``vp_clk0``. No clock
+Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF. In a unit build, every pin that at the
+top is in a port's clock domain is timed against ``vp_clk0``, and every other pin against ``core_clk``. The
+port-domain pins are named in the constraint file by their base names, in two lists: the chip pins (the
+port's reset, and the sync pins and pixel bus of ``mdp_vp``) and the taps between ``mdp_vp`` and
+``mdp_mon`` (``mdp_vp``'s settings, frame pulse, active flag, line and pair outputs, and ``mdp_mon``'s
+inputs of these and of the field and pixels). Only ``mdp_vp`` and ``mdp_mon`` have a port clock. No clock
 has uncertainty added before the clock tree exists.
 
 Before placement, the reset inputs are not timed. Each one reaches every register of its domain through a
@@ -415,11 +419,12 @@ select the variant that ``mdp_top`` instances (``mdp_layer`` is built as graphic
 Two settings of the constraint file apply only to layout, and ``syn/pnr.sh`` sets both:
 
 * ``MDP_TIME_RESETS=1`` times the reset inputs, which the repair steps buffer.
-* ``MDP_LAYOUT=1`` refers the delays of the core-side ports to the clock pin of one of the unit's own core
-  registers. Relative to the clock edge at the port, the registers outside the unit would have no clock
-  tree, and every input would miss hold by the full insertion delay (about 200 ps at BC), although at the
-  top both ends hang on the same core clock tree. The port-side pins of ``mdp_vp`` are chip pins and keep
-  the port reference.
+* ``MDP_LAYOUT=1`` refers the delays of the core-side pins to the clock pin of one of the unit's own core
+  registers, and those of the taps between ``mdp_vp`` and ``mdp_mon`` to the clock pin of one of the
+  unit's own port registers. Relative to the clock edge at the port, the registers outside the unit would
+  have no clock tree, and every input would miss hold by the full insertion delay (about 200 ps at BC),
+  although at the top both ends hang on the same clock tree. The chip pins of a port keep the reference
+  of the clock port, since the chip's pads are outside every tree.
 
 Setup is checked at the slow corner (WC) and hold at the fast corner (BC), with the flow's repair steps
 working on both. After the finish step, ``syn/pnr_timing.tcl`` reads the final database and its extracted
@@ -438,7 +443,8 @@ Results
 Six units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
 TOP=mdp_layer``, the port unit, with ``make pnr TOP=mdp_vp``, one blender stage, with ``make pnr
 TOP=mdp_blend_stage``, and the fetch unit, with ``make pnr TOP=mdp_fetch``, which the table gives, and the
-monitor and the starvation counter, described below it. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
+monitor and the starvation counter, described below it. The monitor's figures are those of its second
+layout, with its port-side inputs timed against the port clock. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
 15.3 ps on 48 endpoints, into the data pins of the CLUT macro (whose hold time is 50 ps), because the wires
 of detailed routing took the little slack that the repair steps had left and the flow repairs no hold after
 detailed routing. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 40 ps, so that the repair steps
@@ -572,14 +578,24 @@ pins, more than the edge of a die sized by utilization can place, so ``syn/confi
 9,166 um\ :sup:`2` (1.4 % utilization), setup at WC +1,130.4 ps and hold at BC +41.1 ps with no failing
 endpoint, and 0 DRC, slew, capacitance and fanout violations.
 
-The monitor ``mdp_mon`` was laid out with ``make pnr TOP=mdp_mon`` in 14 minutes (4,523 cells in
-1,649 um\ :sup:`2` at 43.4 %, 71 hold buffers, 0 DRC, slew, capacitance and fanout violations). Its
-port-side inputs (``i_data``, ``i_port_cfg`` and the other pixel-stream inputs) come from the port's
-clock domain at the top, but ``syn/mdp_top.sdc`` gives chip-pin delays against ``vp_clkN`` only to the pins
-of the port itself and times every other input of a unit against ``core_clk``. In the unit run these
-inputs are therefore timed as core-clock data into port-clock flops, and 235 setup endpoints (worst
--1,068 ps) and 185 hold endpoints (worst -44.3 ps) of ``vp_clk0`` fail, all reached from those inputs.
-Every path that starts at a register meets both checks: register to register, setup at WC +1,686 ps on
-``core_clk`` and +2,628 ps on ``vp_clk0``, hold at BC +49.0 ps and +41.4 ps, and register to output
-+1,367 ps. The unit constraints need a list of each unit's port-side inputs to fix this, which has not
-been written.
+The first layout of the monitor ``mdp_mon`` (``make pnr TOP=mdp_mon``, 14 minutes, 4,523 cells) timed its
+port-side inputs against ``core_clk``, because the constraints then gave the port clock only to the pins
+of ``mdp_vp``. Those inputs were thus timed as core-clock data into port-clock flops, and 235 setup
+endpoints (worst -1,068 ps) and 185 hold endpoints (worst -44.3 ps) of ``vp_clk0`` failed, all reached
+from them, while every path from a register met both checks.
+
+For the second layout, ``syn/mdp_top.sdc`` times every input of ``mdp_mon`` that at the top comes from the
+port's clock domain against ``vp_clk0``: ``i_port_cfg``, ``i_frame_pulse``, ``i_active``, ``i_line`` and
+``i_pair`` (registered outputs of ``mdp_vp``), ``i_field`` and ``i_data`` (the port's field and pixel
+pins, also registers of ``mdp_vp``), each with a maximum delay of 30 % of the port period and a minimum
+delay of zero, referred to the clock pin of one of the monitor's port registers, and ``i_vp_rst_n``, a
+chip pin, against the clock port. Its other pins (``i_rst_n`` and the four result outputs, which leave
+through the monitor's word crossing) stay on ``core_clk``. The unit keeps the configuration's 40 %
+utilization and 2 um macro halo. The layout routed and finished in 7 minutes (synthesis 0.3 min,
+floorplan 0.4 min, placement 1.3 min, clock tree 0.2 min, routing 4.6 min, finish 0.4 min) on a machine
+that also ran the port's unit tests, peak 2.4 GB (routing): 4,939 cells in 40.7 x 40.5 um
+(1,649 um\ :sup:`2`) at 43.8 %, setup at WC +1,006.7 ps on ``core_clk`` and +1,769.3 ps on ``vp_clk0``,
+hold at BC +45.3 ps and +36.0 ps, no failing endpoint, and 0 DRC, slew, capacitance and fanout
+violations. The clock-tree step found 365 endpoints below the 40 ps hold margin, most of them reached
+from the inputs, whose minimum delay of zero leaves no clock-to-output time of the driving register, and
+inserted 595 hold buffers; global routing added 1. The speed-mapped synthesis gives 4,282 cells.

@@ -67,8 +67,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
    * - ``mdp_mon``
      - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
      - Built, with unit and top-level tests. The monitor and the starvation counter are laid out,
-       routed and finished; the monitor's unit run times its port-side inputs against the wrong clock
-       (see Known issues).
+       routed and finished with no violation, the monitor with its port-side inputs timed against the
+       port clock.
    * - ``mdp_wb``
      - Blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0
        downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter
@@ -241,10 +241,10 @@ a known failure in this release.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. ``mdp_layer`` (G0), ``mdp_vp`` and one blender stage (``mdp_blend_stage``) are routed and
-finished with no violation, and so is the starvation counter (``mdp_mon_starve``). ``mdp_fetch`` is routed
-and finished with one setup endpoint 1.8 ps short at WC, and ``mdp_mon`` is routed and finished with its
-port-side inputs timed against the wrong clock. The other blocks have not passed ``make pnr``, so this release does not yet
-meet the layout sign-off, and each of them has a row below.
+finished with no violation, and so are the monitor (``mdp_mon``) and the starvation counter
+(``mdp_mon_starve``). ``mdp_fetch`` is routed and finished with one setup endpoint 1.8 ps short at WC.
+The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
+each of them has a row below.
 
 .. list-table::
    :header-rows: 1
@@ -299,15 +299,6 @@ meet the layout sign-off, and each of them has a row below.
      - Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been
        split.
      - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``)
-   * - Layout of ``mdp_mon``
-     - Routed and finished, but the unit's constraints time its port-side inputs (``i_data``,
-       ``i_port_cfg``), which at the top come from the port's own clock domain, against the core clock,
-       so 235 setup and 185 hold endpoints of ``vp_clk0``, every one reached from those inputs, fail in
-       the unit run. Every path from a register meets both checks. Referring those inputs to the port
-       clock in the unit constraints has not been done.
-     - 4,523 cells in 1,649 um\ :sup:`2`; register paths: setup at WC +1,686 ps (core) and +2,628 ps
-       (port), hold at BC +49.0 and +41.4 ps; from the inputs: setup -1,068 ps and hold -44.3 ps at
-       ``vp_clk0``; 0 DRC, slew, capacitance and fanout violations (``make pnr TOP=mdp_mon``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells).

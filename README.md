@@ -124,6 +124,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Layout of one blender stage `mdp_blend_stage` (one z-order slot of `mdp_blend`, 2 pixels per clock) at 450 MHz, routed and finished | 9,185 cells, no macro, in 2,721 um2 at 42.5% utilization; setup at WC +133.9 ps; hold at BC +33.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 45 minutes on a machine shared with two other layouts and the tests, 3.4 GB | `make pnr TOP=mdp_blend_stage` |
 | Layout of the fetch unit `mdp_fetch` (six address generators, the read return tracker) at 450 MHz, routed and finished | 39,665 cells, no macro, in 12,872 um2 at 42.4% utilization; setup at WC -1.8 ps on 1 endpoint (TNS -1.8 ps, see Known issues); hold at BC +33.2 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 117 minutes on a machine shared with a second layout and the tests, 11.5 GB | `make pnr TOP=mdp_fetch` |
 | Layout of the starvation counter `mdp_mon_starve` at 450 MHz, routed and finished, on a die sized for its 3,808 pins | 898 cells, no macro, in 9,166 um2 at 1.4% utilization; setup at WC +1,130.4 ps; hold at BC +41.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 11 minutes, 2.4 GB | `make pnr TOP=mdp_mon_starve` |
+| Layout of the monitor `mdp_mon` at 450 MHz core and 297 MHz port, routed and finished, with its port-side inputs timed against the port clock | 4,939 cells, no macro, in 1,649 um2 at 43.8% utilization; setup at WC +1,006.7 ps (core) and +1,769.3 ps (port); hold at BC +45.3 ps (core) and +36.0 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 7 minutes on a machine that also ran the port's unit tests, 2.4 GB | `make pnr TOP=mdp_mon` |
 | Synthesis of the whole design mapped for area, slow corner, before placement | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
@@ -166,10 +167,9 @@ now.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. `mdp_layer` (G0), `mdp_vp` and one blender stage (`mdp_blend_stage`) are routed and
-finished with no violation (see Measured results), and so is the starvation counter (`mdp_mon_starve`).
-`mdp_fetch` is routed and finished with one setup endpoint 1.8 ps short at WC, and `mdp_mon` is routed
-and finished with its port-side inputs timed against the wrong clock. Every other block has a row below, and the implementation
-guide, section Layout, gives the details.
+finished with no violation (see Measured results), and so are the monitor (`mdp_mon`) and the starvation
+counter (`mdp_mon_starve`). `mdp_fetch` is routed and finished with one setup endpoint 1.8 ps short at
+WC. Every other block has a row below, and the implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
@@ -182,7 +182,6 @@ guide, section Layout, gives the details.
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
 | Layout of `mdp_post` | Not laid out. At 62,123 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_wb` | Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_mon` | Routed and finished, but the unit's constraints time its port-side inputs (`i_data`, `i_port_cfg`), which at the top come from the port's own clock domain, against the core clock, so 235 setup and 185 hold endpoints of `vp_clk0`, every one reached from those inputs, fail in the unit run. Every path from a register meets both checks. Referring those inputs to the port clock in the unit constraints has not been done. | 4,523 cells in 1,649 um2; register paths: setup at WC +1,686 ps (core) and +2,628 ps (port), hold at BC +49.0 and +41.4 ps; from the inputs: setup -1,068 ps and hold -44.3 ps at `vp_clk0`; 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_mon`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). | `mdp_vp` alone: 32 of 32 unit tests pass on its netlist, and every control output is known after reset from an unknown state (`make gls`) |
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.0 minutes on two processors of a shared machine (`taskset -c 6,7 make ci`), 14.4 minutes on eight (`make ci`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
