@@ -24,14 +24,29 @@ if [ ${#cell_models[@]} -ne 5 ]; then
 fi
 
 # Synthesize again when a source is newer than the netlist
-netlist=$root/build/synth/$top/results/asap7/$top/base/1_2_yosys.v
+# GLS_NETLIST=layout takes the netlist that the layout's synthesis step wrote
+# instead (build/pnr/<top>), so that the gate-level run and the layout check
+# one netlist. It is not rebuilt here, and a source newer than it stops the run.
 sources=(rtl/*.sv rtl/mdp_top.f syn/*.sv syn/config.mk syn/mdp_top.sdc)
-if [ ! -f "$netlist" ] || [ -n "$(find "${sources[@]}" -newer "$netlist" | head -1)" ]; then
-  echo "gls: synthesizing $top"
-  ABC_AREA=0 NUM_CORES=${NUM_CORES:-2} syn/synth.sh "$top" >/dev/null ||
-    { echo "gls: synthesis failed, see build/synth/$top"; exit 1; }
+if [ "${GLS_NETLIST:-}" = layout ]; then
+  netlist=$root/build/pnr/$top/results/asap7/$top/base/1_2_yosys.v
+  if [ ! -f "$netlist" ]; then
+    echo "gls: no layout netlist; run make pnr TOP=$top first"
+    exit 2
+  fi
+  if [ -n "$(find "${sources[@]}" -newer "$netlist" | head -1)" ]; then
+    echo "gls: a source is newer than the layout netlist; run make pnr TOP=$top again"
+    exit 2
+  fi
+else
+  netlist=$root/build/synth/$top/results/asap7/$top/base/1_2_yosys.v
+  if [ ! -f "$netlist" ] || [ -n "$(find "${sources[@]}" -newer "$netlist" | head -1)" ]; then
+    echo "gls: synthesizing $top"
+    ABC_AREA=0 NUM_CORES=${NUM_CORES:-2} syn/synth.sh "$top" >/dev/null ||
+      { echo "gls: synthesis failed, see build/synth/$top"; exit 1; }
+  fi
 fi
-echo "gls: netlist build/synth/$top/results/asap7/$top/base/1_2_yosys.v"
+echo "gls: netlist ${netlist#"$root"/}"
 build=$root/build/gls/$top
 mkdir -p "$build"
 python3 syn/macro_models.py "$build/macro_models.sv" >/dev/null
