@@ -142,6 +142,12 @@ struct Scenario {
   std::vector<Window> stalls;
   uint32_t start_delay_min = 2, start_delay_max = 40;
   uint32_t start_sweep_from = 0, start_sweep_step = 0;  // delay grows by a step per event
+  // Port resets that begin at the port edge after every restart_every-th commit-line event reaches the
+  // core, so that the frame start of that event is still waiting (for table copies, in the
+  // specification's terms) when the reset begins and comes after it, restart_delay_from core cycles
+  // after the event and one more per reset
+  uint32_t restart_every = 0, restart_cycles = 1;
+  uint32_t restart_delay_from = 0;
   uint64_t whole_after = NEVER;
   std::vector<Window> exempt;
   uint64_t min_whole_lines = 0;
@@ -358,6 +364,9 @@ class Bench {
     for (const auto& w : sc.exempt) {
       if (t >= w.from && t < w.to) return false;
     }
+    for (const auto& w : restart_exempt) {
+      if (t >= w.from && t < w.to) return false;
+    }
     return true;
   }
 
@@ -368,7 +377,7 @@ class Bench {
   void drive_cfg(const PortCfg& c);
   void add_transfer(const PortCfg& c, uint64_t earliest, uint64_t latest, bool optional, const char* what);
   void do_commit(const PortCfg& c);
-  void schedule_start(size_t event_index, bool field);
+  void schedule_start(size_t event_index, bool field, int64_t fixed_delay = -1);
   void step_hyps(const PortSample& s, bool reset);
   void check_running();
   int finish();
@@ -394,6 +403,7 @@ class Bench {
     uint64_t cycle;
     size_t event_index;
     bool field;
+    bool held = false;  // held past a port reset (restart_every)
   };
   std::deque<PendingStart> starts;
   bool stray_next = false;
@@ -421,6 +431,13 @@ class Bench {
   uint64_t last_core_reset_end = 0;
   uint64_t last_port_release = 0;
 
+  // Port resets after events (restart_every)
+  uint32_t restart_events = 0;
+  uint32_t restarts = 0;
+  bool restart_due = false;
+  PortReset restart_reset{0, 1};
+  std::vector<Window> restart_exempt;
+
   // Results
   std::vector<Hyp> hyps;
   uint64_t dut_underflow_total = 0;
@@ -433,9 +450,10 @@ class Bench {
 bool Hyp::check(const PortSample& s, uint64_t t, Bench& bench) {
   char text[256];
   auto dead = [&](const char* what) {
-    std::snprintf(text, sizeof text, "%s at %.3f us (field %d line %u pair %u, %s)", what, t / 1e6, pos.field,
-                  pos.v, pos.h, running ? "running" : "idle");
-    death = text;
+    char where[96];
+    std::snprintf(where, sizeof where, " at %.3f us (field %d line %u pair %u, %s)", t / 1e6, pos.field, pos.v,
+                  pos.h, running ? "running" : "idle");
+    death = std::string(what) + where;
     return false;
   };
   if (!running) {
@@ -555,11 +573,12 @@ void Bench::do_commit(const PortCfg& c) {
   send_next = true;
 }
 
-void Bench::schedule_start(size_t event_index, bool field) {
+void Bench::schedule_start(size_t event_index, bool field, int64_t fixed_delay) {
   std::uniform_int_distribution<uint32_t> delay(sc.start_delay_min, sc.start_delay_max);
   uint64_t at = core_cycle + delay(rng) + sc.start_sweep_from + sc.start_sweep_step * event_index;
+  if (fixed_delay >= 0) at = core_cycle + uint64_t(fixed_delay);
   if (!starts.empty()) at = std::max(at, starts.back().cycle + 1);
-  starts.push_back({at, event_index, field});
+  starts.push_back({at, event_index, field, fixed_delay >= 0});
 }
 
 void Bench::core_edge_pre() {
@@ -712,7 +731,18 @@ void Bench::core_edge_post() {
       errors++;
     }
     if (kind == 0 && commit_pending && pre_running) do_commit(commit_cfg);
-    schedule_start(dut_events.size() - 1, kind == 1);
+    if (kind == 0 && sc.restart_every && ++restart_events == sc.restart_every && !port_reset_left) {
+      // Reset the port at its next edge and hold this event's frame start past the restart
+      restart_events = 0;
+      restart_due = true;
+      uint32_t held = sc.restart_delay_from + restarts++;
+      char text[96];
+      std::snprintf(text, sizeof text, "port reset after this event, its frame start in %u cycles", held);
+      trace(text);
+      schedule_start(dut_events.size() - 1, false, held);
+    } else {
+      schedule_start(dut_events.size() - 1, kind == 1);
+    }
   }
   if (commit_pending && !pre_running) do_commit(commit_cfg);
 
@@ -732,6 +762,21 @@ void Bench::core_edge_post() {
     dut_events[p.event_index].start_time = now + sc.core_period;
     dut->i_frame_field = p.field;
     start_now = true;
+    // A frame start held past a port reset is shared with every event that reached the core before it
+    // (the interface specification, section Port reset)
+    while (p.held && !starts.empty()) {
+      PendingStart q = starts.front();
+      starts.pop_front();
+      dut_events[q.event_index].serial = int(frames.size() - 1);
+      dut_events[q.event_index].start_time = now + sc.core_period;
+      trace("the next event shares the held frame start");
+    }
+    if (verbose) {
+      char text[96];
+      std::snprintf(text, sizeof text, "%sframe start of frame %zu, pixel 0 of line 0 %08x",
+                    p.held ? "held " : "", frames.size() - 1, pixel(int(frames.size() - 1), 0, 0));
+      trace(text);
+    }
   }
   if (start_now) {
     dut->i_frame_start = 1;
@@ -835,10 +880,21 @@ void Bench::port_edge_post() {
       if (port_reset_current && port_reset_current->send_after) port_send_after = true;
       if (port_reset_current && port_reset_current->stray_start) port_stray_after = true;
     }
-  } else if (port_reset_index < sc.port_resets.size() && now >= sc.port_resets[port_reset_index].at) {
-    port_reset_current = &sc.port_resets[port_reset_index];
+  } else if (restart_due ||
+             (port_reset_index < sc.port_resets.size() && now >= sc.port_resets[port_reset_index].at)) {
+    if (restart_due) {
+      restart_due = false;
+      restart_reset.at = now;
+      restart_reset.cycles = sc.restart_cycles;
+      port_reset_current = &restart_reset;
+      uint64_t line = uint64_t(active.pairs_per_line()) * sc.port_period;
+      uint64_t frame = uint64_t(active.frame_lines()) * line;
+      restart_exempt.push_back({now - line, now + 3 * frame});
+    } else {
+      port_reset_current = &sc.port_resets[port_reset_index];
+      port_reset_index++;
+    }
     port_reset_left = port_reset_current->cycles;
-    port_reset_index++;
     port_rst_driven = true;
     dut->i_vp_rst_n = 0;
     trace("port reset");
@@ -1313,6 +1369,29 @@ bool make_scenario(const std::string& name, uint64_t seed, Scenario& sc) {
     stall_exempt(sc, c);
     sc.min_whole_lines = 6000;
     sc.min_partial_lines = 10;
+  } else if (name == "restart_start") {
+    // One-pair lines. The port is reset after every third commit-line event, and the frame start of
+    // that event comes after the restart, one core cycle later at each reset (30 to 53 cycles after the
+    // event), so that it sweeps across the arrival of the restarted port's first event, about 45 cycles
+    // after the event, and that event's own frame start two cycles later. A held start that comes
+    // before the restarted port's event has a frame start of its own after it; one that comes after
+    // shares it. Not in the test list: on the present RTL a held start that comes a few cycles before
+    // the restarted port's event, while the core already sees the port running, has its first line
+    // shown at the port in place of the line of the event's own frame (see the test plan, section
+    // Coverage)
+    PortCfg c = progressive(2, 128, 40, 60, 4, 10, 5, 7, 6);
+    c.underflow_color = 0x0B0B0B0;
+    sc.commits.push_back({t0, c});
+    uint64_t frame = frame_time(sc, c);
+    uint32_t resets = 24;
+    sc.restart_every = 3;
+    sc.restart_cycles = 1;
+    sc.restart_delay_from = 30;
+    sc.start_delay_min = 2;
+    sc.start_delay_max = 2;
+    sc.duration = t0 + 4 * frame + 3 * resets * (frame + frame / 2);
+    sc.whole_after = t0 + frame + 200'000;
+    sc.min_whole_lines = resets * c.vact;
   } else if (name == "settings_change") {
     PortCfg b = progressive(200, 260, 210, 230, 30, 38, 31, 33, 32);
     b.underflow_color = 0x1234567;
