@@ -359,7 +359,10 @@ each of them has a row below.
      - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
        assignments, expressions, toggles and state machines are not measured. A line and a branch of
        ``mdp_vp_output`` (line 134) have not been reached by any test since the port writer's fix for
-       long stalls.
+       long stalls. They can be reached only by a frame start held past a port reset that comes just
+       before the restarted port's first event reaches the core, and the unit scenario that places such
+       starts fails: the port shows the held frame's first line as line 0 (see the test plan, section
+       Coverage).
      - 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points
        (``make ci``)
    * - Commit point of a disabled output

@@ -1552,6 +1552,32 @@ longer sends such headers, and a coverage run of the port's unit tests alone aft
 (``MDP_COVERAGE=1 make test TESTS=vp_``) leaves these two points unreached, and so does the whole suite
 in ``make ci``. They are the only points of the design that no test reaches.
 
+They are not excluded, because they can be reached. An armed line meets a second header only when the
+writer is cut between a line's header and its first data word, and a frame start cuts it there only while
+the writer still sends a line that the port has not passed. Within the rules of the interface
+specification that happens after a port reset: a frame start that waits for table copies when the reset
+begins comes after them (section Port reset), and when it comes after the core sees the restarted port
+running but before the restarted port's first commit-line event reaches the core, that event has a frame
+start of its own two cycles later, which can fall between the held frame's first header and its first
+data word. Removing the branch would leave the port armed with a header at the head of the FIFO, so that
+it would lose the new frame's first line; no proof was written.
+
+The scenario ``restart_start`` of the port's unit testbench (``dv/unit/vp/run.sh restart_start --seed
+31``) places such frame starts: the port is reset after every third commit-line event, and that event's
+frame start comes 30 to 53 core cycles after it, one cycle later at each of 24 resets, across the
+arrival of the restarted port's first event about 45 cycles after it. A held start that comes after that
+event shares its frame start, as the specification gives it. The scenario is not in the test list, because
+on the present RTL it fails. In each of seeds 31, 33, 34 and 35, at the reset whose held start comes
+2 to 4 core cycles before the restarted port's event reaches the core, the writer has passed the held
+frame's first line, header and data, to the FIFO before the event's own frame start cuts the frame. The
+port shows that line as line 0 (seed 31: pixel 0 is ``2e082e4c``, the held frame's) where the
+testbench's model, written from the specification, expects line 0 of the event's own frame
+(``33b91528``) or the underflow color. In runs of one reset each, with a local variant of the scenario
+that was not kept, the held delays 36 to 48 failed at one delay each in seeds 31, 32 and 33 (2, 2 and 4
+cycles before the event) and none reached line 134, since the source's random lead of 0 to 20 cycles
+decides whether the own frame start meets the held frame's header or its data. A fix belongs in the
+writer or the port, not in this test, and the scenario goes into the test list with it.
+
 The port's stall tests stall the core for more lines than the port's 8-bit tag can tell apart.
 ``vp_stall_wrap`` stalls one-pair lines (``HACT`` 2) in frames of 600 lines for 200 lines,
 ``vp_stall_field`` stalls two-pair lines of interlaced fields for 300 lines across the field-1 start, and

@@ -192,7 +192,7 @@ WC. Every other block has a row below, and the implementation guide, section Lay
 | Video line work | Video formats of three or four bytes per pixel are read at four pixels per clock, because the buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them so. | Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes (`make test TESTS=regs_rules`) |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The random and error seeds send no B response before a burst's last W beat. | Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow (`make test TESTS=top_wb_dr17`) |
 | Formal proofs | The proofs run at reduced sizes and model no metastability, and the read side of `mdp_pbuf` is checked in simulation only. The test plan, section Formal proofs, gives each proof's sizes and what it leaves out. | Every task proved (`make formal`) |
-| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. A line and a branch of `mdp_vp_output` (line 134) are not reached; since the port writer's fix for long stalls no test reaches them (see the test plan, section Coverage). | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points (`make ci`) |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. A line and a branch of `mdp_vp_output` (line 134) are not reached; since the port writer's fix for long stalls no test reaches them. They can be reached only by a frame start held past a port reset that comes just before the restarted port's first event reaches the core, and the unit scenario that places such starts, `restart_start`, fails on the present RTL: the port shows the held frame's first line as line 0 where the unit testbench's model expects the new frame's (see the test plan, section Coverage). It is not in the test list. | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points (`make ci`) |
 | Commit point of a disabled output | While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span of a change of the port's running level may meet either kind of commit point, as the interface specification, section Commit point, allows. | Every outcome of GO across a port start, a port reset and the end of table copies predicted exactly by the model (`make test TESTS=top_start_`, `make test TESTS=regs_go_windows`) |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. | No event with ample bandwidth, and on the starved layer only between one event and one per returned burst and frame start (`make test TESTS=top_starve`) |
 | Random and error seeds | Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. | Not run at 6 programs and 12 rounds since the video layers were added |
