@@ -18,6 +18,7 @@ flow_setup() {
   export TMPDIR=/tmp
   export MDP_ROOT=$root
   export MDP_TOP=$top
+  export MDP_VARIANT=${MDP_VARIANT:-}
   export MDP_BUILD=$build
   export MDP_RESULTS=$results
   MDP_FILES=$(grep -v -E '^\s*(#|$)' rtl/mdp_top.f | sed "s|^|$root/|" | tr '\n' ' ')

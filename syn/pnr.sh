@@ -10,7 +10,10 @@ main() {
   default_cores=3
   source "$(dirname "$0")/flow_setup.sh"
 
-  build=$root/build/pnr/$top
+  # A variant (MDP_VARIANT) of a module with its own parameters in
+  # syn/config.mk gets a build folder of its own
+  name=$top${MDP_VARIANT:+_$MDP_VARIANT}
+  build=$root/build/pnr/$name
   flow_setup
 
   # Time the reset inputs, which the repair step buffers, and refer the port
@@ -19,7 +22,7 @@ main() {
   export MDP_LAYOUT=1
 
   # Start from a clean build
-  echo "pnr: $top in build/pnr/$top, one log per step"
+  echo "pnr: $name in build/pnr/$name, one log per step"
   (cd "$build" && "${flow[@]}" clean_all >/dev/null 2>&1) || true
   rm -f "$build"/*.time "$build/run.rpt"
   total=$(date +%s)
@@ -28,7 +31,7 @@ main() {
     echo "pnr: $step"
     if ! flow_run "$step" "$step"; then
       grep -E -i '(^|[^_])error' "$build/$step.log" | head -20 || true
-      echo "pnr: $step failed, see build/pnr/$top/$step.log"
+      echo "pnr: $step failed, see build/pnr/$name/$step.log"
       exit 1
     fi
     seconds=$(($(date +%s) - start))
@@ -44,7 +47,7 @@ main() {
         RUN_LOG_NAME_STEM=pnr_timing >"$build/timing.log" 2>&1) ||
     grep -q -E '^(Error|\[ERROR)' "$build/timing.log" || ! grep -q '^pnr_timing: done' "$build/timing.log"; then
     tail -20 "$build/timing.log"
-    echo "pnr: timing failed, see build/pnr/$top/timing.log"
+    echo "pnr: timing failed, see build/pnr/$name/timing.log"
     exit 1
   fi
 

@@ -8,9 +8,9 @@ default_cores=4
 source "$(dirname "$0")/flow_setup.sh"
 
 # ABC_AREA=1 maps for area, much faster than the default speed script
-name=$top
+name=$top${MDP_VARIANT:+_$MDP_VARIANT}
 if [ "${ABC_AREA:-0}" = 1 ]; then
-  name=${top}_area
+  name=${name}_area
 fi
 build=$root/build/synth/$name
 flow_setup
