@@ -566,11 +566,70 @@ between the pins. The fix is a register on that path in ``mdp_fetch`` (at the ou
 behind ``i_layer_start``), which changes the cycle in which the buffer sees the reserved beats and needs
 the top-level suite again, so it has not been made.
 
-The other units have not been laid out, whole or split, so their best figures are the slacks of the
+The other units have not been laid out whole, so their best figures are the slacks of the
 area-mapped synthesis of the whole design (see Results above). ``mdp_regs`` (92,870 cells), the video
 layers (about 548,000 cells each, with ``mdp_scale``), ``mdp_blend`` (127,409), ``mdp_post`` (62,123) and
 ``mdp_wb`` (552,509) are past what the flow handles in one run and must first be split into sub-units.
 The monitor and the starvation counter are small enough for one run each.
+
+The sub-units of the scaler, the color converter, post and write-back were sized one by one with
+``ABC_AREA=1 make synth TOP=<module>`` (``MDP_VARIANT=vert`` or ``horiz`` for the filter lane), and a unit
+past about 40,000 cells is cut further or left out. The sizes of these units come from the package
+(pixels per beat, taps, component widths), so none of them can be built at a reduced size without
+changing the RTL, and each is cut into the modules it instances. The table gives the synthesis figures
+(worst setup slack at the slow corner before placement) and the cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells, macros
+     - Slack
+     - Cut
+   * - ``mdp_scale_fir``, vertical (``TAPS`` 4, ``SAMPLE_W`` 12, ``SHIFT`` 4, ``OUT_W`` 16)
+     - 5,730, none
+     - +1,361 ps
+     - one filter lane of ``mdp_scale_vert``, laid out as the sample of its 32 lanes; the rest of the
+       vertical side (24 line-store macros, the clamps and the control) is not a module of its own
+   * - ``mdp_scale_fir``, horizontal (``TAPS`` 6, ``SAMPLE_W`` 16, ``SHIFT`` 12, ``OUT_W`` 12)
+     - 11,936, none
+     - +1,307 ps
+     - one filter lane of ``mdp_scale_horiz`` (153,775 cells and 8 macros), the sample of its 8 lanes
+   * - ``mdp_csc``
+     - 77,321, none
+     - +735 ps
+     - not laid out: its matrix (``mdp_post_matrix`` with ``IN_FRAC_W`` 3) alone has 67,659 cells and no
+       sub-unit, and the rest is 8,836 cells of glue and an 826-cell output stage
+   * - ``mdp_csc_upsample``
+     - 14,286, 4 (``fakeram_256x128``)
+     - +118 ps
+     - whole; its worst path runs from the input ``i_wide`` to the output ``o_word_ready`` without a
+       register
+   * - ``mdp_post_matrix``
+     - 55,548, none
+     - +601 ps
+     - not laid out: one module of 18 multipliers with no sub-unit
+   * - ``mdp_post_gamma``
+     - 600, 24 (``fakeram_512x8``)
+     - +1,269 ps
+     - whole
+   * - ``mdp_wb_down``
+     - 1,873, 1 (``fakeram7_2048x39``)
+     - +711 ps
+     - whole
+   * - ``mdp_wb_pack``
+     - 9,362, none
+     - +563 ps
+     - whole
+   * - ``mdp_wb_axi``
+     - 807, none
+     - +697 ps
+     - whole, on a die of 40 x 40 um, since its 710 pins are more than the edge of a die sized by
+       utilization places at ease
+
+The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
+variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
+``build/pnr/mdp_scale_fir_vert`` (and ``horiz`` the horizontal one).
 
 The starvation counter ``mdp_mon_starve`` has 930 cells in the synthesis of the whole design but 3,808
 pins, more than the edge of a die sized by utilization can place, so ``syn/config.mk`` gives it a die of

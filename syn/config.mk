@@ -96,3 +96,13 @@ ifeq ($(MDP_TOP),mdp_scale_fir)
     $(error mdp_scale_fir is laid out with MDP_VARIANT=vert or MDP_VARIANT=horiz)
   endif
 endif
+
+# The write-back AXI master has about 800 cells but 710 pins (the W data and
+# strobes, the FIFO's words), more than the edge of a die sized by utilization
+# places at ease, so its die is sized for the pins, as for the starvation
+# counter.
+ifeq ($(MDP_TOP),mdp_wb_axi)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 40 40
+  export CORE_AREA = 2 2 38 38
+endif
