@@ -462,7 +462,7 @@ finished layout, with the parasitics extracted from it.
      - ``mdp_fetch``
    * - Cells without tap cells
      - 24,256
-     - 35,223
+     - 35,990
      - 9,185
      - 39,665
    * - Macros
@@ -472,27 +472,27 @@ finished layout, with the parasitics extracted from it.
      - none
    * - Core area and utilization
      - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 41.7 %
-     - 214.9 x 214.7 um (46,133 um\ :sup:`2`), 40.6 %
+     - 215.2 x 214.9 um (46,249 um\ :sup:`2`), 40.7 %
      - 52.2 x 52.1 um (2,721 um\ :sup:`2`), 42.5 %
      - 113.5 x 113.4 um (12,872 um\ :sup:`2`), 42.4 %
    * - Setup at WC, ``core_clk``
      - WNS +239.3 ps, TNS 0, no failing endpoint
-     - WNS +505.5 ps, TNS 0, no failing endpoint
+     - WNS +505.4 ps, TNS 0, no failing endpoint
      - WNS +133.9 ps, TNS 0, no failing endpoint
      - WNS -1.8 ps, TNS -1.8 ps, 1 failing endpoint
    * - Hold at BC, ``core_clk``
      - WNS +18.8 ps, TNS 0, no failing endpoint
-     - WNS +32.1 ps, TNS 0, no failing endpoint
+     - WNS +35.4 ps, TNS 0, no failing endpoint
      - WNS +33.9 ps, TNS 0, no failing endpoint
      - WNS +33.2 ps, TNS 0, no failing endpoint
    * - Setup at WC, ``vp_clk0``
      - no port clock
-     - WNS +1,472.8 ps, TNS 0, no failing endpoint
+     - WNS +1,331.2 ps, TNS 0, no failing endpoint
      - no port clock
      - no port clock
    * - Hold at BC, ``vp_clk0``
      - no port clock
-     - WNS +41.3 ps, TNS 0, no failing endpoint
+     - WNS +38.9 ps, TNS 0, no failing endpoint
      - no port clock
      - no port clock
    * - Detailed-route DRC violations
@@ -502,16 +502,16 @@ finished layout, with the parasitics extracted from it.
      - 0
    * - Slew, capacitance and fanout violations
      - 0, 0, 0
-     - 0, 0, 0
+     - 1 (-10.1 ps), 0, 0
      - 0, 0, 0
      - 0, 0, 0
    * - Run time and peak memory
      - synthesis 1.1 min, floorplan 1.6 min, placement 7.5 min, clock tree 2.7 min, routing 252 min, finish
        6.6 min, 272 minutes in all on a machine that also ran a second layout, the gate-level simulation
        and the top-level tests, peak 8.5 GB (routing)
-     - synthesis 1.9 min, floorplan 3.7 min, placement 12.6 min, clock tree 3.4 min, routing 154 min,
-       finish 5.8 min, 181 minutes in all on a machine that also ran two other layouts and the tests,
-       peak 14.7 GB (routing)
+     - synthesis 0.7 min, floorplan 1.1 min, placement 12.0 min, clock tree 3.4 min, routing 104.5 min,
+       finish 3.1 min, 125 minutes in all on a machine that also ran the gate-level run of the unit and
+       other agents' builds and tests (a load of 11 to 15 on 8 cores), peak 15.0 GB (routing)
      - synthesis 1.7 min, floorplan 1.5 min, placement 3.7 min, clock tree 1.3 min, routing 35 min, finish
        1.7 min, 45 minutes in all on a machine that also ran two other layouts and the tests, peak 3.4 GB
        (routing)
@@ -529,12 +529,24 @@ flow handles in one run. Its speed-mapped synthesis gives 8,549 cells. The clock
 endpoints below the 40 ps hold margin and inserted 516 hold buffers. The finished layout has 9,185 cells.
 
 The port unit ``mdp_vp`` is laid out with both clocks, the async FIFO, the four line-buffer macros and the
-held-word crossings, on the RTL before the port writer's fix for long stalls (DR-29 of the design review
-table), which adds 11 flops, a passed check per stored line and wider line comparisons. The layout has not
-been run again since that fix. Its speed-mapped synthesis gives 35,141 cells. The clock-tree step found 1,434
-endpoints below the 40 ps hold margin and inserted 1,062 hold buffers, and the repair after global routing
-found no setup violation and 2 hold endpoints below the margin, which it buffered. An earlier run of the
-same configuration was stopped in detailed routing before it finished.
+held-word crossings, on the present RTL with the port writer's fix for long stalls (DR-29 of the design
+review table). It keeps the configuration's 40 % utilization and 2 um macro halo. Its chip pins (the port
+reset, the sync pins and the pixel bus) are timed against the clock port of ``vp_clk0``, and its taps to the
+monitor (the settings, frame pulse, active flag, line and pair outputs) against the clock pin of one of its
+own port registers, since at the top they end in the monitor's registers on the same clock tree. Its
+speed-mapped synthesis gives 35,554 cells with the 4 macros, 6,823 of them flops. The clock-tree step found
+1,253 endpoints below the 40 ps hold margin and inserted 1,406 hold buffers, and the repair after global
+routing found 41 slew violations (79 buffers), no setup violation and 2 hold endpoints below the margin (2
+buffers). Detailed routing ended with no violation after four passes (7,456, 808, 367 and 3 violations
+left after each) and its final repair. One slew violation is left: the
+pixel input ``i_beat[29]`` runs from its input buffer to the write data of both line buffers, and the net
+has 330 ps of slew at the buffer in front of the first line buffer's macro, against the limit of 320 ps.
+Every endpoint meets setup and hold. The first layout of this unit, on the RTL before the fix and with the
+taps timed against the clock port, gave 35,223 cells, setup at WC +505.5 ps (core) and +1,472.8 ps (port)
+and hold at BC +32.1 ps and +41.3 ps, with no violation, in 181 minutes at 14.7 GB; an earlier run of that
+configuration was stopped in detailed routing. In the run recorded here ``make pnr`` printed every figure
+and then stopped with a shell error in ``syn/pnr.sh``, which had been edited while it ran; the script's
+function had been read whole, and the error came from the line after it.
 
 The buffer unit ``mdp_pbuf`` (40,249 cells, 12 macros of 256 x 256 bits) was taken through placement and
 the clock tree (1,364 hold buffers) with ``make pnr TOP=mdp_pbuf``. Global routing needed 26 extra

@@ -63,7 +63,7 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Built, with unit and top-level tests. The port writer, the held-word crossing and the port
        timing's independence from memory are proved. The unit is synthesized alone, its netlist passes
        its unit tests at gate level, and it is laid out at 450 MHz core and 297 MHz port, routed and
-       finished, on the RTL before the port writer's fix for long stalls.
+       finished, with every endpoint met and one net 10 ps over the slew limit.
    * - ``mdp_mon``
      - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
      - Built, with unit and top-level tests. The monitor and the starvation counter are laid out,
@@ -240,9 +240,10 @@ the test list and is listed as a known failure, so it runs in CI without failing
 a known failure in this release.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. ``mdp_layer`` (G0), ``mdp_vp`` and one blender stage (``mdp_blend_stage``) are routed and
-finished with no violation, and so are the monitor (``mdp_mon``) and the starvation counter
-(``mdp_mon_starve``). ``mdp_fetch`` is routed and finished with one setup endpoint 1.8 ps short at WC.
+of constraints. ``mdp_layer`` (G0) and one blender stage (``mdp_blend_stage``) are routed and finished
+with no violation, and so are the monitor (``mdp_mon``) and the starvation counter (``mdp_mon_starve``).
+``mdp_vp`` is routed and finished with every endpoint met and one net 10 ps over the slew limit, and
+``mdp_fetch`` with one setup endpoint 1.8 ps short at WC.
 The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
 each of them has a row below.
 
@@ -258,10 +259,13 @@ each of them has a row below.
        about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement.
      - Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
-   * - Layout of ``mdp_vp`` after the port writer's fix for long stalls
-     - The layout was run on the RTL before the fix of DR-29, which adds 11 flops, a passed check per
-       stored line and wider line comparisons to ``mdp_vp_writer``, and it has not been run again.
-     - +505.5 ps setup (core) and +32.1 ps hold at BC on the RTL before the fix (``make pnr TOP=mdp_vp``)
+   * - Layout of ``mdp_vp``
+     - Routed and finished on the present RTL with every endpoint met at both corners, but the net of the
+       pixel input ``i_beat[29]``, which runs from its input buffer to the write data of both line
+       buffers, has 330 ps of slew at the buffer in front of the first line buffer's macro, 10 ps over the
+       limit of 320 ps, after the repair steps.
+     - 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps
+       (port), hold at BC +35.4 and +38.9 ps (``make pnr TOP=mdp_vp``)
    * - Layout of ``mdp_pbuf``
      - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
        routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and

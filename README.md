@@ -120,7 +120,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Gate-level simulation of `mdp_vp` (speed-mapped netlist with the held-word crossing and the port writer's fix for long stalls, 35,413 cells and 4 macros, ASAP7 cell models) | 32 of 32 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset | `make gls` |
 | Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished, with the hold repair asked for 40 ps of slack | 24,256 cells and 2 macros in 9,739 um2 at 41.7% utilization; setup at WC +239.3 ps; hold at BC +18.8 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 272 minutes on a machine shared with other layout and simulation work, 8.5 GB | `make pnr TOP=mdp_layer` |
-| Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished, on the RTL before the port writer's fix for long stalls (DR-29) | 35,223 cells and 4 macros in 46,133 um2 at 40.6% utilization; setup at WC +505.5 ps (core) and +1,472.8 ps (port); hold at BC +32.1 ps (core) and +41.3 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 181 minutes on a machine shared with two other layouts and the tests, 14.7 GB | `make pnr TOP=mdp_vp` |
+| Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished, on the present RTL with the port writer's fix for long stalls (DR-29), its taps to the monitor timed against its own port registers | 35,990 cells and 4 macros in 46,249 um2 at 40.7% utilization; setup at WC +505.4 ps (core) and +1,331.2 ps (port); hold at BC +35.4 ps (core) and +38.9 ps (port), no failing endpoint; 0 DRC violations; 1 slew violation (330 ps against a limit of 320 ps, see Known issues), 0 capacitance and fanout violations; 125 minutes on a machine shared with the gate-level run and other agents' work, 15.0 GB | `make pnr TOP=mdp_vp` |
 | Layout of one blender stage `mdp_blend_stage` (one z-order slot of `mdp_blend`, 2 pixels per clock) at 450 MHz, routed and finished | 9,185 cells, no macro, in 2,721 um2 at 42.5% utilization; setup at WC +133.9 ps; hold at BC +33.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 45 minutes on a machine shared with two other layouts and the tests, 3.4 GB | `make pnr TOP=mdp_blend_stage` |
 | Layout of the fetch unit `mdp_fetch` (six address generators, the read return tracker) at 450 MHz, routed and finished | 39,665 cells, no macro, in 12,872 um2 at 42.4% utilization; setup at WC -1.8 ps on 1 endpoint (TNS -1.8 ps, see Known issues); hold at BC +33.2 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 117 minutes on a machine shared with a second layout and the tests, 11.5 GB | `make pnr TOP=mdp_fetch` |
 | Layout of the starvation counter `mdp_mon_starve` at 450 MHz, routed and finished, on a die sized for its 3,808 pins | 898 cells, no macro, in 9,166 um2 at 1.4% utilization; setup at WC +1,130.4 ps; hold at BC +41.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 11 minutes, 2.4 GB | `make pnr TOP=mdp_mon_starve` |
@@ -166,15 +166,15 @@ suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it. 
 now.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. `mdp_layer` (G0), `mdp_vp` and one blender stage (`mdp_blend_stage`) are routed and
-finished with no violation (see Measured results), and so are the monitor (`mdp_mon`) and the starvation
-counter (`mdp_mon_starve`). `mdp_fetch` is routed and finished with one setup endpoint 1.8 ps short at
-WC. Every other block has a row below, and the implementation guide, section Layout, gives the details.
+of constraints. `mdp_layer` (G0) and one blender stage (`mdp_blend_stage`) are routed and finished with
+no violation (see Measured results), and so are the monitor (`mdp_mon`) and the starvation counter
+(`mdp_mon_starve`). `mdp_vp` is routed and finished with every endpoint met and one net 10 ps over the
+slew limit, and `mdp_fetch` with one setup endpoint 1.8 ps short at WC. Every other block has a row below, and the implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_vp` after the port writer's fix for long stalls | The layout was run on the RTL before the fix of DR-29, which adds 11 flops, a passed check per stored line and wider line comparisons to `mdp_vp_writer`, and it has not been run again. | +505.5 ps setup (core) and +32.1 ps hold at BC on the RTL before the fix (`make pnr TOP=mdp_vp`) |
+| Layout of `mdp_vp` | Routed and finished on the present RTL with every endpoint met at both corners, but one net is 10 ps over the slew limit: the pixel input `i_beat[29]`, after its input buffer, runs to the write data of both line buffers, and the repair steps left 330 ps at the buffer in front of the first line buffer's macro, against the limit of 320 ps. A buffer near the input pin, or a lower slew margin for that net, has not been tried. | 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 and +38.9 ps (`make pnr TOP=mdp_vp`) |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The twelve 256x256 macros need a smaller die per run, for example the buffer split into halves. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_fetch` | Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from the input `i_layer_start` to the output `o_issue_beats`, which the unit's constraints give 30% of the period at each end. The fix is a register on that path, not yet made (see the implementation guide, section Layout). The first of the two layouts was stopped in detailed routing. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_fetch`) |
 | Layout of `mdp_regs` | Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`) |
