@@ -639,6 +639,14 @@ changing the RTL, and each is cut into the modules it instances. The table gives
      - whole, on a die of 40 x 40 um, since its 710 pins are more than the edge of a die sized by
        utilization places at ease
 
+The vertical filter lane was laid out with ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` at the
+configuration's 40 % utilization, since it has no macro and 105 pins. Its speed-mapped synthesis gives
+3,405 cells, the clock-tree step found 88 endpoints below the 40 ps hold margin (the inputs, whose minimum
+delay is zero) and inserted 352 hold buffers. The finished lane has 3,778 cells in 34.1 x 34.0 um
+(1,161 um\ :sup:`2`) at 43.0 %, setup at WC +1,197.2 ps and hold at BC +44.1 ps with no failing endpoint,
+and 0 DRC, slew, capacitance and fanout violations, in 4 minutes (synthesis 0.4 min, floorplan 0.3 min,
+placement 0.6 min, clock tree 0.2 min, routing 2.6 min, finish 0.4 min) at a peak of 2.2 GB (routing).
+
 The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
 variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
 ``build/pnr/mdp_scale_fir_vert`` (and ``horiz`` the horizontal one).
