@@ -56,8 +56,12 @@ One constraint file, ``syn/mdp_top.sdc``, is written for synthesis, unit builds 
      - ``i_vp_rst_n[k]``, the sync pins of port k and its slice of ``o_vp_data``
 
 Every input and output has a maximum delay of 30 % of its clock's period and a minimum delay of zero.
-Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF. In a unit build, every port is timed
-against ``core_clk``, except the port-side pins of ``mdp_vp``, which are timed against ``vp_clk0``. No clock
+Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 2 fF. In a unit build, every pin that at the
+top is in a port's clock domain is timed against ``vp_clk0``, and every other pin against ``core_clk``. The
+port-domain pins are named in the constraint file by their base names, in two lists: the chip pins (the
+port's reset, and the sync pins and pixel bus of ``mdp_vp``) and the taps between ``mdp_vp`` and
+``mdp_mon`` (``mdp_vp``'s settings, frame pulse, active flag, line and pair outputs, and ``mdp_mon``'s
+inputs of these and of the field and pixels). Only ``mdp_vp`` and ``mdp_mon`` have a port clock. No clock
 has uncertainty added before the clock tree exists.
 
 Before placement, the reset inputs are not timed. Each one reaches every register of its domain through a
@@ -422,11 +426,12 @@ select the variant that ``mdp_top`` instances (``mdp_layer`` is built as graphic
 Two settings of the constraint file apply only to layout, and ``syn/pnr.sh`` sets both:
 
 * ``MDP_TIME_RESETS=1`` times the reset inputs, which the repair steps buffer.
-* ``MDP_LAYOUT=1`` refers the delays of the core-side ports to the clock pin of one of the unit's own core
-  registers. Relative to the clock edge at the port, the registers outside the unit would have no clock
-  tree, and every input would miss hold by the full insertion delay (about 200 ps at BC), although at the
-  top both ends hang on the same core clock tree. The port-side pins of ``mdp_vp`` are chip pins and keep
-  the port reference.
+* ``MDP_LAYOUT=1`` refers the delays of the core-side pins to the clock pin of one of the unit's own core
+  registers, and those of the taps between ``mdp_vp`` and ``mdp_mon`` to the clock pin of one of the
+  unit's own port registers. Relative to the clock edge at the port, the registers outside the unit would
+  have no clock tree, and every input would miss hold by the full insertion delay (about 200 ps at BC),
+  although at the top both ends hang on the same clock tree. The chip pins of a port keep the reference
+  of the clock port, since the chip's pads are outside every tree.
 
 Setup is checked at the slow corner (WC) and hold at the fast corner (BC), with the flow's repair steps
 working on both. After the finish step, ``syn/pnr_timing.tcl`` reads the final database and its extracted
@@ -445,7 +450,8 @@ Results
 Six units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
 TOP=mdp_layer``, the port unit, with ``make pnr TOP=mdp_vp``, one blender stage, with ``make pnr
 TOP=mdp_blend_stage``, and the fetch unit, with ``make pnr TOP=mdp_fetch``, which the table gives, and the
-monitor and the starvation counter, described below it. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
+monitor and the starvation counter, described below it. The monitor's figures are those of its second
+layout, with its port-side inputs timed against the port clock. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
 15.3 ps on 48 endpoints, into the data pins of the CLUT macro (whose hold time is 50 ps), because the wires
 of detailed routing took the little slack that the repair steps had left and the flow repairs no hold after
 detailed routing. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 40 ps, so that the repair steps
@@ -463,7 +469,7 @@ finished layout, with the parasitics extracted from it.
      - ``mdp_fetch``
    * - Cells without tap cells
      - 24,256
-     - 35,223
+     - 35,990
      - 9,185
      - 39,665
    * - Macros
@@ -473,27 +479,27 @@ finished layout, with the parasitics extracted from it.
      - none
    * - Core area and utilization
      - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 41.7 %
-     - 214.9 x 214.7 um (46,133 um\ :sup:`2`), 40.6 %
+     - 215.2 x 214.9 um (46,249 um\ :sup:`2`), 40.7 %
      - 52.2 x 52.1 um (2,721 um\ :sup:`2`), 42.5 %
      - 113.5 x 113.4 um (12,872 um\ :sup:`2`), 42.4 %
    * - Setup at WC, ``core_clk``
      - WNS +239.3 ps, TNS 0, no failing endpoint
-     - WNS +505.5 ps, TNS 0, no failing endpoint
+     - WNS +505.4 ps, TNS 0, no failing endpoint
      - WNS +133.9 ps, TNS 0, no failing endpoint
      - WNS -1.8 ps, TNS -1.8 ps, 1 failing endpoint
    * - Hold at BC, ``core_clk``
      - WNS +18.8 ps, TNS 0, no failing endpoint
-     - WNS +32.1 ps, TNS 0, no failing endpoint
+     - WNS +35.4 ps, TNS 0, no failing endpoint
      - WNS +33.9 ps, TNS 0, no failing endpoint
      - WNS +33.2 ps, TNS 0, no failing endpoint
    * - Setup at WC, ``vp_clk0``
      - no port clock
-     - WNS +1,472.8 ps, TNS 0, no failing endpoint
+     - WNS +1,331.2 ps, TNS 0, no failing endpoint
      - no port clock
      - no port clock
    * - Hold at BC, ``vp_clk0``
      - no port clock
-     - WNS +41.3 ps, TNS 0, no failing endpoint
+     - WNS +38.9 ps, TNS 0, no failing endpoint
      - no port clock
      - no port clock
    * - Detailed-route DRC violations
@@ -503,16 +509,16 @@ finished layout, with the parasitics extracted from it.
      - 0
    * - Slew, capacitance and fanout violations
      - 0, 0, 0
-     - 0, 0, 0
+     - 1 (-10.1 ps), 0, 0
      - 0, 0, 0
      - 0, 0, 0
    * - Run time and peak memory
      - synthesis 1.1 min, floorplan 1.6 min, placement 7.5 min, clock tree 2.7 min, routing 252 min, finish
        6.6 min, 272 minutes in all on a machine that also ran a second layout, the gate-level simulation
        and the top-level tests, peak 8.5 GB (routing)
-     - synthesis 1.9 min, floorplan 3.7 min, placement 12.6 min, clock tree 3.4 min, routing 154 min,
-       finish 5.8 min, 181 minutes in all on a machine that also ran two other layouts and the tests,
-       peak 14.7 GB (routing)
+     - synthesis 0.7 min, floorplan 1.1 min, placement 12.0 min, clock tree 3.4 min, routing 104.5 min,
+       finish 3.1 min, 125 minutes in all on a machine that also ran the gate-level run of the unit and
+       other agents' builds and tests (a load of 11 to 15 on 8 cores), peak 15.0 GB (routing)
      - synthesis 1.7 min, floorplan 1.5 min, placement 3.7 min, clock tree 1.3 min, routing 35 min, finish
        1.7 min, 45 minutes in all on a machine that also ran two other layouts and the tests, peak 3.4 GB
        (routing)
@@ -530,12 +536,24 @@ flow handles in one run. Its speed-mapped synthesis gives 8,549 cells. The clock
 endpoints below the 40 ps hold margin and inserted 516 hold buffers. The finished layout has 9,185 cells.
 
 The port unit ``mdp_vp`` is laid out with both clocks, the async FIFO, the four line-buffer macros and the
-held-word crossings, on the RTL before the port writer's fix for long stalls (DR-29 of the design review
-table), which adds 11 flops, a passed check per stored line and wider line comparisons. The layout has not
-been run again since that fix. Its speed-mapped synthesis gives 35,141 cells. The clock-tree step found 1,434
-endpoints below the 40 ps hold margin and inserted 1,062 hold buffers, and the repair after global routing
-found no setup violation and 2 hold endpoints below the margin, which it buffered. An earlier run of the
-same configuration was stopped in detailed routing before it finished.
+held-word crossings, on the present RTL with the port writer's fix for long stalls (DR-29 of the design
+review table). It keeps the configuration's 40 % utilization and 2 um macro halo. Its chip pins (the port
+reset, the sync pins and the pixel bus) are timed against the clock port of ``vp_clk0``, and its taps to the
+monitor (the settings, frame pulse, active flag, line and pair outputs) against the clock pin of one of its
+own port registers, since at the top they end in the monitor's registers on the same clock tree. Its
+speed-mapped synthesis gives 35,554 cells with the 4 macros, 6,823 of them flops. The clock-tree step found
+1,253 endpoints below the 40 ps hold margin and inserted 1,406 hold buffers, and the repair after global
+routing found 41 slew violations (79 buffers), no setup violation and 2 hold endpoints below the margin (2
+buffers). Detailed routing ended with no violation after four passes (7,456, 808, 367 and 3 violations
+left after each) and its final repair. One slew violation is left: the
+pixel input ``i_beat[29]`` runs from its input buffer to the write data of both line buffers, and the net
+has 330 ps of slew at the buffer in front of the first line buffer's macro, against the limit of 320 ps.
+Every endpoint meets setup and hold. The first layout of this unit, on the RTL before the fix and with the
+taps timed against the clock port, gave 35,223 cells, setup at WC +505.5 ps (core) and +1,472.8 ps (port)
+and hold at BC +32.1 ps and +41.3 ps, with no violation, in 181 minutes at 14.7 GB; an earlier run of that
+configuration was stopped in detailed routing. In the run recorded here ``make pnr`` printed every figure
+and then stopped with a shell error in ``syn/pnr.sh``, which had been edited while it ran; the script's
+function had been read whole, and the error came from the line after it.
 
 The buffer unit ``mdp_pbuf`` (40,249 cells, 12 macros of 256 x 256 bits) was taken through placement and
 the clock tree (1,364 hold buffers) with ``make pnr TOP=mdp_pbuf``. Global routing needed 26 extra
@@ -567,11 +585,78 @@ between the pins. The fix is a register on that path in ``mdp_fetch`` (at the ou
 behind ``i_layer_start``), which changes the cycle in which the buffer sees the reserved beats and needs
 the top-level suite again, so it has not been made.
 
-The other units have not been laid out, whole or split, so their best figures are the slacks of the
+The other units have not been laid out whole, so their best figures are the slacks of the
 area-mapped synthesis of the whole design (see Results above). ``mdp_regs`` (92,870 cells), the video
 layers (about 548,000 cells each, with ``mdp_scale``), ``mdp_blend`` (127,409), ``mdp_post`` (62,123) and
 ``mdp_wb`` (552,509) are past what the flow handles in one run and must first be split into sub-units.
 The monitor and the starvation counter are small enough for one run each.
+
+The sub-units of the scaler, the color converter, post and write-back were sized one by one with
+``ABC_AREA=1 make synth TOP=<module>`` (``MDP_VARIANT=vert`` or ``horiz`` for the filter lane), and a unit
+past about 40,000 cells is cut further or left out. The sizes of these units come from the package
+(pixels per beat, taps, component widths), so none of them can be built at a reduced size without
+changing the RTL, and each is cut into the modules it instances. The table gives the synthesis figures
+(worst setup slack at the slow corner before placement) and the cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells, macros
+     - Slack
+     - Cut
+   * - ``mdp_scale_fir``, vertical (``TAPS`` 4, ``SAMPLE_W`` 12, ``SHIFT`` 4, ``OUT_W`` 16)
+     - 5,730, none
+     - +1,361 ps
+     - one filter lane of ``mdp_scale_vert``, laid out as the sample of its 32 lanes; the rest of the
+       vertical side (24 line-store macros, the clamps and the control) is not a module of its own
+   * - ``mdp_scale_fir``, horizontal (``TAPS`` 6, ``SAMPLE_W`` 16, ``SHIFT`` 12, ``OUT_W`` 12)
+     - 11,936, none
+     - +1,307 ps
+     - one filter lane of ``mdp_scale_horiz`` (153,775 cells and 8 macros), the sample of its 8 lanes
+   * - ``mdp_csc``
+     - 77,321, none
+     - +735 ps
+     - not laid out: its matrix (``mdp_post_matrix`` with ``IN_FRAC_W`` 3) alone has 67,659 cells and no
+       sub-unit, and the rest is 8,836 cells of glue and an 826-cell output stage
+   * - ``mdp_csc_upsample``
+     - 14,286, 4 (``fakeram_256x128``)
+     - +118 ps
+     - whole; its worst path runs from the input ``i_wide`` to the output ``o_word_ready`` without a
+       register
+   * - ``mdp_post_matrix``
+     - 55,548, none
+     - +601 ps
+     - not laid out: one module of 18 multipliers with no sub-unit
+   * - ``mdp_post_gamma``
+     - 600, 24 (``fakeram_512x8``)
+     - +1,269 ps
+     - whole
+   * - ``mdp_wb_down``
+     - 1,873, 1 (``fakeram7_2048x39``)
+     - +711 ps
+     - whole
+   * - ``mdp_wb_pack``
+     - 9,362, none
+     - +563 ps
+     - whole
+   * - ``mdp_wb_axi``
+     - 807, none
+     - +697 ps
+     - whole, on a die of 40 x 40 um, since its 710 pins are more than the edge of a die sized by
+       utilization places at ease
+
+The vertical filter lane was laid out with ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` at the
+configuration's 40 % utilization, since it has no macro and 105 pins. Its speed-mapped synthesis gives
+3,405 cells, the clock-tree step found 88 endpoints below the 40 ps hold margin (the inputs, whose minimum
+delay is zero) and inserted 352 hold buffers. The finished lane has 3,778 cells in 34.1 x 34.0 um
+(1,161 um\ :sup:`2`) at 43.0 %, setup at WC +1,197.2 ps and hold at BC +44.1 ps with no failing endpoint,
+and 0 DRC, slew, capacitance and fanout violations, in 4 minutes (synthesis 0.4 min, floorplan 0.3 min,
+placement 0.6 min, clock tree 0.2 min, routing 2.6 min, finish 0.4 min) at a peak of 2.2 GB (routing).
+
+The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
+variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
+``build/pnr/mdp_scale_fir_vert`` (and ``horiz`` the horizontal one).
 
 The starvation counter ``mdp_mon_starve`` has 930 cells in the synthesis of the whole design but 3,808
 pins, more than the edge of a die sized by utilization can place, so ``syn/config.mk`` gives it a die of
@@ -579,14 +664,24 @@ pins, more than the edge of a die sized by utilization can place, so ``syn/confi
 9,166 um\ :sup:`2` (1.4 % utilization), setup at WC +1,130.4 ps and hold at BC +41.1 ps with no failing
 endpoint, and 0 DRC, slew, capacitance and fanout violations.
 
-The monitor ``mdp_mon`` was laid out with ``make pnr TOP=mdp_mon`` in 14 minutes (4,523 cells in
-1,649 um\ :sup:`2` at 43.4 %, 71 hold buffers, 0 DRC, slew, capacitance and fanout violations). Its
-port-side inputs (``i_data``, ``i_port_cfg`` and the other pixel-stream inputs) come from the port's
-clock domain at the top, but ``syn/mdp_top.sdc`` gives chip-pin delays against ``vp_clkN`` only to the pins
-of the port itself and times every other input of a unit against ``core_clk``. In the unit run these
-inputs are therefore timed as core-clock data into port-clock flops, and 235 setup endpoints (worst
--1,068 ps) and 185 hold endpoints (worst -44.3 ps) of ``vp_clk0`` fail, all reached from those inputs.
-Every path that starts at a register meets both checks: register to register, setup at WC +1,686 ps on
-``core_clk`` and +2,628 ps on ``vp_clk0``, hold at BC +49.0 ps and +41.4 ps, and register to output
-+1,367 ps. The unit constraints need a list of each unit's port-side inputs to fix this, which has not
-been written.
+The first layout of the monitor ``mdp_mon`` (``make pnr TOP=mdp_mon``, 14 minutes, 4,523 cells) timed its
+port-side inputs against ``core_clk``, because the constraints then gave the port clock only to the pins
+of ``mdp_vp``. Those inputs were thus timed as core-clock data into port-clock flops, and 235 setup
+endpoints (worst -1,068 ps) and 185 hold endpoints (worst -44.3 ps) of ``vp_clk0`` failed, all reached
+from them, while every path from a register met both checks.
+
+For the second layout, ``syn/mdp_top.sdc`` times every input of ``mdp_mon`` that at the top comes from the
+port's clock domain against ``vp_clk0``: ``i_port_cfg``, ``i_frame_pulse``, ``i_active``, ``i_line`` and
+``i_pair`` (registered outputs of ``mdp_vp``), ``i_field`` and ``i_data`` (the port's field and pixel
+pins, also registers of ``mdp_vp``), each with a maximum delay of 30 % of the port period and a minimum
+delay of zero, referred to the clock pin of one of the monitor's port registers, and ``i_vp_rst_n``, a
+chip pin, against the clock port. Its other pins (``i_rst_n`` and the four result outputs, which leave
+through the monitor's word crossing) stay on ``core_clk``. The unit keeps the configuration's 40 %
+utilization and 2 um macro halo. The layout routed and finished in 7 minutes (synthesis 0.3 min,
+floorplan 0.4 min, placement 1.3 min, clock tree 0.2 min, routing 4.6 min, finish 0.4 min) on a machine
+that also ran the port's unit tests, peak 2.4 GB (routing): 4,939 cells in 40.7 x 40.5 um
+(1,649 um\ :sup:`2`) at 43.8 %, setup at WC +1,006.7 ps on ``core_clk`` and +1,769.3 ps on ``vp_clk0``,
+hold at BC +45.3 ps and +36.0 ps, no failing endpoint, and 0 DRC, slew, capacitance and fanout
+violations. The clock-tree step found 365 endpoints below the 40 ps hold margin, most of them reached
+from the inputs, whose minimum delay of zero leaves no clock-to-output time of the driving register, and
+inserted 595 hold buffers; global routing added 1. The speed-mapped synthesis gives 4,282 cells.

@@ -72,7 +72,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
    * - ``mdp_layer``, video
      - V0 and V1, with a 4-tap vertical and 6-tap horizontal polyphase scaler (ratios 1/4 to 16), range
        mapping and matrix after the scaler, fill on error
-     - Built, with unit and top-level tests. ``mdp_scale`` is synthesized alone.
+     - Built, with unit and top-level tests. ``mdp_scale`` is synthesized alone, and one filter lane of
+       its vertical side is laid out at 450 MHz, routed and finished.
    * - ``mdp_blend``
      - Z-order, keys, global, per-pixel and combined alpha, straight and premultiplied color
      - Built, with unit and top-level tests. One blender stage (``mdp_blend_stage``) is laid out at
@@ -86,12 +87,12 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Built, with unit and top-level tests. The port writer, the held-word crossing and the port
        timing's independence from memory are proved. The unit is synthesized alone, its netlist passes
        its unit tests at gate level, and it is laid out at 450 MHz core and 297 MHz port, routed and
-       finished, on the RTL before the port writer's fix for long stalls.
+       finished, with every endpoint met and one net 10 ps over the slew limit.
    * - ``mdp_mon``
      - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
      - Built, with unit and top-level tests. The monitor and the starvation counter are laid out,
-       routed and finished; the monitor's unit run times its port-side inputs against the wrong clock
-       (see Known issues).
+       routed and finished with no violation, the monitor with its port-side inputs timed against the
+       port clock.
    * - ``mdp_wb``
      - Blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0
        downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter
@@ -281,11 +282,12 @@ the test list and is listed as a known failure, so it runs in CI without failing
 a known failure in this release.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. ``mdp_layer`` (G0), ``mdp_vp`` and one blender stage (``mdp_blend_stage``) are routed and
-finished with no violation, and so is the starvation counter (``mdp_mon_starve``). ``mdp_fetch`` is routed
-and finished with one setup endpoint 1.8 ps short at WC, and ``mdp_mon`` is routed and finished with its
-port-side inputs timed against the wrong clock. The other blocks have not passed ``make pnr``, so this release does not yet
-meet the layout sign-off, and each of them has a row below.
+of constraints. ``mdp_layer`` (G0) and one blender stage (``mdp_blend_stage``) are routed and finished
+with no violation, and so are the monitor (``mdp_mon``) and the starvation counter (``mdp_mon_starve``).
+``mdp_vp`` is routed and finished with every endpoint met and one net 10 ps over the slew limit, and
+``mdp_fetch`` with one setup endpoint 1.8 ps short at WC.
+The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
+each of them has a row below.
 
 .. list-table::
    :header-rows: 1
@@ -299,10 +301,13 @@ meet the layout sign-off, and each of them has a row below.
        about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement.
      - Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
-   * - Layout of ``mdp_vp`` after the port writer's fix for long stalls
-     - The layout was run on the RTL before the fix of DR-29, which adds 11 flops, a passed check per
-       stored line and wider line comparisons to ``mdp_vp_writer``, and it has not been run again.
-     - +505.5 ps setup (core) and +32.1 ps hold at BC on the RTL before the fix (``make pnr TOP=mdp_vp``)
+   * - Layout of ``mdp_vp``
+     - Routed and finished on the present RTL with every endpoint met at both corners, but the net of the
+       pixel input ``i_beat[29]``, which runs from its input buffer to the write data of both line
+       buffers, has 330 ps of slew at the buffer in front of the first line buffer's macro, 10 ps over the
+       limit of 320 ps, after the repair steps.
+     - 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps
+       (port), hold at BC +35.4 and +38.9 ps (``make pnr TOP=mdp_vp``)
    * - Layout of ``mdp_pbuf``
      - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
        routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and
@@ -323,10 +328,13 @@ meet the layout sign-off, and each of them has a row below.
        split.
      - Worst setup slack +699 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Layout of the video layers (``mdp_layer`` with ``IS_VIDEO``, with ``mdp_scale``)
-     - Not laid out. At 548,052 cells each they are past what the flow handles in one run, and they have
-       not been split.
+     - Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The
+       scaler's sides are cut into their filter lanes, of which one lane of the vertical side is laid out
+       as a sample. The color converter ``mdp_csc`` (77,321 cells) cannot be cut below its matrix of
+       67,659 cells, a single module whose size the package fixes, and is not laid out.
      - Worst setup slack +799 ps in synthesis (``ABC_AREA=1 make synth``), ``mdp_scale`` alone 398,315
-       cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``)
+       cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``); one vertical filter lane +1,197.2 ps
+       setup at WC and +44.1 ps hold at BC (``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir``)
    * - Layout of ``mdp_blend`` as a whole
      - Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender
        stage has been laid out.
@@ -340,15 +348,6 @@ meet the layout sign-off, and each of them has a row below.
      - Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been
        split.
      - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``)
-   * - Layout of ``mdp_mon``
-     - Routed and finished, but the unit's constraints time its port-side inputs (``i_data``,
-       ``i_port_cfg``), which at the top come from the port's own clock domain, against the core clock,
-       so 235 setup and 185 hold endpoints of ``vp_clk0``, every one reached from those inputs, fail in
-       the unit run. Every path from a register meets both checks. Referring those inputs to the port
-       clock in the unit constraints has not been done.
-     - 4,523 cells in 1,649 um\ :sup:`2`; register paths: setup at WC +1,686 ps (core) and +2,628 ps
-       (port), hold at BC +49.0 and +41.4 ps; from the inputs: setup -1,068 ps and hold -44.3 ps at
-       ``vp_clk0``; 0 DRC, slew, capacitance and fanout violations (``make pnr TOP=mdp_mon``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells).
@@ -409,7 +408,10 @@ meet the layout sign-off, and each of them has a row below.
      - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
        assignments, expressions, toggles and state machines are not measured. A line and a branch of
        ``mdp_vp_output`` (line 134) have not been reached by any test since the port writer's fix for
-       long stalls.
+       long stalls. They can be reached only by a frame start held past a port reset that comes just
+       before the restarted port's first event reaches the core, and the unit scenario that places such
+       starts fails: the port shows the held frame's first line as line 0 (see the test plan, section
+       Coverage).
      - 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points
        (``make ci``)
    * - Commit point of a disabled output

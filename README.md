@@ -125,10 +125,12 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Gate-level simulation of `mdp_vp` (speed-mapped netlist with the held-word crossing and the port writer's fix for long stalls, 35,413 cells and 4 macros, ASAP7 cell models) | 32 of 32 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset | `make gls` |
 | Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished, with the hold repair asked for 40 ps of slack | 24,256 cells and 2 macros in 9,739 um2 at 41.7% utilization; setup at WC +239.3 ps; hold at BC +18.8 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 272 minutes on a machine shared with other layout and simulation work, 8.5 GB | `make pnr TOP=mdp_layer` |
-| Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished, on the RTL before the port writer's fix for long stalls (DR-29) | 35,223 cells and 4 macros in 46,133 um2 at 40.6% utilization; setup at WC +505.5 ps (core) and +1,472.8 ps (port); hold at BC +32.1 ps (core) and +41.3 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 181 minutes on a machine shared with two other layouts and the tests, 14.7 GB | `make pnr TOP=mdp_vp` |
+| Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished, on the present RTL with the port writer's fix for long stalls (DR-29), its taps to the monitor timed against its own port registers | 35,990 cells and 4 macros in 46,249 um2 at 40.7% utilization; setup at WC +505.4 ps (core) and +1,331.2 ps (port); hold at BC +35.4 ps (core) and +38.9 ps (port), no failing endpoint; 0 DRC violations; 1 slew violation (330 ps against a limit of 320 ps, see Known issues), 0 capacitance and fanout violations; 125 minutes on a machine shared with the gate-level run and other agents' work, 15.0 GB | `make pnr TOP=mdp_vp` |
 | Layout of one blender stage `mdp_blend_stage` (one z-order slot of `mdp_blend`, 2 pixels per clock) at 450 MHz, routed and finished | 9,185 cells, no macro, in 2,721 um2 at 42.5% utilization; setup at WC +133.9 ps; hold at BC +33.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 45 minutes on a machine shared with two other layouts and the tests, 3.4 GB | `make pnr TOP=mdp_blend_stage` |
 | Layout of the fetch unit `mdp_fetch` (six address generators, the read return tracker) at 450 MHz, routed and finished | 39,665 cells, no macro, in 12,872 um2 at 42.4% utilization; setup at WC -1.8 ps on 1 endpoint (TNS -1.8 ps, see Known issues); hold at BC +33.2 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 117 minutes on a machine shared with a second layout and the tests, 11.5 GB | `make pnr TOP=mdp_fetch` |
 | Layout of the starvation counter `mdp_mon_starve` at 450 MHz, routed and finished, on a die sized for its 3,808 pins | 898 cells, no macro, in 9,166 um2 at 1.4% utilization; setup at WC +1,130.4 ps; hold at BC +41.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 11 minutes, 2.4 GB | `make pnr TOP=mdp_mon_starve` |
+| Layout of one filter lane of the scaler's vertical side (`mdp_scale_fir` with 4 taps of 12-bit samples, one of the 32 lanes of `mdp_scale_vert`) at 450 MHz, routed and finished | 3,778 cells, no macro, in 1,161 um2 at 43.0% utilization; setup at WC +1,197.2 ps; hold at BC +44.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 4 minutes on a shared machine, 2.2 GB | `MDP_VARIANT=vert make pnr TOP=mdp_scale_fir` |
+| Layout of the monitor `mdp_mon` at 450 MHz core and 297 MHz port, routed and finished, with its port-side inputs timed against the port clock | 4,939 cells, no macro, in 1,649 um2 at 43.8% utilization; setup at WC +1,006.7 ps (core) and +1,769.3 ps (port); hold at BC +45.3 ps (core) and +36.0 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 7 minutes on a machine that also ran the port's unit tests, 2.4 GB | `make pnr TOP=mdp_mon` |
 | Synthesis of the whole design mapped for area, slow corner, before placement | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
@@ -169,24 +171,22 @@ that has been measured, named by the make target that measured it. A test that f
 suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it, with its reason.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. `mdp_layer` (G0), `mdp_vp` and one blender stage (`mdp_blend_stage`) are routed and
-finished with no violation (see Measured results), and so is the starvation counter (`mdp_mon_starve`).
-`mdp_fetch` is routed and finished with one setup endpoint 1.8 ps short at WC, and `mdp_mon` is routed
-and finished with its port-side inputs timed against the wrong clock. Every other block has a row below, and the implementation
-guide, section Layout, gives the details.
+of constraints. `mdp_layer` (G0) and one blender stage (`mdp_blend_stage`) are routed and finished with
+no violation (see Measured results), and so are the monitor (`mdp_mon`) and the starvation counter
+(`mdp_mon_starve`). `mdp_vp` is routed and finished with every endpoint met and one net 10 ps over the
+slew limit, and `mdp_fetch` with one setup endpoint 1.8 ps short at WC. Every other block has a row below, and the implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_vp` after the port writer's fix for long stalls | The layout was run on the RTL before the fix of DR-29, which adds 11 flops, a passed check per stored line and wider line comparisons to `mdp_vp_writer`, and it has not been run again. | +505.5 ps setup (core) and +32.1 ps hold at BC on the RTL before the fix (`make pnr TOP=mdp_vp`) |
+| Layout of `mdp_vp` | Routed and finished on the present RTL with every endpoint met at both corners, but one net is 10 ps over the slew limit: the pixel input `i_beat[29]`, after its input buffer, runs to the write data of both line buffers, and the repair steps left 330 ps at the buffer in front of the first line buffer's macro, against the limit of 320 ps. A buffer near the input pin, or a lower slew margin for that net, has not been tried. | 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 and +38.9 ps (`make pnr TOP=mdp_vp`) |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The twelve 256x256 macros need a smaller die per run, for example the buffer split into halves. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_fetch` | Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from the input `i_layer_start` to the output `o_issue_beats`, which the unit's constraints give 30% of the period at each end. The fix is a register on that path, not yet made (see the implementation guide, section Layout). The first of the two layouts was stopped in detailed routing. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_fetch`) |
 | Layout of `mdp_regs` | Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out. At 548,052 cells each they are past what the flow handles in one run, and they have not been split. | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`) |
+| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of the vertical side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. The color converter `mdp_csc` (77,321 cells) cannot be cut below its matrix of 67,659 cells, a single module whose size the package fixes, so it is not laid out (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one vertical filter lane routed with +1,197.2 ps setup and +44.1 ps hold (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
 | Layout of `mdp_post` | Not laid out. At 62,123 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_wb` | Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_mon` | Routed and finished, but the unit's constraints time its port-side inputs (`i_data`, `i_port_cfg`), which at the top come from the port's own clock domain, against the core clock, so 235 setup and 185 hold endpoints of `vp_clk0`, every one reached from those inputs, fail in the unit run. Every path from a register meets both checks. Referring those inputs to the port clock in the unit constraints has not been done. | 4,523 cells in 1,649 um2; register paths: setup at WC +1,686 ps (core) and +2,628 ps (port), hold at BC +49.0 and +41.4 ps; from the inputs: setup -1,068 ps and hold -44.3 ps at `vp_clk0`; 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_mon`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). | `mdp_vp` alone: 32 of 32 unit tests pass on its netlist, and every control output is known after reset from an unknown state (`make gls`) |
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.0 minutes on two processors of a shared machine (`taskset -c 6,7 make ci`), 14.4 minutes on eight (`make ci`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
@@ -197,7 +197,7 @@ guide, section Layout, gives the details.
 | Video line work | Video formats of three or four bytes per pixel are read at four pixels per clock, because the buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them so. | Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes (`make test TESTS=regs_rules`) |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The random and error seeds send no B response before a burst's last W beat. | Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow (`make test TESTS=top_wb_dr17`) |
 | Formal proofs | The proofs run at reduced sizes and model no metastability, and the read side of `mdp_pbuf` is checked in simulation only. The test plan, section Formal proofs, gives each proof's sizes and what it leaves out. | Every task proved (`make formal`) |
-| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. A line and a branch of `mdp_vp_output` (line 134) are not reached; since the port writer's fix for long stalls no test reaches them (see the test plan, section Coverage). | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points (`make ci`) |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. A line and a branch of `mdp_vp_output` (line 134) are not reached; since the port writer's fix for long stalls no test reaches them. They can be reached only by a frame start held past a port reset that comes just before the restarted port's first event reaches the core, and the unit scenario that places such starts, `restart_start`, fails on the present RTL: the port shows the held frame's first line as line 0 where the unit testbench's model expects the new frame's (see the test plan, section Coverage). It is not in the test list. | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points (`make ci`) |
 | Commit point of a disabled output | While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span of a change of the port's running level may meet either kind of commit point, as the interface specification, section Commit point, allows. | Every outcome of GO across a port start, a port reset and the end of table copies predicted exactly by the model (`make test TESTS=top_start_`, `make test TESTS=regs_go_windows`) |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. | No event with ample bandwidth, and on the starved layer only between one event and one per returned burst and frame start (`make test TESTS=top_starve`) |
 | Random and error seeds | Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. | Not run at 6 programs and 12 rounds since the video layers were added |
