@@ -174,14 +174,14 @@ The whole design, at about 2.3 million cells, is laid out unit by unit from one 
 of constraints. `mdp_layer` (G0) and one blender stage (`mdp_blend_stage`) are routed and finished with
 no violation (see Measured results), and so are the monitor (`mdp_mon`) and the starvation counter
 (`mdp_mon_starve`). `mdp_vp` is routed and finished with every endpoint met and one net 10 ps over the
-slew limit, and `mdp_fetch` with one setup endpoint 1.8 ps short at WC. Every other block has a row below, and the implementation guide, section Layout, gives the details.
+slew limit, and `mdp_fetch`, on the RTL before rotation, with one setup endpoint 1.8 ps short at WC. Every other block has a row below, and the implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_vp` | Routed and finished on the present RTL with every endpoint met at both corners, but one net is 10 ps over the slew limit: the pixel input `i_beat[29]`, after its input buffer, runs to the write data of both line buffers, and the repair steps left 330 ps at the buffer in front of the first line buffer's macro, against the limit of 320 ps. A buffer near the input pin, or a lower slew margin for that net, has not been tried. | 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 and +38.9 ps (`make pnr TOP=mdp_vp`) |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The twelve 256x256 macros need a smaller die per run, for example the buffer split into halves. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
-| Layout of `mdp_fetch` | Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from the input `i_layer_start` to the output `o_issue_beats`, which the unit's constraints give 30% of the period at each end. The fix is a register on that path, not yet made (see the implementation guide, section Layout). The first of the two layouts was stopped in detailed routing. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_fetch`) |
+| Layout of `mdp_fetch` | The one layout that finished predates rotation. Its setup miss at WC, 1.8 ps on a path from the input `i_layer_start` to the output `o_issue_beats` with no register, is gone from the RTL, since the reservation to the buffer now leaves from a register and no input reaches an output without one but the two gates of the implementation guide, section Timing constraints. The unit has not been laid out again since its strip walk was added. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations, on the RTL before rotation (`make pnr TOP=mdp_fetch`) |
 | Layout of `mdp_regs` | Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of the vertical side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. The color converter `mdp_csc` (77,321 cells) cannot be cut below its matrix of 67,659 cells, a single module whose size the package fixes, so it is not laid out (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one vertical filter lane routed with +1,197.2 ps setup and +44.1 ps hold (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
@@ -196,12 +196,15 @@ slew limit, and `mdp_fetch` with one setup endpoint 1.8 ps short at WC. Every ot
 | Lead of a commit line | The checker does not test the lead rule of the interface specification, section Frame start, because the hardware does not know the memory's latency. The rule is sufficient but not tight for the testbench's memory. | A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after it, and one 1,245 cycles short of it shows 598 underflow pixels in its first frame only (`make test TESTS=top_lead_rule_`) |
 | Video line work | Video formats of three or four bytes per pixel are read at four pixels per clock, because the buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them so. | Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes (`make test TESTS=regs_rules`) |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The random and error seeds send no B response before a burst's last W beat. | Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow (`make test TESTS=top_wb_dr17`) |
+| Port restart after a held frame start | A frame start held past a port reset (it waited for table copies when the reset began) that comes two to four core cycles before the restarted port's first commit-line event reaches the core is cut by that event's own frame start after the held frame's first line header. The port then shows the held frame's first line as line 0 of the new frame, one line of wrong content. `vp_restart_start` places such starts, fails on the present RTL and is a listed known failure. | Fails in seeds 31, 33, 34 and 35 of the scenario, each at the one of its 24 resets whose held start comes 2 to 4 core cycles before the event; the test list runs seed 31 (`make test TESTS=vp_restart_start`) |
+| Urgency after a plane's frame is delivered | The interface specification ends a plane's urgency when its frame is fully delivered. The buffer keeps a plane urgent while the ring still holds words of the frame below `URGENT`, after every burst has returned, for linear and rotated planes alike, so `o_urgent` can stay high for as long as the layer takes to read them. No AR depends on it, since the plane requests nothing more. Found by reading the RTL against the specification, not measured by a test. | Not measured |
+| Rotation proofs | The strip walk is proved for crops of up to 128 surface columns, 512 rows and pitches below 32 tiles, and the passes for a buffer of 16 words with walks of at most 3 strips of 3 tiles. The proofs of the buffer's write side now assume unrotated layers, so the write side of a rotated plane is checked in simulation only (the test plan, section Formal proofs). | Every task proved (`make formal PROOF=fetch_agen_strip`, `make formal PROOF=pbuf_pass`) |
 | Formal proofs | The proofs run at reduced sizes and model no metastability, and the read side of `mdp_pbuf` is checked in simulation only. The test plan, section Formal proofs, gives each proof's sizes and what it leaves out. | Every task proved (`make formal`) |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. A line and a branch of `mdp_vp_output` (line 134) are not reached; since the port writer's fix for long stalls no test reaches them. They can be reached only by a frame start held past a port reset that comes just before the restarted port's first event reaches the core, and the unit scenario that places such starts, `restart_start`, fails on the present RTL: the port shows the held frame's first line as line 0 where the unit testbench's model expects the new frame's (see the test plan, section Coverage). It is not in the test list. | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points (`make ci`) |
 | Commit point of a disabled output | While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span of a change of the port's running level may meet either kind of commit point, as the interface specification, section Commit point, allows. | Every outcome of GO across a port start, a port reset and the end of table copies predicted exactly by the model (`make test TESTS=top_start_`, `make test TESTS=regs_go_windows`) |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. | No event with ample bandwidth, and on the starved layer only between one event and one per returned burst and frame start (`make test TESTS=top_starve`) |
 | Random and error seeds | Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. | Not run at 6 programs and 12 rounds since the video layers were added |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. | Not measurable in RTL simulation |
-| Top-level harness | The harness is stricter than the specification in two bounds, and the check that a layer reads its first frame only after the port's first commit line has not been shown to fire (see the test plan, section Port starts and table contents). The top-level probes run outside CI, because each builds its own testbench. | Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores (`make probes`) |
+| Top-level harness | The harness is stricter than the specification in two bounds, and the check that a layer reads its first frame only after the port's first commit line has not been shown to fire (see the test plan, section Port starts and table contents). The end of a write-back frame captured from a layer is allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap, which holds while the layer's input keeps up, and 64 cycles more; a layer slowed by memory at that point is given no more, since the specification states no latency from read data to write-back's input. The top-level probes run outside CI, because each builds its own testbench. | Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores (`make probes`) |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from a random initial state, so the testbenches turn assertions on after the first reset. | Not run before the first reset |
 | Reference model | The model reports a frame as using an unwritten table entry even where the pixel is hidden, so tests write whole tables. A layer with an undefined format code is given no plane, so it passes rules 6 and 7 and the plane rules. | No figure, a rule of the model rather than a target |
