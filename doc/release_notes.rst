@@ -278,14 +278,15 @@ Known issues
 
 Each row is a feature, target or check that is missing or weak in this release, with its reason and the
 best figure that has been measured, named by the make target that measured it. A test that fails stays in
-the test list and is listed as a known failure, so it runs in CI without failing it. No test is listed as
-a known failure in this release.
+the test list and is listed as a known failure, so it runs in CI without failing it. Three tests are
+listed as known failures in this release: ``uc3_ffmpeg_argb4444``, ``vp_restart_start`` and the rows
+below give their reasons.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. ``mdp_layer`` (G0) and one blender stage (``mdp_blend_stage``) are routed and finished
 with no violation, and so are the monitor (``mdp_mon``) and the starvation counter (``mdp_mon_starve``).
 ``mdp_vp`` is routed and finished with every endpoint met and one net 10 ps over the slew limit, and
-``mdp_fetch`` with one setup endpoint 1.8 ps short at WC.
+``mdp_fetch``, on the RTL before rotation, with one setup endpoint 1.8 ps short at WC.
 The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
 each of them has a row below.
 
@@ -317,12 +318,13 @@ each of them has a row below.
        utilization; 40,249 cells, worst setup slack +348 ps in synthesis (``make pnr TOP=mdp_pbuf``,
        ``ABC_AREA=1 make synth``)
    * - Layout of ``mdp_fetch``
-     - Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from
-       the input ``i_layer_start`` to the output ``o_issue_beats``, which the unit's constraints give
-       30 % of the period at each end. The fix is a register on that path, not yet made. The first of
-       the two layouts was stopped in detailed routing.
+     - The one layout that finished predates rotation. Its setup miss at WC, on a path from the input
+       ``i_layer_start`` to the output ``o_issue_beats`` with no register, is gone from the RTL, since
+       the reservation to the buffer now leaves from a register and no input reaches an output without
+       one but the two gates of the implementation guide, section Timing constraints. The unit has not
+       been laid out again since its strip walk was added.
      - Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and
-       fanout violations (``make pnr TOP=mdp_fetch``)
+       fanout violations, on the RTL before rotation (``make pnr TOP=mdp_fetch``)
    * - Layout of ``mdp_regs``
      - Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been
        split.
@@ -432,11 +434,33 @@ each of them has a row below.
      - Ignoring the count carried with the commit-line event passes every test, since in RTL simulation
        the gray-coded count always lands before the event. It is kept for real synchronizers.
      - Not measurable in RTL simulation
+   * - Port restart after a held frame start
+     - A frame start held past a port reset that comes two to four core cycles before the restarted
+       port's first commit-line event reaches the core is cut by that event's own frame start after the
+       held frame's first line header, and the port shows the held frame's first line as line 0 of the
+       new frame, one line of wrong content. ``vp_restart_start`` places such starts and is a listed
+       known failure.
+     - Fails in seeds 31, 33, 34 and 35 of the scenario, each at one of its 24 resets; the test list runs
+       seed 31 (``make test TESTS=vp_restart_start``)
+   * - Urgency after a plane's frame is delivered
+     - The interface specification ends a plane's urgency when its frame is fully delivered. The buffer
+       keeps a plane urgent while the ring still holds words of the frame below ``URGENT``, for linear
+       and rotated planes alike, so ``o_urgent`` can stay high while the layer reads them. No AR depends
+       on it. Found by reading the RTL against the specification.
+     - Not measured
+   * - Rotation proofs
+     - The strip walk is proved for crops of up to 128 surface columns, 512 rows and pitches below 32
+       tiles, and the passes for a buffer of 16 words with walks of at most 3 strips of 3 tiles. The
+       proofs of the buffer's write side assume unrotated layers, so the write side of a rotated plane is
+       checked in simulation only.
+     - Every task proved (``make formal PROOF=fetch_agen_strip``, ``make formal PROOF=pbuf_pass``)
    * - Top-level harness
      - The harness is stricter than the specification in two bounds, and the check that a layer reads its
        first frame only after the port's first commit line has not been shown to fire (see the test plan,
-       section Port starts and table contents). The top-level probes run outside CI, because each builds
-       its own testbench.
+       section Port starts and table contents). The end of a write-back frame captured from a layer is
+       allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap,
+       which holds while the layer's input keeps up, and 64 cycles more. The top-level probes run outside
+       CI, because each builds its own testbench.
      - Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores
        (``make probes``)
    * - RAM wrapper assertion
