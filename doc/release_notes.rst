@@ -278,8 +278,8 @@ Known issues
 
 Each row is a feature, target or check that is missing or weak in this release, with its reason and the
 best figure that has been measured, named by the make target that measured it. A test that fails stays in
-the test list and is listed as a known failure, so it runs in CI without failing it. Three tests are
-listed as known failures in this release: ``uc3_ffmpeg_argb4444``, ``vp_restart_start`` and the rows
+the test list and is listed as a known failure, so it runs in CI without failing it. Two tests are
+listed as known failures in this release, ``uc3_ffmpeg_argb4444`` and ``vp_restart_start``, and the rows
 below give their reasons.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
