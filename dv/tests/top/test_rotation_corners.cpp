@@ -10,36 +10,11 @@
 #include "mdp_regs.h"
 #include "tb_scene.h"
 #include "tb_test.h"
+#include "test_rotation_elements.h"
 
 using namespace tb;
 
 namespace {
-
-int element_bytes(int fmt, int plane) {
-  if (plane == 1) {
-    if (fmt == MDP_FMT_NV12 || fmt == MDP_FMT_NV21) return 2;
-    return fmt == MDP_FMT_P010 ? 4 : 0;
-  }
-  switch (fmt) {
-    case MDP_FMT_ARGB8888:
-    case MDP_FMT_ABGR8888:
-    case MDP_FMT_RGBA8888:
-    case MDP_FMT_BGRA8888:
-    case MDP_FMT_ARGB2101010:
-      return 4;
-    case MDP_FMT_RGB565:
-    case MDP_FMT_ARGB1555:
-    case MDP_FMT_ARGB4444:
-    case MDP_FMT_P010:
-      return 2;
-    case MDP_FMT_INDEX8:
-    case MDP_FMT_NV12:
-    case MDP_FMT_NV21:
-      return 1;
-    default:
-      return 0;
-  }
-}
 
 int64_t ceil_div(int64_t value, int64_t divisor) { return (value + divisor - 1) / divisor; }
 
