@@ -1617,9 +1617,10 @@ with the layer visible.
 Results
 -------
 
-The figures below were measured by ``make coverage`` at the end of ``make ci`` on the suite of 459
-entries, with the twelve exclusions of the list (156 points), and are the per-file table of that report
-summed by unit. The mutants run on mutated copies of the design and write no coverage.
+The figures below were measured by ``make coverage`` after ``make test`` on coverage builds (``make ci``)
+of the suite of 545 entries, with the twelve exclusions of the list (154 points), and are the per-file
+table of that report summed by unit. The mutants run on mutated copies of the design and write no
+coverage.
 
 .. list-table::
    :header-rows: 1
@@ -1628,14 +1629,14 @@ summed by unit. The mutants run on mutated copies of the design and write no cov
      - Lines hit
      - Branches hit
    * - Register file
-     - 782 of 782
-     - 252 of 252
+     - 928 of 928
+     - 304 of 304
    * - Fetch and pixel buffer
-     - 514 of 514
-     - 188 of 188
+     - 829 of 834
+     - 290 of 290
    * - Unpacker and chroma upsampling
-     - 400 of 400
-     - 88 of 88
+     - 413 of 413
+     - 84 of 84
    * - Layers, scaler and layer matrix
      - 521 of 521
      - 148 of 148
@@ -1650,7 +1651,7 @@ summed by unit. The mutants run on mutated copies of the design and write no cov
      - 100 of 101
    * - Write-back
      - 509 of 509
-     - 194 of 194
+     - 193 of 194
    * - Monitor and starvation counter
      - 143 of 143
      - 58 of 58
@@ -1658,10 +1659,18 @@ summed by unit. The mutants run on mutated copies of the design and write no cov
      - 191 of 191
      - 83 of 83
    * - Total
-     - 3,694 of 3,695 (100.0%)
-     - 1,157 of 1,158 (99.9%)
+     - 4,168 of 4,174 (99.9%)
+     - 1,306 of 1,308 (99.8%)
 
-Every one of the 66 cover points is hit. The write-back rule points are hit only in the register
+Eight points are not reached. The line and the branch of ``mdp_vp_output`` at line 134 are discussed
+below. The four case arms of ``unit_to_byte`` in ``mdp_fetch_agen`` (lines 154 to 157) and the write-back
+arm of the walk start in ``mdp_fetch`` (line 115) are counted by the unit tests of the fetch and the memory
+side alone, and were reached before rotation; why their points now read zero has not been worked out. The
+``else`` branch of ``mdp_wb_ctrl`` at line 172 (a frame accepted while the source's frame is no longer
+arriving, which goes to draining) was reached by an error seed before rotation changed what the seeds
+draw, and no seed reaches it now.
+
+Every one of the 90 cover points is hit. The write-back rule points are hit only in the register
 file's unit testbench (``regs_wb_rules`` hits all five, ``regs_random`` four), because no top-level test
 yet commits a write-back program that breaks a rule. ``go_on_commit_line`` is hit by
 ``top_corner_go_commit_line``, which places every commit-line event of output 0 by its frame interrupt and
