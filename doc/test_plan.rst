@@ -1667,8 +1667,8 @@ below. The four case arms of ``unit_to_byte`` in ``mdp_fetch_agen`` (lines 154 t
 arm of the walk start in ``mdp_fetch`` (line 115) are counted by the unit tests of the fetch and the memory
 side alone, and were reached before rotation; why their points now read zero has not been worked out. The
 ``else`` branch of ``mdp_wb_ctrl`` at line 172 (a frame accepted while the source's frame is no longer
-arriving, which goes to draining) was reached by an error seed before rotation changed what the seeds
-draw, and no seed reaches it now.
+arriving, which goes to draining) was reached before rotation and is not reached now. Since rotation the
+random and error seeds draw other programs, and which test reached it before has not been traced.
 
 Every one of the 90 cover points is hit. The write-back rule points are hit only in the register
 file's unit testbench (``regs_wb_rules`` hits all five, ``regs_random`` four), because no top-level test
