@@ -138,7 +138,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
 | RTL coverage over the whole suite of 545 entries, with 12 exclusions of 154 points (target 90% of lines and of branches), the top-level build counting six files | 99.9% of lines (4,168 of 4,174), 99.8% of branches (1,306 of 1,308), 90 of 90 cover points hit; the points missed are listed in the test plan, section Coverage | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), held to 2 processors of an 8-core machine (`taskset -c 6,7`) that also ran a layout, a synthesis of the whole design and the gate-level simulation of `mdp_vp`, on the suite of 459 entries | 458 passed, 0 failed, 1 known failure (`uc3_ffmpeg_argb4444`), coverage check passed, 60.0 minutes (3,601 s) of wall time and 116.8 minutes of test CPU: 46.9 for the 103 top-level entries, 21.0 for the 30 mutant entries, 14.8 for the 49 proof entries, 27.8 for the other 277, and 6.2 for the build of the top-level testbench | `taskset -c 6,7 make ci` |
-| CI on coverage builds in a clean clone with an empty HOME, held to 6 processors of the 8-core machine (`taskset -c 0-5`) while a layout and a second CI run used the others, on the suite of 545 entries | 542 passed, 1 failed (`mutant-m17`, whose line had moved, pointed at its line since), 2 known failures (`uc3_ffmpeg_argb4444`, `vp_restart_start`), coverage as above, 26.7 minutes (1,603 s) of wall time and 120.2 minutes of test CPU: 44.2 for the 141 top-level entries, 25.0 for the 35 mutant entries, 18.9 for the 54 proof entries, 27.5 for the other 314, and 4.6 for the build of the top-level testbench | `taskset -c 0-5 bash .ci/run` |
+| CI on coverage builds in a clean clone with an empty HOME, held to 6 processors of the 8-core machine (`taskset -c 0-5`) while a layout and a second CI run used the others, on the suite of 545 entries | 542 passed, 1 failed (`mutant-m17`, whose line had moved, pointed at its line since), 2 known failures (`uc3_ffmpeg_argb4444`, `vp_restart_start`), coverage as above, 26.7 minutes (1,603 s) of wall time and 120.2 minutes of test CPU: 44.2 for the 141 top-level entries, 25.0 for the 35 mutant entries, 18.9 for the 54 proof entries, 27.5 for the other 315, and 4.6 for the build of the top-level testbench | `taskset -c 0-5 bash .ci/run` |
 | Proofs of `make formal`, as entries of the test list | 54 of 54 entries proved (every task of the proofs above, with the strip walk and the passes of rotation), 18.9 minutes of CPU in the CI run above | `make formal` |
 | Test suite | 545 entries, two listed as known failures (`uc3_ffmpeg_argb4444` and `vp_restart_start`, see Known issues) | `make test` |
 
@@ -200,7 +200,7 @@ slew limit, and `mdp_fetch`, on the RTL before rotation, with one setup endpoint
 | Urgency after a plane's frame is delivered | The interface specification ends a plane's urgency when its frame is fully delivered. The buffer keeps a plane urgent while the ring still holds words of the frame below `URGENT`, after every burst has returned, for linear and rotated planes alike, so `o_urgent` can stay high for as long as the layer takes to read them. No AR depends on it, since the plane requests nothing more. Found by reading the RTL against the specification, not measured by a test. | Not measured |
 | Rotation proofs | The strip walk is proved for crops of up to 128 surface columns, 512 rows and pitches below 32 tiles, and the passes for a buffer of 16 words with walks of at most 3 strips of 3 tiles. The proofs of the buffer's write side now assume unrotated layers, so the write side of a rotated plane is checked in simulation only (the test plan, section Formal proofs). | Every task proved (`make formal PROOF=fetch_agen_strip`, `make formal PROOF=pbuf_pass`) |
 | Formal proofs | The proofs run at reduced sizes and model no metastability, and the read side of `mdp_pbuf` is checked in simulation only. The test plan, section Formal proofs, gives each proof's sizes and what it leaves out. | Every task proved (`make formal`) |
-| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. A line and a branch of `mdp_vp_output` (line 134) are not reached; since the port writer's fix for long stalls no test reaches them. They can be reached only by a frame start held past a port reset that comes just before the restarted port's first event reaches the core, and the unit scenario that places such starts, `restart_start`, fails on the present RTL: the port shows the held frame's first line as line 0 where the unit testbench's model expects the new frame's (see the test plan, section Coverage). It is not in the test list. | 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points (`make ci`) |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Six lines and two branches are not reached: the line and branch of `mdp_vp_output` at line 134, which only the failing scenario `vp_restart_start` places (see the test plan, section Coverage), the case arms of `unit_to_byte` in `mdp_fetch_agen` and the write-back arm of the walk start in `mdp_fetch`, which read zero since rotation for a reason not yet worked out, and a branch of `mdp_wb_ctrl` that the seeds no longer reach since rotation changed what they draw. | 99.9% of lines (4,168 of 4,174), 99.8% of branches (1,306 of 1,308), 90 of 90 cover points (`make ci`) |
 | Commit point of a disabled output | While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span of a change of the port's running level may meet either kind of commit point, as the interface specification, section Commit point, allows. | Every outcome of GO across a port start, a port reset and the end of table copies predicted exactly by the model (`make test TESTS=top_start_`, `make test TESTS=regs_go_windows`) |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. | No event with ample bandwidth, and on the starved layer only between one event and one per returned burst and frame start (`make test TESTS=top_starve`) |
 | Random and error seeds | Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. | Not run at 6 programs and 12 rounds since the video layers were added |
