@@ -48,23 +48,26 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - State
    * - ``mdp_regs``
      - APB register file, shadow and active banks, GO, commit at the commit line, checker with derived
-       values, table copies, interrupts and counters
+       values and the rotated crop and strip walk, table copies, interrupts and counters
      - Built, with unit and top-level tests. The commit of the shadow banks is proved, not the tables'
        active copies.
    * - ``mdp_fetch``
      - Six planes, 128-byte bursts, one ID per layer, 128 bursts in flight, QoS, error containment per
-       layer
-     - Built, with unit and top-level tests. The address generator and the read return tracker are
-       proved at reduced sizes, and the generator's walk of a luma plane also at full widths. It is laid
-       out at 450 MHz, routed and finished, and misses setup at WC by 1.8 ps on one endpoint.
+       layer, the strip walk of rotated planes
+     - Built, with unit and top-level tests. The address generator with its strip walk and the read
+       return tracker are proved at reduced sizes, and the generator's walk of a luma plane also at full
+       widths. Its one finished layout, at 450 MHz, predates rotation and misses setup at WC by 1.8 ps on
+       one endpoint, a path that the registered reservation has since removed.
    * - ``mdp_pbuf``
      - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
-       per layer
-     - Built, with unit and top-level tests. The write side is proved with a staging queue of 4 beats,
-       and the read side is checked in simulation only. Neither of its two layouts routed: the first stopped
+       per layer, passes over the strips of rotated planes
+     - Built, with unit and top-level tests. The write side is proved with a staging queue of 4 beats for
+       unrotated layers, and the passes of a rotated plane at a reduced size; the rest of the read side is
+       checked in simulation only. Neither of its two layouts routed: the first stopped
        in detailed placement and the second ran out of memory in detailed routing.
    * - ``mdp_unpack``
-     - Every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling
+     - Every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling, rotated
+       lines
      - Built, with unit and top-level tests.
    * - ``mdp_layer``, graphics
      - G0 and G1, with fill on error
@@ -119,12 +122,18 @@ this release with the target that measured it. Three of them are copied here.
        port 1 at 1920 wide with V1, 9 GB/s cap, 300 to 1,500 ns latency, 4 us stall every 8 lines)
      - 0 underflow pixels, 10 frames of port 0 and 5 of port 1 bit-exact to the model
      - ``make test TESTS=top_uc1_video``
-   * - RTL coverage over the whole suite, with 12 exclusions of 156 points (target 90% of lines and of
+   * - Rotation, acceptance mix (G0 ARGB8888 rotated 90 degrees, 3,840 source rows, and V0 NV12 rotated
+       270 degrees and upscaled 2x on port 0 at 3840 wide, G1 RGB565 rotated 270 degrees on port 1, the
+       use case 1 memory), also with every direction swapped and with an odd ``CROP_X``
+     - 0 underflow pixels, 4 frames of port 0 and 2 of port 1 bit-exact, every read a whole tile of its
+       window
+     - ``make test TESTS=top_rot_uc1``
+   * - RTL coverage over the whole suite, with 12 exclusions of 154 points (target 90% of lines and of
        branches)
-     - 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points hit
+     - 99.9% of lines (4,168 of 4,174), 99.8% of branches (1,306 of 1,308), 90 of 90 cover points hit
      - ``make ci`` (coverage builds of ``make test``, then ``make coverage``)
    * - Test suite
-     - 459 entries, one listed as a known failure (``uc3_ffmpeg_argb4444``)
+     - 545 entries, two listed as known failures (``uc3_ffmpeg_argb4444``, ``vp_restart_start``)
      - ``make test``
 
 Rules for driver writers
