@@ -55,5 +55,6 @@ main() {
   python3 "$root/syn/pnr_report.py" "$build"
 }
 
-main "$@"
-exit
+# The call and the exit share one line, so that bash reads nothing more of
+# this file once the run has started
+main "$@"; exit
