@@ -647,6 +647,13 @@ delay is zero) and inserted 352 hold buffers. The finished lane has 3,778 cells 
 and 0 DRC, slew, capacitance and fanout violations, in 4 minutes (synthesis 0.4 min, floorplan 0.3 min,
 placement 0.6 min, clock tree 0.2 min, routing 2.6 min, finish 0.4 min) at a peak of 2.2 GB (routing).
 
+The horizontal filter lane (``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``, 169 pins, the same
+settings) gives 6,424 cells in its speed-mapped synthesis, and the clock-tree step found 185 endpoints
+below the hold margin and inserted 676 hold buffers. The finished lane has 7,094 cells in 46.7 x 46.4 um
+(2,167 um\ :sup:`2`) at 43.3 %, setup at WC +971.1 ps and hold at BC +41.6 ps with no failing endpoint, and
+0 DRC, slew, capacitance and fanout violations, in 12 minutes (synthesis 0.6 min, floorplan 0.4 min,
+placement 0.7 min, clock tree 0.3 min, routing 9.3 min, finish 0.5 min) at a peak of 2.7 GB (routing).
+
 The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
 variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
 ``build/pnr/mdp_scale_fir_vert`` (and ``horiz`` the horizontal one).
