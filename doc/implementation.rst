@@ -394,9 +394,20 @@ check. When both resets are left inactive instead, the same check reports every 
 unknown. An earlier netlist, before the fix (35,141 cells, 6,812 flops), passed the 29 unit tests of that
 time and the reset check.
 
+``GLS_NETLIST=layout make gls`` takes the netlist that the synthesis step of ``make pnr TOP=mdp_vp`` wrote
+(``build/pnr/mdp_vp``) instead of building its own, and stops if a source is newer than it, so that the
+gate-level run and the layout check one netlist. On the netlist of the layout recorded in the section
+Layout (35,554 cells with the 4 macros, 6,823 flops), run with ``GLS_JOBS=2`` on a machine that also ran
+that layout and other agents' builds and tests, every one of the 32 unit tests of the port passed and so
+did the reset check, with every control output known in every cycle after reset and every data output
+known at the end. The 32 tests took 164 minutes, 63 of them in ``vp_stall_tall``. The reset check was also
+run on its own with the same commands while the tests ran, and passed.
+
 No top-level test has been run on a synthesized netlist, and the whole design has not been started from
 an unknown state in Icarus, because of the size of its netlist (about 2.3 million cells). Only ``mdp_vp``
-is checked at gate level.
+is checked at gate level. In the session that laid out ``mdp_mon``, ``mdp_vp`` and the filter lanes again,
+the whole-design check was not started: it needs the whole design synthesized first (50 minutes and
+10.4 GB), and a layout ran on the machine for the whole session.
 
 Layout
 ======

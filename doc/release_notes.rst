@@ -310,9 +310,10 @@ each of them has a row below.
      - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
-       an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells).
-     - ``mdp_vp`` alone: 32 of 32 unit tests pass on its netlist, and every control output is known after
-       reset from an unknown state (``make gls``)
+       an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It was
+       not started in the last layout session, since a layout ran throughout.
+     - ``mdp_vp`` alone: 32 of 32 unit tests pass on the netlist of its layout, and every control output
+       is known after reset from an unknown state (``GLS_NETLIST=layout make gls``)
    * - CI time
      - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
        two processors CI misses the aim.

@@ -43,7 +43,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 49 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon` and `mdp_mon_starve` have been taken through routing (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon`, `mdp_mon_starve` and one filter lane of each side of the scaler have been taken through routing (see Known issues) |
 
 ## Layout
 
@@ -118,7 +118,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Write-back AXI master proofs with early B responses | both tasks proved, 96 s and 181 s | `make formal PROOF=wb_axi` |
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words) with a 4-beat staging queue | 15 tasks proved by induction and 5 cover points reached, 238 s and 220 s with the two proofs run at once | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
-| Gate-level simulation of `mdp_vp` (speed-mapped netlist with the held-word crossing and the port writer's fix for long stalls, 35,413 cells and 4 macros, ASAP7 cell models) | 32 of 32 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset | `make gls` |
+| Gate-level simulation of `mdp_vp` on the netlist of its layout (speed-mapped, with the held-word crossing and the port writer's fix for long stalls, 35,554 cells with the 4 macros, ASAP7 cell models) | 32 of 32 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset; 164 minutes with two tests at a time on a shared machine | `GLS_NETLIST=layout make gls` |
 | Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished, with the hold repair asked for 40 ps of slack | 24,256 cells and 2 macros in 9,739 um2 at 41.7% utilization; setup at WC +239.3 ps; hold at BC +18.8 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 272 minutes on a machine shared with other layout and simulation work, 8.5 GB | `make pnr TOP=mdp_layer` |
 | Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished, on the present RTL with the port writer's fix for long stalls (DR-29), its taps to the monitor timed against its own port registers | 35,990 cells and 4 macros in 46,249 um2 at 40.7% utilization; setup at WC +505.4 ps (core) and +1,331.2 ps (port); hold at BC +35.4 ps (core) and +38.9 ps (port), no failing endpoint; 0 DRC violations; 1 slew violation (330 ps against a limit of 320 ps, see Known issues), 0 capacitance and fanout violations; 125 minutes on a machine shared with the gate-level run and other agents' work, 15.0 GB | `make pnr TOP=mdp_vp` |
 | Layout of one blender stage `mdp_blend_stage` (one z-order slot of `mdp_blend`, 2 pixels per clock) at 450 MHz, routed and finished | 9,185 cells, no macro, in 2,721 um2 at 42.5% utilization; setup at WC +133.9 ps; hold at BC +33.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 45 minutes on a machine shared with two other layouts and the tests, 3.4 GB | `make pnr TOP=mdp_blend_stage` |
@@ -184,7 +184,7 @@ slew limit, and `mdp_fetch` with one setup endpoint 1.8 ps short at WC. Every ot
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
 | Layout of `mdp_post` | Not laid out. At 62,123 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_wb` | Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). | `mdp_vp` alone: 32 of 32 unit tests pass on its netlist, and every control output is known after reset from an unknown state (`make gls`) |
+| Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It was not started in the last layout session, since it needs the whole design synthesized first (50 minutes, 10.4 GB) and a layout ran throughout. | `mdp_vp` alone: 32 of 32 unit tests pass on the netlist of its layout, and every control output is known after reset from an unknown state (`GLS_NETLIST=layout make gls`) |
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.0 minutes on two processors of a shared machine (`taskset -c 6,7 make ci`), 14.4 minutes on eight (`make ci`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, ARGB4444 against ffmpeg | The interface specification widens a 4-bit component by replicating it (15 gives 255), while ffmpeg widens `rgb444le` by a shift (15 gives 240), so the two differ by up to 15 LSB and the 2 LSB target cannot be met against ffmpeg for this format. `uc3_ffmpeg_argb4444` stays in the suite as a listed known failure. | 15 LSB on V0 and G0, the port equal to the model (`make test TESTS=uc3_ffmpeg_argb4444`) |
