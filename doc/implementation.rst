@@ -401,9 +401,20 @@ check. When both resets are left inactive instead, the same check reports every 
 unknown. An earlier netlist, before the fix (35,141 cells, 6,812 flops), passed the 29 unit tests of that
 time and the reset check.
 
+``GLS_NETLIST=layout make gls`` takes the netlist that the synthesis step of ``make pnr TOP=mdp_vp`` wrote
+(``build/pnr/mdp_vp``) instead of building its own, and stops if a source is newer than it, so that the
+gate-level run and the layout check one netlist. On the netlist of the layout recorded in the section
+Layout (35,554 cells with the 4 macros, 6,823 flops), run with ``GLS_JOBS=2`` on a machine that also ran
+that layout and other agents' builds and tests, every one of the 32 unit tests of the port passed and so
+did the reset check, with every control output known in every cycle after reset and every data output
+known at the end. The 32 tests took 164 minutes, 63 of them in ``vp_stall_tall``. The reset check was also
+run on its own with the same commands while the tests ran, and passed.
+
 No top-level test has been run on a synthesized netlist, and the whole design has not been started from
 an unknown state in Icarus, because of the size of its netlist (about 2.3 million cells). Only ``mdp_vp``
-is checked at gate level.
+is checked at gate level. In the session that laid out ``mdp_mon``, ``mdp_vp`` and the filter lanes again,
+the whole-design check was not started: it needs the whole design synthesized first (50 minutes and
+10.4 GB), and a layout ran on the machine for the whole session.
 
 Layout
 ======
@@ -653,6 +664,13 @@ delay is zero) and inserted 352 hold buffers. The finished lane has 3,778 cells 
 (1,161 um\ :sup:`2`) at 43.0 %, setup at WC +1,197.2 ps and hold at BC +44.1 ps with no failing endpoint,
 and 0 DRC, slew, capacitance and fanout violations, in 4 minutes (synthesis 0.4 min, floorplan 0.3 min,
 placement 0.6 min, clock tree 0.2 min, routing 2.6 min, finish 0.4 min) at a peak of 2.2 GB (routing).
+
+The horizontal filter lane (``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``, 169 pins, the same
+settings) gives 6,424 cells in its speed-mapped synthesis, and the clock-tree step found 185 endpoints
+below the hold margin and inserted 676 hold buffers. The finished lane has 7,094 cells in 46.7 x 46.4 um
+(2,167 um\ :sup:`2`) at 43.3 %, setup at WC +971.1 ps and hold at BC +41.6 ps with no failing endpoint, and
+0 DRC, slew, capacitance and fanout violations, in 12 minutes (synthesis 0.6 min, floorplan 0.4 min,
+placement 0.7 min, clock tree 0.3 min, routing 9.3 min, finish 0.5 min) at a peak of 2.7 GB (routing).
 
 The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
 variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
