@@ -412,9 +412,9 @@ run on its own with the same commands while the tests ran, and passed.
 
 No top-level test has been run on a synthesized netlist, and the whole design has not been started from
 an unknown state in Icarus, because of the size of its netlist (about 2.3 million cells). Only ``mdp_vp``
-is checked at gate level. In the session that laid out ``mdp_mon``, ``mdp_vp`` and the filter lanes again,
-the whole-design check was not started: it needs the whole design synthesized first (50 minutes and
-10.4 GB), and a layout ran on the machine for the whole session.
+is checked at gate level. The whole-design check has not been started while ``mdp_mon``, ``mdp_vp`` and the
+filter lanes were laid out again, because it needs the whole design synthesized first (50 minutes and
+10.4 GB) and a layout ran on the machine throughout.
 
 Layout
 ======

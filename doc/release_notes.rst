@@ -362,8 +362,8 @@ each of them has a row below.
      - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
-       an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It was
-       not started in the last layout session, since a layout ran throughout.
+       an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has
+       not been started while the latest layouts ran, since it needs the whole design synthesized first.
      - ``mdp_vp`` alone: 32 of 32 unit tests pass on the netlist of its layout, and every control output
        is known after reset from an unknown state (``GLS_NETLIST=layout make gls``)
    * - CI time
