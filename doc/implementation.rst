@@ -665,6 +665,18 @@ below the hold margin and inserted 676 hold buffers. The finished lane has 7,094
 0 DRC, slew, capacitance and fanout violations, in 12 minutes (synthesis 0.6 min, floorplan 0.4 min,
 placement 0.7 min, clock tree 0.3 min, routing 9.3 min, finish 0.5 min) at a peak of 2.7 GB (routing).
 
+The chroma upsampler ``mdp_csc_upsample`` (656 pins, four ``fakeram_256x128`` macros) was laid out whole
+with ``make pnr TOP=mdp_csc_upsample`` at the configuration's 40 % utilization and 2 um macro halo. Its
+speed-mapped synthesis gives 13,016 cells with the macros. The clock-tree step found 535 endpoints below
+the hold margin and inserted 1,224 hold buffers, and the repair after global routing 78 endpoints and 65
+buffers. The finished unit has 14,007 cells and 4 macros in 132.8 x 132.6 um (17,611 um\ :sup:`2`) at
+40.9 %, setup at WC +9.6 ps and hold at BC +24.9 ps with no failing endpoint, and 0 DRC, slew,
+capacitance and fanout violations, in 34 minutes (synthesis 0.8 min, floorplan 2.5 min, placement 4.1
+min, clock tree 1.4 min, routing 24.4 min, finish 1.2 min) at a peak of 6.4 GB (routing). The worst
+setup path runs through the unit without a register, from the input ``i_odd_x`` to the output ``o_cb``,
+which the unit's constraints give 30 % of the period at each end, as for ``mdp_fetch``; at the top its
+ends are the unpacker's own logic, so the margin is that of the unit constraints, not of the design.
+
 The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
 variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
 ``build/pnr/mdp_scale_fir_vert`` (and ``horiz`` the horizontal one).

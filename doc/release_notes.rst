@@ -50,7 +50,7 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - V0 and V1, with a 4-tap vertical and 6-tap horizontal polyphase scaler (ratios 1/4 to 16), range
        mapping and matrix after the scaler, fill on error
      - Built, with unit and top-level tests. ``mdp_scale`` is synthesized alone, and one filter lane of
-       each of its sides is laid out at 450 MHz, routed and finished.
+       each of its sides and the chroma upsampler are laid out at 450 MHz, routed and finished.
    * - ``mdp_blend``
      - Z-order, keys, global, per-pixel and combined alpha, straight and premultiplied color
      - Built, with unit and top-level tests. One blender stage (``mdp_blend_stage``) is laid out at
@@ -290,11 +290,13 @@ each of them has a row below.
      - Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The
        scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a
        sample. The color converter ``mdp_csc`` (77,321 cells) cannot be cut below its matrix of
-       67,659 cells, a single module whose size the package fixes, and is not laid out.
+       67,659 cells, a single module whose size the package fixes, and is not laid out. The chroma
+       upsampler ``mdp_csc_upsample`` is laid out whole.
      - Worst setup slack +799 ps in synthesis (``ABC_AREA=1 make synth``), ``mdp_scale`` alone 398,315
        cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``); one filter lane +1,197.2 ps setup at WC
        and +44.1 ps hold at BC (vertical) and +971.1 ps and +41.6 ps (horizontal) (``MDP_VARIANT=vert make
-       pnr TOP=mdp_scale_fir``, ``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``)
+       pnr TOP=mdp_scale_fir``, ``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``); ``mdp_csc_upsample``
+       +9.6 ps setup and +24.9 ps hold (``make pnr TOP=mdp_csc_upsample``)
    * - Layout of ``mdp_blend`` as a whole
      - Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender
        stage has been laid out.

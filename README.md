@@ -43,7 +43,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the fetch address generator and read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 49 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon`, `mdp_mon_starve` and one filter lane of each side of the scaler have been taken through routing (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon`, `mdp_mon_starve`, one filter lane of each side of the scaler and `mdp_csc_upsample` have been taken through routing (see Known issues) |
 
 ## Layout
 
@@ -126,6 +126,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Layout of the starvation counter `mdp_mon_starve` at 450 MHz, routed and finished, on a die sized for its 3,808 pins | 898 cells, no macro, in 9,166 um2 at 1.4% utilization; setup at WC +1,130.4 ps; hold at BC +41.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 11 minutes, 2.4 GB | `make pnr TOP=mdp_mon_starve` |
 | Layout of one filter lane of the scaler's vertical side (`mdp_scale_fir` with 4 taps of 12-bit samples, one of the 32 lanes of `mdp_scale_vert`) at 450 MHz, routed and finished | 3,778 cells, no macro, in 1,161 um2 at 43.0% utilization; setup at WC +1,197.2 ps; hold at BC +44.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 4 minutes on a shared machine, 2.2 GB | `MDP_VARIANT=vert make pnr TOP=mdp_scale_fir` |
 | Layout of one filter lane of the scaler's horizontal side (`mdp_scale_fir` with 6 taps of 16-bit samples, one of the 8 lanes of `mdp_scale_horiz`) at 450 MHz, routed and finished | 7,094 cells, no macro, in 2,167 um2 at 43.3% utilization; setup at WC +971.1 ps; hold at BC +41.6 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 12 minutes on a shared machine, 2.7 GB | `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir` |
+| Layout of the chroma upsampler of the video layers `mdp_csc_upsample` (four line-store macros) at 450 MHz, routed and finished | 14,007 cells and 4 macros in 17,611 um2 at 40.9% utilization; setup at WC +9.6 ps, on a path from the input `i_odd_x` to the output `o_cb` without a register; hold at BC +24.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 34 minutes on a shared machine, 6.4 GB | `make pnr TOP=mdp_csc_upsample` |
 | Layout of the monitor `mdp_mon` at 450 MHz core and 297 MHz port, routed and finished, with its port-side inputs timed against the port clock | 4,939 cells, no macro, in 1,649 um2 at 43.8% utilization; setup at WC +1,006.7 ps (core) and +1,769.3 ps (port); hold at BC +45.3 ps (core) and +36.0 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 7 minutes on a machine that also ran the port's unit tests, 2.4 GB | `make pnr TOP=mdp_mon` |
 | Synthesis of the whole design mapped for area, slow corner, before placement | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
@@ -180,7 +181,7 @@ slew limit, and `mdp_fetch` with one setup endpoint 1.8 ps short at WC. Every ot
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The twelve 256x256 macros need a smaller die per run, for example the buffer split into halves. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_fetch` | Setup at WC misses by 1.8 ps on one endpoint, a path through the unit without a register, from the input `i_layer_start` to the output `o_issue_beats`, which the unit's constraints give 30% of the period at each end. The fix is a register on that path, not yet made (see the implementation guide, section Layout). The first of the two layouts was stopped in detailed routing. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations (`make pnr TOP=mdp_fetch`) |
 | Layout of `mdp_regs` | Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. The color converter `mdp_csc` (77,321 cells) cannot be cut below its matrix of 67,659 cells, a single module whose size the package fixes, so it is not laid out (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,197.2 ps setup and +44.1 ps hold (vertical) and +971.1 ps and +41.6 ps (horizontal) (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`) |
+| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. The color converter `mdp_csc` (77,321 cells) cannot be cut below its matrix of 67,659 cells, a single module whose size the package fixes, so it is not laid out (see the implementation guide, section Layout); the chroma upsampler `mdp_csc_upsample` is laid out whole. | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,197.2 ps setup and +44.1 ps hold (vertical) and +971.1 ps and +41.6 ps (horizontal) (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` routed with +9.6 ps setup and +24.9 ps hold (`make pnr TOP=mdp_csc_upsample`) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
 | Layout of `mdp_post` | Not laid out. At 62,123 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_wb` | Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`) |
