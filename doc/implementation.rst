@@ -674,8 +674,8 @@ buffers. The finished unit has 14,007 cells and 4 macros in 132.8 x 132.6 um (17
 capacitance and fanout violations, in 34 minutes (synthesis 0.8 min, floorplan 2.5 min, placement 4.1
 min, clock tree 1.4 min, routing 24.4 min, finish 1.2 min) at a peak of 6.4 GB (routing). The worst
 setup path runs through the unit without a register, from the input ``i_odd_x`` to the output ``o_cb``,
-which the unit's constraints give 30 % of the period at each end, as for ``mdp_fetch``; at the top its
-ends are the unpacker's own logic, so the margin is that of the unit constraints, not of the design.
+which the unit's constraints give 30 % of the period at each end, as for ``mdp_fetch``. Whether the
+whole path inside ``mdp_unpack`` fits is not shown by this run.
 
 The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
 variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
