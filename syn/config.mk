@@ -106,3 +106,12 @@ ifeq ($(MDP_TOP),mdp_wb_axi)
   export DIE_AREA  = 0 0 40 40
   export CORE_AREA = 2 2 38 38
 endif
+
+# Write-back's downsampler has about 1,900 cells but one fakeram7_2048x39 macro
+# of 20.3 x 166.6 um, taller than the square die that utilization gives it
+# (IFP-0002 in the first run), so its die is sized for the macro.
+ifeq ($(MDP_TOP),mdp_wb_down)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 60 185
+  export CORE_AREA = 2 2 58 183
+endif
