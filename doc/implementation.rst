@@ -639,7 +639,8 @@ changing the RTL, and each is cut into the modules it instances. The table gives
    * - ``mdp_wb_down``
      - 1,873, 1 (``fakeram7_2048x39``)
      - +711 ps
-     - whole
+     - whole, on a die of 60 x 185 um: in the first run the macro (20.3 x 166.6 um) did not fit in the
+       square die of 96 x 96 um that utilization gave, and the floorplan stopped (IFP-0002)
    * - ``mdp_wb_pack``
      - 9,362, none
      - +563 ps
