@@ -640,7 +640,7 @@ changing the RTL, and each is cut into the modules it instances. The table gives
      - 1,873, 1 (``fakeram7_2048x39``)
      - +711 ps
      - whole, on a die of 60 x 185 um: in the first run the macro (20.3 x 166.6 um) did not fit in the
-       square die of 96 x 96 um that utilization gave, and the floorplan stopped (IFP-0002)
+       square core of 95.3 x 95.3 um that utilization gave, and the floorplan stopped (IFP-0002)
    * - ``mdp_wb_pack``
      - 9,362, none
      - +563 ps

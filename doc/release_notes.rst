@@ -303,12 +303,15 @@ each of them has a row below.
      - Worst setup slack +1,223 ps in synthesis (``ABC_AREA=1 make synth``), one stage +133.9 ps setup at
        WC and +33.9 ps hold at BC (``make pnr TOP=mdp_blend_stage``)
    * - Layout of ``mdp_post``
-     - Not laid out. At 62,123 cells it is past what the flow handles in one run, and it has not been
-       split.
+     - Not laid out. At 62,123 cells it is past what the flow handles in one run. Its matrix
+       (``mdp_post_matrix``, 55,548 cells) is one module whose size the package fixes and is not laid out;
+       its gamma stage (``mdp_post_gamma``, 600 cells and 24 macros) was not reached in the last layout
+       session.
      - Worst setup slack +1,170 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Layout of ``mdp_wb``
-     - Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been
-       split.
+     - Not laid out whole. At 552,509 cells it is past what the flow handles in one run. Of its own logic,
+       the downsampler ``mdp_wb_down`` is laid out on a die sized for its macro; the packer
+       (``mdp_wb_pack``) and the AXI master (``mdp_wb_axi``) were not reached in the last layout session.
      - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from

@@ -183,8 +183,8 @@ slew limit, and `mdp_fetch` with one setup endpoint 1.8 ps short at WC. Every ot
 | Layout of `mdp_regs` | Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`) |
 | Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. The color converter `mdp_csc` (77,321 cells) cannot be cut below its matrix of 67,659 cells, a single module whose size the package fixes, so it is not laid out (see the implementation guide, section Layout); the chroma upsampler `mdp_csc_upsample` is laid out whole. | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,197.2 ps setup and +44.1 ps hold (vertical) and +971.1 ps and +41.6 ps (horizontal) (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` routed with +9.6 ps setup and +24.9 ps hold (`make pnr TOP=mdp_csc_upsample`) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
-| Layout of `mdp_post` | Not laid out. At 62,123 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_wb` | Not laid out. At 552,509 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`) |
+| Layout of `mdp_post` | Not laid out. At 62,123 cells it is past what the flow handles in one run. Of its stages, the matrix `mdp_post_matrix` (55,548 cells) is one module of 18 multipliers whose size the package fixes, so it cannot be cut or reduced and is not laid out; the gamma stage `mdp_post_gamma` (600 cells and 24 macros) is small enough for one run but was not reached in the last layout session. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_post_matrix` alone 55,548 cells and +601 ps, `mdp_post_gamma` alone +1,269 ps (`ABC_AREA=1 make synth TOP=mdp_post_matrix`, `TOP=mdp_post_gamma`) |
+| Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run. Of its own logic, the downsampler `mdp_wb_down` is laid out on a die sized for its macro (its first run, on the die from utilization, stopped in floorplan); the packer `mdp_wb_pack` (9,362 cells) and the AXI master `mdp_wb_axi` (807 cells, 710 pins, given a die of 40 x 40 um) were not reached in the last layout session. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_pack` alone +563 ps and `mdp_wb_axi` alone +697 ps (`ABC_AREA=1 make synth TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It was not started in the last layout session, since it needs the whole design synthesized first (50 minutes, 10.4 GB) and a layout ran throughout. | `mdp_vp` alone: 32 of 32 unit tests pass on the netlist of its layout, and every control output is known after reset from an unknown state (`GLS_NETLIST=layout make gls`) |
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.0 minutes on two processors of a shared machine (`taskset -c 6,7 make ci`), 14.4 minutes on eight (`make ci`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
