@@ -678,6 +678,9 @@ setup path runs through the unit without a register, from the input ``i_odd_x`` 
 which the unit's constraints give 30 % of the period at each end, as for ``mdp_fetch``. Whether the
 whole path inside ``mdp_unpack`` fits is not shown by this run.
 
+``mdp_post_gamma``, ``mdp_wb_pack`` and ``mdp_wb_axi`` have been sized and set up but not laid out, since
+the session's time ran out after ``mdp_wb_down``.
+
 The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
 variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
 ``build/pnr/mdp_scale_fir_vert`` (and ``horiz`` the horizontal one).
