@@ -373,8 +373,8 @@ each of them has a row below.
    * - CI time
      - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
        two processors CI misses the aim.
-     - 60.0 minutes on two processors of a shared machine (``taskset -c 6,7 make ci``), 14.4 minutes
-       on eight (``make ci``)
+     - 60.8 minutes on two processors of a shared machine (``taskset -c 6,7 bash .ci/run``), 26.7
+       minutes on six (``taskset -c 0-5 bash .ci/run``)
    * - Use case 2
      - A few cases are kept out of the error seeds because the harness cannot place them (see the test
        plan, section Cases not reached yet). About half of the first frames after a commit break the lead

@@ -23,9 +23,9 @@ Running the suite
 
 ``make test`` runs every entry of the test list in parallel, and ``make ci`` runs them once on coverage
 builds and then ``make coverage``. The README, section Measured results, gives the time of ``make ci``. In
-the last two-processor run (60.0 minutes of wall time), the 103 top-level entries took 46.9 minutes of
-CPU, the 30 mutant entries 21.0, since each mutant builds its own testbench, the 49 proof entries 14.8,
-the other 277 entries 27.8 and the build of the top-level testbench 6.2. The background test writes only
+the last two-processor run (60.8 minutes of wall time), the 141 top-level entries took 39.3 minutes of
+CPU, the 35 mutant entries 22.8, since each mutant builds its own testbench, the 54 proof entries 17.4,
+the other 315 entries 27.3 and the build of the top-level testbench 4.3. The background test writes only
 the gamma entries that the background looks up, the random test counts each program's frames on both
 ports from the same cycle, and the ten settled error seeds run only in their own entries. To keep the time
 down, each random seed runs 4 programs and each error seed 8 rounds, where 6 and 12 ran before the video
