@@ -10,11 +10,14 @@
 #include "mdp_regs.h"
 #include "tb_scene.h"
 #include "tb_test.h"
-#include "test_rotation_elements.h"
+#include "test_rotation_common.h"
 
 using namespace tb;
 
 namespace {
+
+// Fill color of the layers of these tests
+constexpr uint32_t kFillColor = MDP_COLOR(1000, 20, 600);
 
 int64_t ceil_div(int64_t value, int64_t divisor) { return (value + divisor - 1) / divisor; }
 
@@ -125,24 +128,6 @@ int set_rings(LayerSetup& s, const OutputSetup& out, int first, int strips = 3) 
     segment += ring.size;
   }
   return segment;
-}
-
-// A rotated layer over a surface crop, unscaled, at a screen position
-LayerSetup rotated_layer(int owner, const TiledSurface& surface, int rotation, int crop_x, int crop_y, int crop_w, int crop_h,
-                         int win_x, int win_y) {
-  LayerSetup s;
-  s.owner = owner;
-  use_tiled(s, surface, rotation);
-  s.crop_x = crop_x;
-  s.crop_y = crop_y;
-  s.crop_w = crop_w;
-  s.crop_h = crop_h;
-  s.win_x = win_x;
-  s.win_y = win_y;
-  s.win_w = crop_h;
-  s.win_h = crop_w;
-  s.fill_color = MDP_COLOR(1000, 20, 600);
-  return s;
 }
 
 // Steps and phases that fit the rotated image to the window, centres lined up
@@ -469,13 +454,13 @@ TOP_TEST(rot_odd_edges) {
     int crop_x = odd(rng, 1, 15);
     int crop_w = odd(rng, 3, 23);
     LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, g_surface, first, crop_x, int(rng.range(0, 20)), crop_w,
-                                  int(rng.range(40, 140)), int(rng.range(0, 20)), 24 - crop_w);
+                                  int(rng.range(40, 140)), int(rng.range(0, 20)), 24 - crop_w, kFillColor);
     set_rings(g0, scene.out, 0);
     TiledSurface v_surface = tiled_surface(bench, v_fmt, 40, 200);
     crop_x = odd(rng, 1, 15);
     crop_w = odd(rng, 3, 23);
     LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, v_surface, second, crop_x, int(rng.range(0, 15)), crop_w,
-                                  int(rng.range(100, 180)), 140, int(rng.range(0, 24 - crop_w)));
+                                  int(rng.range(100, 180)), 140, int(rng.range(0, 24 - crop_w)), kFillColor);
     v1.zorder = 1;
     v1.alpha_mode = MDP_ALPHA_COMBINED;
     v1.global_alpha = 0xC0;
@@ -507,7 +492,7 @@ TOP_TEST(rot_tile_rows) {
       if ((crop_y + crop_h) % rows_per_tile == 0) ++crop_h;
       crop_h = std::min(crop_h, 300);
       LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, surface, rotation, int(rng.range(0, 8)), crop_y,
-                                    int(rng.range(2, 10)), crop_h, int(rng.range(0, 320 - crop_h)), 0);
+                                    int(rng.range(2, 10)), crop_h, int(rng.range(0, 320 - crop_h)), 0, kFillColor);
       g1.alpha_mode = MDP_ALPHA_PIXEL;
       set_rings(g1, scene.out, 12);
       log().info("round %d G1: %s, rows %d to %d in tiles of %d", round, describe_rotated(g1).c_str(), crop_y,
@@ -539,7 +524,7 @@ TOP_TEST(rot_yuv_odd) {
       int crop_y = odd(rng, 1, 31);
       int crop_w = odd(rng, 3, scaled ? 23 : 11);
       int crop_h = odd(rng, 9, 151);
-      LayerSetup v = rotated_layer(MDP_OWNER_OUT0, surface, rotation, crop_x, crop_y, crop_w, crop_h, 0, 0);
+      LayerSetup v = rotated_layer(MDP_OWNER_OUT0, surface, rotation, crop_x, crop_y, crop_w, crop_h, 0, 0, kFillColor);
       if (scaled) {
         v.scale_en = true;
         v.win_w = odd(rng, 41, 151);
@@ -576,7 +561,7 @@ TOP_TEST(rot_scaled_edge) {
   int round = 0;
   for (int rotation : {int(MDP_ROT_90), int(MDP_ROT_270)}) {
     // V0 up 1.6x, V1 down 0.75x, both against the bottom-right corner
-    LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, rotation, 3, 1, 9, 125, 0, 0);
+    LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, rotation, 3, 1, 9, 125, 0, 0, kFillColor);
     v0.scale_en = true;
     v0.win_w = 200;
     v0.win_h = 14;
@@ -586,7 +571,7 @@ TOP_TEST(rot_scaled_edge) {
     v0.chroma_interp = round == 0;
     set_rings(v0, scene.out, 0, 4);
     int other = rotation == int(MDP_ROT_90) ? int(MDP_ROT_270) : int(MDP_ROT_90);
-    LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, argb, other, 1, 0, 12, 116, 0, 0);
+    LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, argb, other, 1, 0, 12, 116, 0, 0, kFillColor);
     v1.scale_en = true;
     v1.win_w = 87;
     v1.win_h = 9;
@@ -641,10 +626,10 @@ TOP_TEST(rot_clipped) {
   int round = 0;
   for (const Place& place : places) {
     int rotation = round % 2 == 0 ? int(MDP_ROT_90) : int(MDP_ROT_270);
-    LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, rotation, 3, 5, h, w, place.x, place.y);
+    LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, rotation, 3, 5, h, w, place.x, place.y, kFillColor);
     g0.alpha_mode = MDP_ALPHA_COMBINED;
     g0.global_alpha = 0xE0;
-    LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, rgb565, rotation ^ 2, 2, 7, 7, 100, 200 - place.x / 2, 3);
+    LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, rgb565, rotation ^ 2, 2, 7, 7, 100, 200 - place.x / 2, 3, kFillColor);
     g1.zorder = 1;
     set_rings(g0, scene.out, 0);
     set_rings(g1, scene.out, 12);
@@ -694,7 +679,7 @@ TOP_TEST(rot_index8) {
       int crop_h = int(rng.range(60, 150));
       LayerSetup g = rotated_layer(MDP_OWNER_OUT0, surface, rotation, int(rng.range(0, 13)), int(rng.range(0, 120)),
                                    int(rng.range(3, 12)), crop_h, layer * 160 + int(rng.range(0, 160 - crop_h / 2)),
-                                   int(rng.range(0, 2)));
+                                   int(rng.range(0, 2)), kFillColor);
       g.zorder = layer;
       g.global_alpha = layer ? 0x90 : 0xFF;
       set_rings(g, scene.out, layer * 12);
@@ -736,13 +721,13 @@ TOP_TEST(rot_field_fetch) {
   int round = 0;
   for (const Shape& shape : shapes) {
     for (int rotation : {int(MDP_ROT_90), int(MDP_ROT_270)}) {
-      LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, rotation, shape.crop_x, 3, shape.crop_w, 117, 10, 0);
+      LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, rotation, shape.crop_x, 3, shape.crop_w, 117, 10, 0, kFillColor);
       g0.field_fetch = true;
       g0.alpha_mode = MDP_ALPHA_COMBINED;
       g0.global_alpha = 0xC0;
       set_rings(g0, out, 0);
       int other = rotation == int(MDP_ROT_90) ? int(MDP_ROT_270) : int(MDP_ROT_90);
-      LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, rgb565, other, shape.crop_x + 2, 1, 5, 93, 140, 1);
+      LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, rgb565, other, shape.crop_x + 2, 1, 5, 93, 140, 1, kFillColor);
       v1.field_fetch = true;
       v1.zorder = 1;
       set_rings(v1, out, 24);
@@ -772,11 +757,11 @@ TOP_TEST(rot_last_beat) {
 
   // Rings of about two strips keep reads going through the active lines
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 300);
-  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 3, 10, 290, 0, 0);
+  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 3, 10, 290, 0, 0, kFillColor);
   g0.fill_color = MDP_COLOR(0, 0, 1023);
   set_rings(g0, out, 0, 2);
   TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 24, 300);
-  LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 3, 1, 9, 251, 30, 0);
+  LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 3, 1, 9, 251, 30, 0, kFillColor);
   v0.zorder = 1;
   v0.chroma_interp = true;
   v0.global_alpha = 0xB0;
@@ -861,10 +846,10 @@ TOP_TEST(rot_commit_in_flight) {
 
   // Rotated programs in other rings
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 320);
-  LayerSetup g0_rotated = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 2, 11, 310, 5, 0);
+  LayerSetup g0_rotated = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 2, 11, 310, 5, 0, kFillColor);
   set_rings(g0_rotated, out, 20);
   TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 24, 300);
-  LayerSetup v0_rotated = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 3, 1, 11, 281, 20, 1);
+  LayerSetup v0_rotated = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 3, 1, 11, 281, 20, 1, kFillColor);
   v0_rotated.zorder = 1;
   v0_rotated.global_alpha = 0xA0;
   set_rings(v0_rotated, out, 32);
@@ -938,10 +923,10 @@ TOP_TEST(rot_stall_mid_strip) {
 
   // Strips of 19 tiles reach the frame's last line
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 40, 310);
-  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 1, 24, 300, 10, -12);
+  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 1, 24, 300, 10, -12, kFillColor);
   set_rings(g0, out, 0, 2);
   TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 40, 310);
-  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 3, 0, 13, 301, 15, 0);
+  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 3, 0, 13, 301, 15, 0, kFillColor);
   v1.zorder = 1;
   v1.global_alpha = 0x80;
   set_rings(v1, out, 24, 2);
@@ -1002,10 +987,10 @@ TOP_TEST(rot_unshown) {
   LayerSetup g0 = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 200, 12, ring_of(0, 4));
   TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 24, 200);
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 200);
-  LayerSetup v0 = rotated_layer(MDP_OWNER_NONE, nv12, MDP_ROT_90, 1, 3, 9, 151, 20, 1);
+  LayerSetup v0 = rotated_layer(MDP_OWNER_NONE, nv12, MDP_ROT_90, 1, 3, 9, 151, 20, 1, kFillColor);
   v0.zorder = 2;
   set_rings(v0, out0, 24);
-  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT1, argb, MDP_ROT_270, 2, 1, 5, 131, 10, 0);
+  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT1, argb, MDP_ROT_270, 2, 1, 5, 131, 10, 0, kFillColor);
   v1.zorder = 1;
   set_rings(v1, out1, 36);
   bring_up_both(bench, out0, out1, {{0, g0}, {2, v0}, {3, v1}});
@@ -1081,7 +1066,7 @@ TOP_TEST(rot_move_beside) {
   OutputSetup out1 = test_output(bench, 1, 160, 240, 6, 12, MDP_COLOR(600, 200, 100), MDP_COLOR(0, 1023, 0));
   LayerSetup g0 = noise_graphics_layer(bench, MDP_OWNER_OUT0, MDP_FMT_ARGB8888, 200, 12, ring_of(0, 4));
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 200);
-  LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 2, 7, 120, 150, 2);
+  LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 2, 7, 120, 150, 2, kFillColor);
   g1.zorder = 3;
   set_rings(g1, out0, 12);
   VideoSurface uyvy = video_surface(bench, MDP_FMT_UYVY, 100, 6, Pattern::kNoise);

@@ -8,11 +8,14 @@
 #include "mdp_regs.h"
 #include "tb_scene.h"
 #include "tb_test.h"
-#include "test_rotation_elements.h"
+#include "test_rotation_common.h"
 
 using namespace tb;
 
 namespace {
+
+// Fill color of the layers of these tests
+constexpr uint32_t kFillColor = MDP_COLOR(900, 100, 500);
 
 int64_t floor_div(int64_t value, int64_t divisor) {
   return value >= 0 ? value / divisor : -((-value + divisor - 1) / divisor);
@@ -29,24 +32,6 @@ RingSetup ring_of_strips(int base, int size, int64_t strip_bytes) {
   ring.low = ring.high;
   ring.urgent = std::min<int>(ring.low, int(ceil_div(2 * strip_bytes, 512)));
   return ring;
-}
-
-// A rotated layer over a whole surface crop, unscaled, at a screen position
-LayerSetup rotated_layer(int owner, const TiledSurface& surface, int rotation, int crop_x, int crop_y, int crop_w, int crop_h,
-                         int win_x, int win_y) {
-  LayerSetup s;
-  s.owner = owner;
-  use_tiled(s, surface, rotation);
-  s.crop_x = crop_x;
-  s.crop_y = crop_y;
-  s.crop_w = crop_w;
-  s.crop_h = crop_h;
-  s.win_x = win_x;
-  s.win_y = win_y;
-  s.win_w = crop_h;
-  s.win_h = crop_w;
-  s.fill_color = MDP_COLOR(900, 100, 500);
-  return s;
 }
 
 std::string describe_rotated(const LayerSetup& s) {
@@ -336,7 +321,7 @@ TOP_TEST(rot_rule_strips) {
 
   // G0 ARGB8888 at 90 degrees, 256 rows in 16 tiles
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 16, 256);
-  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 2, 0, 12, 256, 20, 0);
+  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 2, 0, 12, 256, 20, 0, kFillColor);
   g0.ring[0] = ring_of_strips(0, 2, 16 * 128);
   log().info("G0: %s", describe_rotated(g0).c_str());
   LayerSetup short_g0 = g0;
@@ -346,7 +331,7 @@ TOP_TEST(rot_rule_strips) {
 
   // V0 NV12 at 270 degrees, 1,024 luma rows halved into a window of 512
   TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 16, 1024);
-  LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 2, 0, 12, 1024, 40, 0);
+  LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_270, 2, 0, 12, 1024, 40, 0, kFillColor);
   v0.scale_en = true;
   v0.win_w = 512;
   v0.win_h = 12;
@@ -374,10 +359,10 @@ TOP_TEST(rot_rule_alignment) {
   Scene scene(bench, 320, 480, 12, 20);
 
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 24, 96);
-  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 3, 11, 90, 7, 0);
+  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 3, 11, 90, 7, 0, kFillColor);
   g0.ring[0] = ring_of_strips(0, 4, 6 * 128);
   TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 40, 200);
-  LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 3, 1, 9, 191, 100, 2);
+  LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 3, 1, 9, 191, 100, 2, kFillColor);
   v0.ring[0] = ring_of_strips(24, 2, 4 * 128);
   v0.ring[1] = ring_of_strips(26, 2, 4 * 128);
   log().info("G0: %s", describe_rotated(g0).c_str());
@@ -437,7 +422,7 @@ TOP_TEST(rot_rule_rotation) {
   for (const Case& c : cases) {
     TiledSurface surface = tiled_surface(bench, MDP_FMT_ARGB8888, 32, 64);
     TiledSurface chroma = tiled_surface(bench, MDP_FMT_NV12, 32, 64);
-    LayerSetup s = rotated_layer(MDP_OWNER_OUT0, surface, c.rotation, 3, 5, 12, 12, 30, 0);
+    LayerSetup s = rotated_layer(MDP_OWNER_OUT0, surface, c.rotation, 3, 5, 12, 12, 30, 0, kFillColor);
     s.fmt = c.fmt;
     s.ring[0] = ring_of_strips(c.layer * 12, 4, 4 * 128);
     std::string what = strf("%s%d format %d at %s", c.layer < 2 ? "G" : "V", c.layer % 2, c.fmt,
@@ -496,7 +481,7 @@ TOP_TEST(rot_rule_pitch) {
   bench.write_clut(1, clut);
   for (const Case& c : cases) {
     TiledSurface surface = tiled_surface(bench, c.fmt, 24, 48);
-    LayerSetup s = rotated_layer(MDP_OWNER_OUT0, surface, c.rotation, c.crop_x, 2, c.crop_w, 40, 10, 0);
+    LayerSetup s = rotated_layer(MDP_OWNER_OUT0, surface, c.rotation, c.crop_x, 2, c.crop_w, 40, 10, 0, kFillColor);
     s.field_fetch = c.field_fetch;
     s.ring[0] = ring_of_strips(c.layer * 12, 3, 3 * 128);
     if (mdp::format_two_plane(c.fmt)) s.ring[1] = ring_of_strips(c.layer * 12 + 4, 3, 3 * 128);
@@ -525,7 +510,7 @@ TOP_TEST(rot_rule_window) {
 
   // CROP_H 3841 and 3840 at 90 degrees, the window as wide as the crop is tall
   TiledSurface tall = tiled_surface(bench, MDP_FMT_ARGB8888, 10, 3841);
-  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, tall, MDP_ROT_90, 1, 0, 8, 3841, 0, 0);
+  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, tall, MDP_ROT_90, 1, 0, 8, 3841, 0, 0, kFillColor);
   size_rings(g0, true, scene.out, 0);
   log().info("G0: %s", describe_rotated(g0).c_str());
   scene.rejected(0, g0, MDP_RULE_WINDOW, "G0 CROP_H 3841");
@@ -535,7 +520,7 @@ TOP_TEST(rot_rule_window) {
 
   // The same at 270 degrees on V1, ending at the screen's right edge
   TiledSurface tall565 = tiled_surface(bench, MDP_FMT_RGB565, 12, 3845);
-  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, tall565, MDP_ROT_270, 3, 4, 7, 3841, 640 - 3841, 2);
+  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, tall565, MDP_ROT_270, 3, 4, 7, 3841, 640 - 3841, 2, kFillColor);
   size_rings(v1, false, scene.out, 36);
   scene.rejected(3, v1, MDP_RULE_WINDOW, "V1 CROP_H 3841 at 270 degrees");
   v1.crop_h = 3840;
@@ -545,7 +530,7 @@ TOP_TEST(rot_rule_window) {
 
   // CROP_Y + CROP_H one past 65535 and at it
   TiledSurface deep = tiled_surface(bench, MDP_FMT_ARGB8888, 10, 65536);
-  LayerSetup low = rotated_layer(MDP_OWNER_OUT0, deep, MDP_ROT_270, 2, 65535 - 600, 6, 601, 20, 3);
+  LayerSetup low = rotated_layer(MDP_OWNER_OUT0, deep, MDP_ROT_270, 2, 65535 - 600, 6, 601, 20, 3, kFillColor);
   size_rings(low, true, scene.out, 0);
   scene.rejected(0, low, MDP_RULE_WINDOW, "G0 CROP_Y + CROP_H 65536");
   low.crop_h = 600;
@@ -553,7 +538,7 @@ TOP_TEST(rot_rule_window) {
   scene.taken(0, low, "G0 CROP_Y + CROP_H 65535");
 
   // CROP_Y + 2 x CROP_H with FIELD_FETCH, one past 65535 and at it
-  LayerSetup fielded = rotated_layer(MDP_OWNER_OUT0, deep, MDP_ROT_90, 2, 65535 - 1200 + 1, 3, 600, 30, 2);
+  LayerSetup fielded = rotated_layer(MDP_OWNER_OUT0, deep, MDP_ROT_90, 2, 65535 - 1200 + 1, 3, 600, 30, 2, kFillColor);
   fielded.field_fetch = true;
   size_rings(fielded, true, scene.out, 0);
   scene.rejected(0, fielded, MDP_RULE_WINDOW, "G0 by field, CROP_Y + 2 x CROP_H 65536");
@@ -578,18 +563,18 @@ TOP_TEST(rot_rule_fetch_budget) {
 
   // G0 ARGB8888 at 270 degrees with an odd crop
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 12, 310);
-  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 3, 5, 7, 300, 17, 2);
+  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 3, 5, 7, 300, 17, 2, kFillColor);
   cases.push_back({0, g0, "G0 ARGB8888 at 270 degrees"});
 
   // G1 RGB565 fetched by field at 90 degrees
   TiledSurface rgb565 = tiled_surface(bench, MDP_FMT_RGB565, 16, 210);
-  LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, rgb565, MDP_ROT_90, 1, 3, 6, 200, 100, 1);
+  LayerSetup g1 = rotated_layer(MDP_OWNER_OUT0, rgb565, MDP_ROT_90, 1, 3, 6, 200, 100, 1, kFillColor);
   g1.field_fetch = true;
   cases.push_back({1, g1, "G1 RGB565 by field at 90 degrees"});
 
   // V0 NV12 at 90 degrees scaled over two lines a step, chroma over one
   TiledSurface nv12 = tiled_surface(bench, MDP_FMT_NV12, 28, 340);
-  LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 1, 3, 21, 333, 30, 0);
+  LayerSetup v0 = rotated_layer(MDP_OWNER_OUT0, nv12, MDP_ROT_90, 1, 3, 21, 333, 30, 0, kFillColor);
   v0.scale_en = true;
   v0.win_w = 200;
   v0.win_h = 12;
@@ -599,7 +584,7 @@ TOP_TEST(rot_rule_fetch_budget) {
 
   // V1 P010 at 270 degrees, unscaled and partly off the left edge
   TiledSurface p010 = tiled_surface(bench, MDP_FMT_P010, 20, 170);
-  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, p010, MDP_ROT_270, 5, 1, 9, 161, -40, 1);
+  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, p010, MDP_ROT_270, 5, 1, 9, 161, -40, 1, kFillColor);
   cases.push_back({3, v1, "V1 P010 at 270 degrees"});
 
   for (Case& c : cases) {
@@ -629,7 +614,7 @@ TOP_TEST(rot_rule_fetch_budget_full) {
 
   Scene scene(bench, out);
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 8, 3840);
-  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 0, 4, 3840, 0, 0);
+  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_90, 1, 0, 4, 3840, 0, 0, kFillColor);
   g0.ring[0] = ring_of_strips(0, 30, 240 * 128);
   Rotated r = rotate(g0, true, out.hact, out.vact);
   log().info("G0: %s, %" PRId64 " strips of %" PRId64 " tiles, %" PRId64 " bytes per line, %" PRId64
@@ -651,12 +636,12 @@ TOP_TEST(rot_rule_line_work) {
 
   // G0 at 270 degrees: 640 samples from surface row 5 span 41 tiles
   TiledSurface argb = tiled_surface(bench, MDP_FMT_ARGB8888, 12, 650);
-  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 5, 8, 640, 0, 0);
+  LayerSetup g0 = rotated_layer(MDP_OWNER_OUT0, argb, MDP_ROT_270, 1, 5, 8, 640, 0, 0, kFillColor);
   size_rings(g0, true, scene.out, 0);
 
   // V1 at 90 degrees: a quarter in each direction, four passes per line
   TiledSurface wide = tiled_surface(bench, MDP_FMT_ARGB8888, 20, 410);
-  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, wide, MDP_ROT_90, 2, 0, 16, 410, 300, 0);
+  LayerSetup v1 = rotated_layer(MDP_OWNER_OUT0, wide, MDP_ROT_90, 2, 0, 16, 410, 300, 0, kFillColor);
   v1.scale_en = true;
   v1.win_w = 100;
   v1.win_h = 3;

@@ -1,9 +1,10 @@
-// Element sizes of tiled planes
+// Shared helpers of the rotation tests
 
-#ifndef TEST_ROTATION_ELEMENTS_H
-#define TEST_ROTATION_ELEMENTS_H
+#ifndef TEST_ROTATION_COMMON_H
+#define TEST_ROTATION_COMMON_H
 
 #include "mdp_regs.h"
+#include "tb_scene.h"
 
 namespace tb {
 
@@ -32,6 +33,24 @@ inline int element_bytes(int fmt, int plane) {
     default:
       return 0;
   }
+}
+
+// A rotated layer over a surface crop, unscaled, at a screen position
+inline LayerSetup rotated_layer(int owner, const TiledSurface& surface, int rotation, int crop_x, int crop_y,
+                                int crop_w, int crop_h, int win_x, int win_y, uint32_t fill_color) {
+  LayerSetup s;
+  s.owner = owner;
+  use_tiled(s, surface, rotation);
+  s.crop_x = crop_x;
+  s.crop_y = crop_y;
+  s.crop_w = crop_w;
+  s.crop_h = crop_h;
+  s.win_x = win_x;
+  s.win_y = win_y;
+  s.win_w = crop_h;
+  s.win_h = crop_w;
+  s.fill_color = fill_color;
+  return s;
 }
 
 }  // namespace tb
