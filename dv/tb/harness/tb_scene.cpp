@@ -412,6 +412,14 @@ std::pair<int, int> video_chroma(const Bench& bench, const VideoSurface& v, int 
   return v.fmt == MDP_FMT_NV21 ? std::make_pair(second, first) : std::make_pair(first, second);
 }
 
+// Use case 1 memory
+void use_case1_memory(Bench& bench, double gbps) {
+  bench.axi.cfg.bandwidth_gbps = gbps;
+  bench.axi.cfg.latency_min_ns = 300.0;
+  bench.axi.cfg.latency_max_ns = 1500.0;
+  bench.axi.cfg.interleave = true;
+}
+
 // Tiled surfaces
 
 TiledSurface tiled_surface(Bench& bench, int fmt, int width, int height, Pattern pattern, int pitch_slack_tiles) {

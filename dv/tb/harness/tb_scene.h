@@ -12,6 +12,9 @@
 
 namespace tb {
 
+// Use case 1 memory: reads capped at gbps, latency from 300 to 1,500 ns, IDs interleaved
+void use_case1_memory(Bench& bench, double gbps);
+
 // Fill rows of a surface; with a palette, pixels repeat that many colors so keys match
 void fill_surface(Bench& bench, uint32_t base, uint32_t pitch, int row_bytes, int rows, int bytes_per_pixel,
                   int palette);

@@ -11,14 +11,6 @@ using namespace tb;
 
 namespace {
 
-// Reads capped at gbps, latency from 300 to 1,500 ns
-void use_case1_memory(Bench& bench, double gbps) {
-  bench.axi.cfg.bandwidth_gbps = gbps;
-  bench.axi.cfg.latency_min_ns = 300.0;
-  bench.axi.cfg.latency_max_ns = 1500.0;
-  bench.axi.cfg.interleave = true;
-}
-
 // A rotated layer over a fresh tiled surface: the crop's columns are the
 // image's lines, so lines x samples of the image come from a crop of
 // lines columns and samples rows at (crop_x, crop_y)

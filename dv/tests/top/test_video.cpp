@@ -10,14 +10,6 @@ using namespace tb;
 
 namespace {
 
-// Use-case-1 memory: 9 GB/s, 300 to 1,500 ns
-void uc1_memory(Bench& bench, double gbps) {
-  bench.axi.cfg.bandwidth_gbps = gbps;
-  bench.axi.cfg.latency_min_ns = 300.0;
-  bench.axi.cfg.latency_max_ns = 1500.0;
-  bench.axi.cfg.interleave = true;
-}
-
 // Derived source rectangle and phases by the formulas of the specification
 struct Derived {
   bool vis = false;
@@ -96,7 +88,7 @@ TOP_TEST(uc1_video) {
   OutputSetup out1 = timing_1080(vact, 8, 4, opt.core_period_ps, opt.port_period_ps[1]);
   opt.stall_line = out0.commit_line;
   Bench bench(opt);
-  uc1_memory(bench, args.get_double("gbps", 9.0));
+  use_case1_memory(bench, args.get_double("gbps", 9.0));
   out0.bg_color = MDP_COLOR(64, 128, 192);
   out0.underflow_color = MDP_COLOR(1023, 0, 1023);
   out1.bg_color = MDP_COLOR(900, 500, 100);
@@ -158,7 +150,7 @@ TOP_TEST(uc1_video) {
 TOP_TEST(dr7_downscale_half) {
   BenchOptions opt = args.options();
   Bench bench(opt);
-  uc1_memory(bench, args.get_double("gbps", 9.0));
+  use_case1_memory(bench, args.get_double("gbps", 9.0));
   int vact = int(args.get("vact", 6));
   OutputSetup out = timing_4k(vact, 8, 4, opt.core_period_ps, opt.port_period_ps[0]);
   out.bg_color = MDP_COLOR(100, 200, 300);
@@ -198,7 +190,7 @@ TOP_TEST(dr7_downscale_half) {
 TOP_TEST(dr18_quarter_budget) {
   BenchOptions opt = args.options();
   Bench bench(opt);
-  uc1_memory(bench, args.get_double("gbps", 9.0));
+  use_case1_memory(bench, args.get_double("gbps", 9.0));
   int vact = int(args.get("vact", 4));
   OutputSetup out = timing_4k(vact, 8, 4, opt.core_period_ps, opt.port_period_ps[0]);
   out.line_budget = 1920;
