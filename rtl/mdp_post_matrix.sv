@@ -4,13 +4,14 @@ module mdp_post_matrix
   import mdp_pkg::*;
 #(
     parameter  int unsigned IN_FRAC_W = 0,
+    parameter  int unsigned LANES     = PPC,
     localparam int unsigned IN_W      = COMP_W + IN_FRAC_W
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_enable,
-    input  csc_cfg_t                            i_csc,
-    input  logic     [PPC-1:0][2:0][  IN_W-1:0] i_pix,
-    output logic     [PPC-1:0][2:0][COMP_W-1:0] o_pix
+    input  logic                                  i_clk,
+    input  logic                                  i_enable,
+    input  csc_cfg_t                              i_csc,
+    input  logic     [LANES-1:0][2:0][  IN_W-1:0] i_pix,
+    output logic     [LANES-1:0][2:0][COMP_W-1:0] o_pix
 );
 
   localparam int unsigned COMPS = 3;
@@ -23,16 +24,16 @@ module mdp_post_matrix
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1 << (FRAC_W - 1));
   localparam logic signed [SHIFTED_W-1:0] SHIFTED_MAX = SHIFTED_W'(COMP_MAX);
 
-  typedef logic [PPC-1:0][COMPS-1:0][IN_W-1:0] inputs_t;
-  typedef logic [PPC-1:0][COMPS-1:0][COMP_W-1:0] pixels_t;
+  typedef logic [LANES-1:0][COMPS-1:0][IN_W-1:0] inputs_t;
+  typedef logic [LANES-1:0][COMPS-1:0][COMP_W-1:0] pixels_t;
 
   logic signed [  CSC_COEF_W-1:0] coef        [COMPS] [COMPS];
   logic signed [CSC_OFFSET_W-1:0] in_offset   [COMPS];
   logic signed [CSC_OFFSET_W-1:0] out_offset  [COMPS];
-  logic signed [     INPUT_W-1:0] m1_input_r  [  PPC] [COMPS];
-  logic signed [   PRODUCT_W-1:0] m2_product_r[  PPC] [COMPS] [COMPS];
-  logic signed [       SUM_W-1:0] m3_sum_r    [  PPC] [COMPS];
-  logic signed [   SHIFTED_W-1:0] shifted     [  PPC] [COMPS];
+  logic signed [     INPUT_W-1:0] m1_input_r  [LANES] [COMPS];
+  logic signed [   PRODUCT_W-1:0] m2_product_r[LANES] [COMPS] [COMPS];
+  logic signed [       SUM_W-1:0] m3_sum_r    [LANES] [COMPS];
+  logic signed [   SHIFTED_W-1:0] shifted     [LANES] [COMPS];
   inputs_t     [BYPASS_DELAY-1:0] bypass_r;
   pixels_t                        clamp_r;
 
@@ -52,7 +53,7 @@ module mdp_post_matrix
   // Add the input offsets
   // Inputs with fraction bits take the offsets scaled to match.
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PPC; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       for (int j = 0; j < COMPS; j++) begin
         m1_input_r[p][j] <= $signed({2'b00, i_pix[p][COMPS-1-j]}) +
             (INPUT_W'(in_offset[j]) <<< IN_FRAC_W);
@@ -62,7 +63,7 @@ module mdp_post_matrix
 
   // Multiply by the coefficients
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PPC; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       for (int i = 0; i < COMPS; i++) begin
         for (int j = 0; j < COMPS; j++) begin
           m2_product_r[p][i][j] <= PRODUCT_W'(coef[i][j]) * PRODUCT_W'(m1_input_r[p][j]);
@@ -75,7 +76,7 @@ module mdp_post_matrix
   // The output offset is added above the shift, which equals adding it after
   // the shift because its low bits are zero.
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PPC; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       for (int i = 0; i < COMPS; i++) begin
         m3_sum_r[p][i] <= SUM_W'(m2_product_r[p][i][0]) + SUM_W'(m2_product_r[p][i][1])
             + SUM_W'(m2_product_r[p][i][2])
@@ -86,7 +87,7 @@ module mdp_post_matrix
 
   // Clamp to the component range
   always_comb begin
-    for (int p = 0; p < PPC; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       for (int i = 0; i < COMPS; i++) begin
         shifted[p][i] = SHIFTED_W'(m3_sum_r[p][i] >>> FRAC_W);
       end
@@ -101,7 +102,7 @@ module mdp_post_matrix
   end
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PPC; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       for (int i = 0; i < COMPS; i++) begin
         if (!i_enable) begin
           clamp_r[p][COMPS-1-i] <= bypass_r[BYPASS_DELAY-1][p][COMPS-1-i][IN_W-1:IN_FRAC_W];

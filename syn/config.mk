@@ -115,3 +115,18 @@ ifeq ($(MDP_TOP),mdp_wb_down)
   export DIE_AREA  = 0 0 60 185
   export CORE_AREA = 2 2 58 183
 endif
+
+# One pixel lane of the color matrix (mdp_post_matrix), as the sample of a
+# matrix whose whole is past what the flow handles in one run at its two
+# lanes. LANES is set only here; the shipped build keeps its default of two
+# lanes. The variant picks the input fraction of each user: none in post, the
+# scaler's fraction bits in the video layers' color converter.
+ifeq ($(MDP_TOP),mdp_post_matrix)
+  ifeq ($(MDP_VARIANT),post)
+    export VERILOG_TOP_PARAMS = IN_FRAC_W 0 LANES 1
+  else ifeq ($(MDP_VARIANT),csc)
+    export VERILOG_TOP_PARAMS = IN_FRAC_W 3 LANES 1
+  else
+    $(error mdp_post_matrix is laid out with MDP_VARIANT=post or MDP_VARIANT=csc)
+  endif
+endif
