@@ -107,6 +107,17 @@ ifeq ($(MDP_TOP),mdp_wb_axi)
   export CORE_AREA = 2 2 38 38
 endif
 
+# The write-back AXI master passes the W data and strobes from its FIFO
+# input to its outputs without a register. With a minimum delay of zero at
+# both pins, the 40 ps hold margin asked for 40 ps of buffers on each of
+# those feed-through bits, more than the clock-tree repair may insert
+# (RSZ-0060 after 176 buffers). Repair therefore aims at zero hold slack here,
+# which is still checked at BC; at the top these paths start at the FIFO's
+# registers.
+ifeq ($(MDP_TOP),mdp_wb_axi)
+  export HOLD_SLACK_MARGIN = 0
+endif
+
 # Write-back's downsampler has about 1,900 cells but one fakeram7_2048x39 macro
 # of 20.3 x 166.6 um, taller than the square die that utilization gives it
 # (IFP-0002 in the first run), so its die is sized for the macro.
