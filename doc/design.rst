@@ -308,6 +308,13 @@ port therefore reads the 8-bit tag well within half its range. On the writer's s
 the active lines since the event that the last frame start followed, which is one frame of at most 65,534
 lines and the few lines until the next frame start, and the scale holds a lag of 131,071 lines.
 
+A frame start serves the events that reached the core two or more cycles before it, so the writer moves
+an event's count into the frame base one cycle after the event, and a frame start in the cycle after an
+event keeps the older base. The base is invalid from a crossing reset until the first event after it. A
+frame start without a valid base stores nothing, because its lines would carry the tags of the restarted
+port's own lines. This is how a frame start held past a port reset that does not share the restarted
+port's first event is kept off the port (see the interface specification, section Port reset).
+
 Write-back
 ==========
 

@@ -54,7 +54,10 @@ module mdp_vp_writer
   logic [ EXT_W-1:0]             count_ext_r;
   logic [ CNT_W-1:0]             count_delta;
   logic [ CNT_W-1:0]             evt_delta;
+  logic                          evt_valid_r;
+  logic [ EXT_W-1:0]             evt_ext_r;
   logic [ EXT_W-1:0]             base_ext_r;
+  logic                          base_valid_r;
   logic                          base_passed;
   logic                          flush;
 
@@ -127,11 +130,26 @@ module mdp_vp_writer
   // Place the event's count on the extended scale, ahead or behind by a few lines
   assign evt_delta = i_evt_count - count_ext_r[CNT_W-1:0];
 
+  // Take the event's count as the frame base a cycle later
+  // A frame start serves only the events that reached the core two or more cycles
+  // before it, so a start in the cycle after an event keeps the older base. A start
+  // with no base since a crossing reset, such as one held past a port reset, stores
+  // nothing, because its lines would carry the tags of the restarted port's lines.
   always_ff @(posedge i_clk) begin
     if (!i_link_ok) begin
-      base_ext_r <= '0;
-    end else if (i_evt_valid) begin
-      base_ext_r <= count_ext_r + EXT_W'($signed(evt_delta));
+      evt_valid_r  <= 1'b0;
+      evt_ext_r    <= '0;
+      base_ext_r   <= '0;
+      base_valid_r <= 1'b0;
+    end else begin
+      evt_valid_r <= i_evt_valid;
+      if (i_evt_valid) begin
+        evt_ext_r <= count_ext_r + EXT_W'($signed(evt_delta));
+      end
+      if (evt_valid_r) begin
+        base_ext_r   <= evt_ext_r;
+        base_valid_r <= 1'b1;
+      end
     end
   end
 
@@ -155,7 +173,7 @@ module mdp_vp_writer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      frame_r      <= i_rst_n && i_frame_start && i_port_running;
+      frame_r      <= i_rst_n && i_frame_start && i_port_running && base_valid_r;
       field_r      <= i_frame_field;
       drop_r       <= 1'b0;
       passed_w_r   <= base_passed;
@@ -348,6 +366,36 @@ module mdp_vp_writer
   writer_fifo_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
       o_fifo_valid && !i_fifo_ready && !rd_passed |=> o_fifo_valid || rd_abort);
+
+  // Mark the frames that serve an event since the last crossing reset
+  logic event_last_r;
+  logic event_served_r;
+  logic frame_served_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_link_ok) begin
+      event_last_r   <= 1'b0;
+      event_served_r <= 1'b0;
+    end else begin
+      event_last_r   <= i_evt_valid;
+      event_served_r <= event_served_r || event_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_ok) begin
+      frame_served_r <= 1'b0;
+    end else if (i_frame_start) begin
+      frame_served_r <= event_served_r;
+    end
+  end
+
+  // Send nothing of a frame started for an event from before a crossing reset
+  writer_store_after_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> frame_served_r);
+
+  writer_header_after_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_push |-> frame_served_r);
 `endif
 
 endmodule
