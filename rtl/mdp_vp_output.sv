@@ -131,8 +131,6 @@ module mdp_vp_output
             mode_nxt = MODE_ARMED;
           end
         end
-      end else if (mode_r == MODE_ARMED && head_hdr) begin
-        mode_nxt = MODE_SKIP;
       end
     end
   end
@@ -253,6 +251,11 @@ module mdp_vp_output
   output_armed_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mode_r != MODE_ARMED && mode_nxt == MODE_ARMED |-> !i_first_pair);
+
+  // An armed line's data comes before any later header, so no header meets an armed port
+  output_armed_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_running && mode_r == MODE_ARMED |-> !head_hdr);
 
 `ifndef SYNTHESIS
   // Track the count steps within the current active area
