@@ -228,16 +228,33 @@ start of frame line ``COMMIT_LINE`` of those settings, so the first event it sen
 of an enabled output stays pending through a reset of its port, however long, and commits at the first
 commit line after the restart at the earliest (see Commit point).
 
-A port reset does not cancel a frame start of output k that is waiting for table copies when the reset
-begins (see Table copies). That frame start comes when the copies have ended, also while the port is
-still held. If the restarted port's first commit-line event reaches the core before then, the two events
-share the one frame start. ``FRAME_COUNTk`` then counts it once, the restarted port shows its frame,
-and a write-back capture of blender k taken at it receives that frame as usual. An event that
-reaches the core after the copies have ended has a frame start of its own.
+A port reset does not cancel a frame start of output k that is still to come when the reset begins. It
+comes as usual (see Frame start), also while the port is still held, and one that is waiting for table
+copies comes when the copies have ended (see Table copies). The core takes it like any other frame start:
+``FRAME_COUNTk`` counts it, the layers of output k and blender k start its frame, and write-back accepts
+it under the usual rules (see Write-back). Whether the restarted port shows its frame depends only on the
+cycle in which it comes, counted from cycle e, in which the restarted port's first commit-line event
+reaches the core.
 
-A write-back capture of blender k that is still receiving pixels when the reset begins, or whose frame
-starts while the port is held, may or may not receive the rest of its frame before the next frame start
-of output k. That frame start cuts it if it is still receiving pixels (``WB_SKIP``) and is then not
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - The frame start comes
+     - Outcome
+   * - In cycle e + 2 or later
+     - The copies still run in cycle e, so the event shares this frame start (see Table copies).
+       ``FRAME_COUNTk`` counts it once, and the restarted port shows its frame.
+   * - In cycle e + 1 or earlier, including while the port is held
+     - The event has a frame start of its own, in cycle e + 2 or later. The port writer discards every
+       pixel of the frame that this frame start begins, so the restarted port shows none of it.
+       ``FRAME_COUNTk`` counts both frame starts, and the restarted port shows the frame of the event's
+       own frame start, or the underflow color where that frame's data has not arrived (see Output data
+       and underflow).
+
+A write-back capture of blender k that is still receiving pixels when the reset begins, or that is taken
+at a frame start in cycle e + 1 or earlier, receives blender k's pixels until the next frame start of
+output k. If it is still receiving pixels then, that frame start cuts it (``WB_SKIP``) and it is not
 captured. Otherwise the capture ends as usual, and write-back captures that frame start if it is idle by
 then.
 
