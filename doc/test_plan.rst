@@ -1507,7 +1507,8 @@ top-level testbench counts the lines and branches of six files only: ``mdp_top``
 points only the top-level tests reach, and ``mdp_pulse_sync``, which the other tests leave one branch
 short of. In the suite of 451 entries, the data of every test but the top-level ones reached every line
 and branch of the other files that the whole suite reached. In the suite of 459 entries the unit tests
-alone reach every point of those files but the two of ``mdp_vp_output`` given below. Counting every file made the top-level tests
+alone reach every point of those files but the two of ``mdp_vp_output`` that a later fix removed (see
+below). Counting every file made the top-level tests
 about 1.7 times slower than on the plain build. The cover points of this plan are SVA ``cover property``
 statements in the testbench module ``tb_cover_plan``, which is bound into ``mdp_top`` in the coverage
 build of the top-level testbench. The points of write-back's checker rules are also in ``tb_regs_cover``,
@@ -1662,8 +1663,9 @@ coverage.
      - 4,168 of 4,174 (99.9%)
      - 1,306 of 1,308 (99.8%)
 
-Eight points are not reached. The line and the branch of ``mdp_vp_output`` at line 134 are discussed
-below. The four case arms of ``unit_to_byte`` in ``mdp_fetch_agen`` (lines 154 to 157) and the write-back
+Eight points are not reached in that run. The line and the branch of ``mdp_vp_output`` at line 134 are
+gone since the fix of the port restart after a held frame start (below), which was made after that run.
+The figures of the whole suite have not been measured again since, so the table still counts them. The four case arms of ``unit_to_byte`` in ``mdp_fetch_agen`` (lines 154 to 157) and the write-back
 arm of the walk start in ``mdp_fetch`` (line 115) are counted by the unit tests of the fetch and the memory
 side alone, and were reached before rotation; why their points now read zero has not been worked out. The
 ``else`` branch of ``mdp_wb_ctrl`` at line 172 (a frame accepted while the source's frame is no longer
@@ -1691,43 +1693,45 @@ because a proof shows that their branch is never taken:
      - the delivery timer of the simulation checks held at 3 with the request still unseen, which only a
        delivery later than the pulse crossing's bound would reach
      - ``pulse_sync``, task ``timer``
-   * - ``mdp_vp_writer``, line 163
+   * - ``mdp_vp_writer``, line 200
      - the write address held at the last word of the line store, which only a line longer than
        1,920 beats would reach
      - ``vp_writer_line``
 
-The other two, the line and the branch of ``mdp_vp_output`` at line 134, drop an armed line when a
-header comes to the head of the FIFO before the line's first pair. Before the fix of DR-29 only
-``vp_stall_wrap`` reached them, through headers of lines that the port had already passed. The writer no
-longer sends such headers, and a coverage run of the port's unit tests alone after the fix
-(``MDP_COVERAGE=1 make test TESTS=vp_``) leaves these two points unreached, and so does the whole suite
-in ``make ci``. They are the only points of the design that no test reaches.
+The other two, the line and the branch of ``mdp_vp_output`` at line 134, dropped an armed line when a
+header came to the head of the FIFO before the line's first pair. Before the fix of DR-29 only
+``vp_stall_wrap`` reached them, through headers of lines that the port had already passed. After that fix
+only the scenario ``restart_start`` of the port's unit testbench reached them, on a defect of the port
+writer: a frame start held past a port reset (see the interface specification, section Port reset) that
+came after the core saw the restarted port running but before the restarted port's first commit-line
+event reached the core took the writer's frame base as the crossing reset had left it. Its first line
+then carried the tag of the restarted port's line 0, and the writer passed its header to the FIFO, and
+its data too unless the cut fell between them, before the event's own frame start two cycles later cut
+the frame. The port showed that line as line 0 of the new frame.
 
-They are not excluded, because they can be reached. An armed line meets a second header only when the
-writer is cut between a line's header and its first data word, and a frame start cuts it there only while
-the writer still sends a line that the port has not passed. Within the rules of the interface
-specification that happens after a port reset: a frame start that waits for table copies when the reset
-begins comes after them (section Port reset), and when it comes after the core sees the restarted port
-running but before the restarted port's first commit-line event reaches the core, that event has a frame
-start of its own two cycles later, which can fall between the held frame's first header and its first
-data word. Removing the branch would leave the port armed with a header at the head of the FIFO, so that
-it would lose the new frame's first line; no proof was written.
+The writer now takes a frame base only from an event that reached the core two or more cycles before the
+frame start, which are the events that the start serves, and a frame start with no such event since the
+last crossing reset stores nothing. No header of a line that the port may still take is then followed by
+a header of another line before its data, so the branch was removed, and the assertion
+``output_armed_data`` of ``mdp_vp_output`` checks in every test that runs a port that an armed port never
+meets a header. The assertions ``writer_store_after_restart`` and ``writer_header_after_restart`` of
+``mdp_vp_writer`` check that no beat is stored and no header is pushed for a frame whose start serves no
+event since the last crossing reset. On the writer from before the fix, ``writer_store_after_restart``
+fires in seed 31 of ``restart_start`` at the held frame start of 54.963 us.
 
-The scenario ``restart_start`` of the port's unit testbench (``dv/unit/vp/run.sh restart_start --seed
-31``) places such frame starts: the port is reset after every third commit-line event, and that event's
-frame start comes 30 to 53 core cycles after it, one cycle later at each of 24 resets, across the
-arrival of the restarted port's first event about 45 cycles after it. A held start that comes after that
-event shares its frame start, as the specification gives it. The scenario is not in the test list, because
-on the present RTL it fails. In each of seeds 31, 33, 34 and 35, at the reset whose held start comes
-2 to 4 core cycles before the restarted port's event reaches the core, the writer has passed the held
-frame's first line, header and data, to the FIFO before the event's own frame start cuts the frame. The
-port shows that line as line 0 (seed 31: pixel 0 is ``2e082e4c``, the held frame's) where the
-testbench's model, written from the specification, expects line 0 of the event's own frame
-(``33b91528``) or the underflow color. In runs of one reset each, with a local variant of the scenario
-that was not kept, the held delays 36 to 48 failed at one delay each in seeds 31, 32 and 33 (2, 2 and 4
-cycles before the event) and none reached line 134, since the source's random lead of 0 to 20 cycles
-decides whether the own frame start meets the held frame's header or its data. A fix belongs in the
-writer or the port, not in this test, and the scenario goes into the test list with it.
+The scenario resets the port after every third commit-line event, and that event's frame start comes 30
+core cycles after it at the first reset and one cycle later at each further reset (54 resets, up to 83
+cycles), across the arrival of the restarted port's first event about 45 cycles after it. A held start
+that comes two or more cycles after that event shares its frame start. One that comes earlier shows
+nothing at the port, and the port shows the frame of the event's own start, as the specification gives
+it. The testbench's stand-in for the register file used to share a held start also with an event seen at
+the same clock edge, one cycle short of the specification's boundary, and now shares it only with events
+seen at an earlier edge. The test list runs seeds 31 (``vp_restart_start``) and 34
+(``vp_restart_start_b``). On the writer from before the fix, 47 of seeds 1 to 60 failed, each with a
+pixel of the held frame shown as line 0 (seed 31: pixel 0 is ``2e082e4c``, the held frame's, where the
+testbench expects ``33b91528`` or the underflow color). With the fix, seeds 1 to 60 pass. A coverage run
+of the port's unit tests alone (``MDP_COVERAGE=1 JOBS=2 make test TESTS=vp_``) reaches every line and
+branch of ``mdp_vp``, ``mdp_vp_timing``, ``mdp_vp_output`` and ``mdp_vp_writer`` outside the exclusions.
 
 The port's stall tests stall the core for more lines than the port's 8-bit tag can tell apart.
 ``vp_stall_wrap`` stalls one-pair lines (``HACT`` 2) in frames of 600 lines for 200 lines,

@@ -762,9 +762,10 @@ void Bench::core_edge_post() {
     dut_events[p.event_index].start_time = now + sc.core_period;
     dut->i_frame_field = p.field;
     start_now = true;
-    // A frame start held past a port reset is shared with every event that reached the core before it
-    // (the interface specification, section Port reset)
-    while (p.held && !starts.empty()) {
+    // A frame start held past a port reset is shared with every event that reached the core two or more
+    // cycles before it, that is at an earlier edge than this one (the interface specification, section
+    // Port reset)
+    while (p.held && !starts.empty() && dut_events[starts.front().event_index].time < now) {
       PendingStart q = starts.front();
       starts.pop_front();
       dut_events[q.event_index].serial = int(frames.size() - 1);
@@ -1371,14 +1372,12 @@ bool make_scenario(const std::string& name, uint64_t seed, Scenario& sc) {
     sc.min_partial_lines = 10;
   } else if (name == "restart_start") {
     // One-pair lines. The port is reset after every third commit-line event, and the frame start of
-    // that event comes after the restart, one core cycle later at each reset (30 to 53 cycles after the
-    // event), so that it sweeps across the arrival of the restarted port's first event, about 45 cycles
-    // after the event, and that event's own frame start two cycles later. A held start that comes
-    // before the restarted port's event has a frame start of its own after it; one that comes after
-    // shares it. Not in the test list: on the present RTL a held start that comes a few cycles before
-    // the restarted port's event, while the core already sees the port running, has its first line
-    // shown at the port in place of the line of the event's own frame (see the test plan, section
-    // Coverage)
+    // that event comes after the restart, 30 cycles after the event at the first reset and one cycle
+    // later at each further reset (54 resets, up to 83 cycles), so that it sweeps across the arrival of
+    // the restarted port's first event, about 45 cycles after the event, and that event's own frame
+    // start two cycles later. A held start that comes two
+    // or more cycles after the restarted port's event shares it. One that comes earlier shows nothing
+    // at the port, and the event has a frame start of its own, which the port shows.
     PortCfg c = progressive(2, 128, 40, 60, 4, 10, 5, 7, 6);
     c.underflow_color = 0x0B0B0B0;
     sc.commits.push_back({t0, c});
