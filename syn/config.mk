@@ -141,3 +141,18 @@ ifeq ($(MDP_TOP),mdp_post_matrix)
     $(error mdp_post_matrix is laid out with MDP_VARIANT=post or MDP_VARIANT=csc)
   endif
 endif
+
+# The staging tables of the register file (mdp_regs_table), laid out one by
+# one as parts of mdp_regs, whose whole is past what the flow handles in one
+# run. The variant picks the parameters of each instance: the gamma table of
+# a post unit (three channels of 1,024 entries) and the CLUT of a graphics
+# layer.
+ifeq ($(MDP_TOP),mdp_regs_table)
+  ifeq ($(MDP_VARIANT),gamma)
+    export VERILOG_TOP_PARAMS = ENTRIES 1024 WIDTH 12 LANES 3
+  else ifeq ($(MDP_VARIANT),clut)
+    export VERILOG_TOP_PARAMS = ENTRIES 256 WIDTH 24 LANES 1
+  else
+    $(error mdp_regs_table is laid out with MDP_VARIANT=gamma or MDP_VARIANT=clut)
+  endif
+endif
