@@ -11,8 +11,9 @@ module formal_pbuf
 #(
     // Depth of the staging queue, as given to mdp_pbuf
     parameter  int unsigned DEPTH   = 8,
-    // Also cover the tagged beat's ways
-    parameter  bit          COVER   = 1'b0,
+    // Cover instead of prove: 1 the tagged beat's ways, 2 a whole strip
+    // walk of a rotated plane
+    parameter  int unsigned COVER   = 0,
     // Groups of properties that this run checks; it assumes that the others
     // held in every earlier cycle (see the task list of pbuf.sby)
     parameter  logic [14:0] CHECK   = '1,
@@ -71,16 +72,28 @@ module formal_pbuf
     input logic       [   COLUMNS-1:0]                      i_state_write_live,
     input logic       [NUM_PLANES-1:0]                      i_state_pass_rotated,
     input logic       [NUM_PLANES-1:0][        2:0]         i_state_pass_state,
-    input logic       [NUM_PLANES-1:0][        2:0]         i_state_pass_release
+    input logic       [NUM_PLANES-1:0][        2:0]         i_state_pass_release,
+    input logic       [NUM_PLANES-1:0][ FILL_W-1:0]         i_state_pass_need,
+    input logic       [NUM_PLANES-1:0]                      i_state_pass_ready,
+    input logic       [NUM_PLANES-1:0]                      i_state_pass_acted,
+    input logic       [NUM_PLANES-1:0]                      i_state_pass_last,
+    input logic       [           2:0]                      i_state_cmd_rrelease
 );
 
   localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned TILE_WORDS = TILE_BYTES / AXI_BEAT_BYTES;
   // Cycles from the acceptance of a beat to its write at the latest
   localparam int unsigned WRITE_BOUND = 2 * DEPTH + 1;
   localparam logic [NUM_PLANES-1:0][1:0] PLANE_LAYER = {
     2'(LAYER_V1), 2'(LAYER_V1), 2'(LAYER_V0), 2'(LAYER_V0), 2'(LAYER_G1), 2'(LAYER_G0)
   };
   localparam logic [NUM_PLANES-1:0] PLANE_CHROMA = 6'b101000;
+
+  // Pass sequencer states as mdp_pbuf_pass codes them
+  localparam logic [2:0] PASS_IDLE = 3'd0;
+  localparam logic [2:0] PASS_READ = 3'd2;
+  localparam logic [2:0] PASS_SKIP = 3'd3;
+  localparam logic [2:0] PASS_DONE = 3'd4;
 
   // Staged beat as the staging queue keeps it
   typedef struct packed {
@@ -108,7 +121,7 @@ module formal_pbuf
   logic                                         stage_push;
   logic [NUM_PLANES-1:0]                        accept;
   logic [NUM_PLANES-1:0][2:0]                   reserve;
-  logic [NUM_PLANES-1:0][1:0]                   inflight;
+  logic [NUM_PLANES-1:0][3:0]                   inflight;
   meta_t [DEPTH-1:0]                            meta;
 
   // Bit 0 of the data marks the tagged beat, and the next DATA_BITS - 1 bits
@@ -160,9 +173,12 @@ module formal_pbuf
     assign load[p] = i_layer_start[PLANE_LAYER[p]];
     assign accept[p] = stage_push && (i_beat_plane == PLANE_W'(p));
     assign reserve[p] = (i_issue_valid && (i_issue_plane == PLANE_W'(p))) ? i_issue_beats : '0;
-    // A grant is read and released in the next cycle
-    assign inflight[p] = (i_state_cmd_read && (i_state_cmd_rplane == PLANE_W'(p))) ?
-        i_state_cmd_rwords : '0;
+    // A grant is read and released in the next cycle. A pass of a rotated
+    // plane releases in the next cycle the tile that its strip's last pass
+    // reads or that a skipped strip drops.
+    assign inflight[p] = 4'((i_state_cmd_read && (i_state_cmd_rplane == PLANE_W'(p))) ?
+        (i_state_pass_rotated[p] ? i_state_cmd_rrelease : 3'(i_state_cmd_rwords)) : 3'd0) +
+        4'(i_state_pass_release[p]);
   end
 
   // Reference of each plane since its last flush: the ring as loaded, words
@@ -223,14 +239,9 @@ module formal_pbuf
   end
 
   // What the fetch and the checker guarantee
-  // Only unrotated layers: the passes of rotated planes read and release
-  // differently and have their own proof (see pbuf_pass.sby).
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
-    end
-    for (int l = 0; l < NUM_LAYERS; l++) begin
-      assume (i_layer_cfg[l].rotation == ROT_NONE);
     end
     if (i_rst_n && i_issue_valid) begin
       // A burst of one to four beats is issued only for a plane whose ring,
@@ -380,7 +391,7 @@ module formal_pbuf
   logic                           stage_count_ready;
   logic [DEPTH-1:0]               stage_plane_known;
   logic                           command_slots;
-  logic [NUM_PLANES-1:0]          pass_idle;
+  logic [NUM_PLANES-1:0]          pass_sequencer;
   logic [NUM_PLANES-1:0]          ring_follows_reference;
   logic [NUM_PLANES-1:0]          ring_accounts;
   logic [NUM_PLANES-1:0]          ring_publishes;
@@ -446,10 +457,28 @@ module formal_pbuf
     assign stage_plane_known[i] = !on || !staged[i] || 32'(meta[i].plane) < NUM_PLANES;
   end
 
-  // No plane has a pass sequencer running
-  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_pass_idle
-    assign pass_idle[p] = !on ||
-        (!i_state_pass_rotated[p] && i_state_pass_state[p] == '0 && i_state_pass_release[p] == '0);
+  // Each pass sequencer: idle unless its layer is rotated; it needs at least
+  // a tile, and a tile judged ready is still published when the pass reads
+  // or skips it, so a retire never exceeds the level; a skip retires and
+  // then releases one tile, never in the cycle in which a read of the same
+  // plane releases
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_pass_sequencer
+    logic walking;
+
+    assign walking = i_state_pass_state[p] == PASS_READ || i_state_pass_state[p] == PASS_SKIP;
+    assign pass_sequencer[p] = !on ||
+        (i_state_pass_state[p] <= PASS_DONE &&
+         (i_state_pass_rotated[p] ||
+          (i_state_pass_state[p] == PASS_IDLE && i_state_pass_release[p] == '0 &&
+           !i_state_pass_ready[p])) &&
+         (walking ? i_state_pass_need[p] >= FILL_W'(TILE_WORDS) :
+          i_state_pass_need[p] == FILL_W'(TILE_WORDS)) &&
+         (i_state_pass_state[p] != PASS_SKIP || i_state_pass_last[p]) &&
+         (!i_state_pass_ready[p] || i_state_pass_acted[p] ||
+          i_state_ring_level[p] >= i_state_pass_need[p]) &&
+         (i_state_pass_release[p] == '0 || i_state_pass_release[p] == 3'(TILE_WORDS)) &&
+         (!i_state_cmd_read || i_state_cmd_rplane != PLANE_W'(p) ||
+          i_state_pass_release[p] == '0));
   end
 
   assign command_slots = !on ||
@@ -514,7 +543,7 @@ module formal_pbuf
 
   // Each group as a whole
   assign group_held[QUEUE] = stage_count_ready && (&stage_plane_known) && command_slots &&
-      (&ring_follows_reference) && (&pass_idle);
+      (&ring_follows_reference) && (&pass_sequencer);
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_ring_held
     assign group_held[RING+p] = ring_accounts[p];
     assign group_held[PUBLISHES+p] = ring_publishes[p];
@@ -550,8 +579,8 @@ module formal_pbuf
     rings_follow_ok :
     assert property (@(posedge i_clk) &ring_follows_reference);
 
-    passes_idle_ok :
-    assert property (@(posedge i_clk) &pass_idle);
+    pass_sequencers_ok :
+    assert property (@(posedge i_clk) &pass_sequencer);
   end
 
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_check_plane
@@ -604,23 +633,127 @@ module formal_pbuf
   end
 
   // The tagged beat's ways: written alone, with a partner, over earlier
-  // unread words, as a burst's last beat, and dropped by a flush
-  if (COVER) begin : g_cover
-    tag_written :
-    cover property (@(posedge i_clk) i_rst_n && tag_write != '0);
+  // unread words, as a burst's last beat, dropped by a flush, of a rotated
+  // plane, and of an unrotated plane after a rotated plane's write; and a
+  // strip read by a first pass and released by its last, also for a strip
+  // of WALK_MAX tiles (a whole strip walk at the size of the passes' proof)
+  if (COVER != 0) begin : g_cover
+    localparam int unsigned WALK_MAX = 3;
 
-    tag_written_with_partner :
-    cover property (@(posedge i_clk) i_rst_n && tag_write != '0 && i_state_write_live == '1);
+    logic [NUM_PLANES-1:0]      kept_r;
+    logic [NUM_PLANES-1:0][2:0] kept_tiles_r;
+    logic [NUM_PLANES-1:0][2:0] released_tiles_r;
+    logic [NUM_PLANES-1:0][2:0] walk_tiles_r;
+    logic                       rotated_written_r;
+    logic [COLUMNS-1:0]         rotated_write;
+    logic                       rotated_read;
 
-    tag_written_behind_unread :
-    cover property (@(posedge i_clk) i_rst_n && tag_write != '0 && $signed(tag_unread_r) > 1);
+    // Take walks by the checker's rules, of at most WALK_MAX strips of
+    // WALK_MAX tiles as in the passes' proof, so that every covered frame is
+    // one that the checker accepts
+    always_comb begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (i_rst_n && i_layer_start[l]) begin
+          assume (i_layer_cfg[l].rotation != ROT_180);
+          if (i_layer_cfg[l].rotation != ROT_NONE) begin
+            for (int c = 0; c < 2; c++) begin
+              assume (i_layer_cfg[l].walk[c].strips != '0 &&
+                      32'(i_layer_cfg[l].walk[c].strips) <= WALK_MAX);
+              assume (i_layer_cfg[l].walk[c].tiles != '0 &&
+                      32'(i_layer_cfg[l].walk[c].tiles) <= WALK_MAX);
+              assume (i_layer_cfg[l].walk[c].lines != '0 &&
+                      32'(i_layer_cfg[l].walk[c].lines) <=
+                      2 * 32'(i_layer_cfg[l].walk[c].strips));
+              assume ((32'(i_layer_cfg[l].walk[c].line_first) +
+                       32'(i_layer_cfg[l].walk[c].lines) + 1) / 2 ==
+                      32'(i_layer_cfg[l].walk[c].strips));
+              assume (i_layer_cfg[l].walk[c].tiles != 16'd1 ||
+                      32'(i_layer_cfg[l].walk[c].head) < AXI_BEAT_BYTES ||
+                      32'(i_layer_cfg[l].walk[c].tail) < AXI_BEAT_BYTES);
+            end
+          end
+        end
+      end
+    end
 
-    tag_written_publishing :
-    cover property (@(posedge i_clk) i_rst_n && tag_write != '0 && tag_publish_r &&
-        tag_burst_r == 3'd2);
+    for (genvar c = 0; c < COLUMNS; c++) begin : g_rotated_write
+      assign rotated_write[c] = i_state_write_live[c] &&
+          i_state_pass_rotated[i_state_cmd_wplane[c]];
+    end
 
-    tag_dropped :
-    cover property (@(posedge i_clk) i_rst_n && tagged_r && flushed_r && tag_places == '0);
+    assign rotated_read = i_state_cmd_read && !flush[i_state_cmd_rplane] &&
+        i_state_pass_rotated[i_state_cmd_rplane];
+
+    // Count the tiles that each rotated plane read without and with release
+    always_ff @(posedge i_clk) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        if (load[p]) begin
+          walk_tiles_r[p] <= 3'(i_layer_cfg[PLANE_LAYER[p]].walk[PLANE_CHROMA[p]].tiles);
+        end
+      end
+      if (!i_rst_n) begin
+        kept_r <= '0;
+        kept_tiles_r <= '0;
+        released_tiles_r <= '0;
+        rotated_written_r <= 1'b0;
+      end else begin
+        for (int p = 0; p < NUM_PLANES; p++) begin
+          if (flush[p]) begin
+            kept_r[p] <= 1'b0;
+            kept_tiles_r[p] <= '0;
+            released_tiles_r[p] <= '0;
+          end else if (rotated_read && i_state_cmd_rplane == PLANE_W'(p)) begin
+            if (i_state_cmd_rrelease == '0) begin
+              kept_r[p] <= 1'b1;
+              kept_tiles_r[p] <= kept_tiles_r[p] + 1'b1;
+            end else begin
+              released_tiles_r[p] <= released_tiles_r[p] + 1'b1;
+            end
+          end
+        end
+        if (rotated_write != '0) begin
+          rotated_written_r <= 1'b1;
+        end
+      end
+    end
+
+    if (COVER == 1) begin : g_ways
+      tag_written :
+      cover property (@(posedge i_clk) i_rst_n && tag_write != '0);
+
+      tag_written_with_partner :
+      cover property (@(posedge i_clk) i_rst_n && tag_write != '0 && i_state_write_live == '1);
+
+      tag_written_behind_unread :
+      cover property (@(posedge i_clk) i_rst_n && tag_write != '0 && $signed(tag_unread_r) > 1);
+
+      tag_written_publishing :
+      cover property (@(posedge i_clk) i_rst_n && tag_write != '0 && tag_publish_r &&
+          tag_burst_r == 3'd2);
+
+      tag_dropped :
+      cover property (@(posedge i_clk) i_rst_n && tagged_r && flushed_r && tag_places == '0);
+
+      tag_written_rotated :
+      cover property (@(posedge i_clk) i_rst_n && tag_write != '0 &&
+          i_state_pass_rotated[tag_plane_r]);
+
+      tag_written_beside_rotated :
+      cover property (@(posedge i_clk) i_rst_n && tag_write != '0 &&
+          !i_state_pass_rotated[tag_plane_r] && rotated_written_r);
+
+      strip_released_by_last_pass :
+      cover property (@(posedge i_clk) i_rst_n && rotated_read && kept_r[i_state_cmd_rplane] &&
+          i_state_cmd_rrelease != '0);
+    end
+
+    if (COVER == 2) begin : g_walk
+      strip_walked :
+      cover property (@(posedge i_clk) i_rst_n && rotated_read && i_state_cmd_rrelease != '0 &&
+          32'(walk_tiles_r[i_state_cmd_rplane]) == WALK_MAX &&
+          32'(kept_tiles_r[i_state_cmd_rplane]) == WALK_MAX &&
+          32'(released_tiles_r[i_state_cmd_rplane]) == WALK_MAX - 1);
+    end
   end
 
 endmodule

@@ -7,8 +7,13 @@
 # reserved-space accounts (ring0 to ring5). Each task proves its group by
 # induction and assumes that the other groups held in every earlier cycle,
 # which together proves every group. The staging queue has 4 entries instead
-# of 8, and layers are unrotated (pbuf_pass.sby proves the passes of rotated
-# planes). The task reach covers the tagged beat's ways.
+# of 8. Layers are rotated or not, with any walk; pbuf_pass.sby proves which
+# tiles the passes of rotated planes read and release. The task reach covers
+# the tagged beat's ways, of rotated and unrotated planes, in 24 steps, and
+# reach_strip covers a rotated plane's strip of three tiles read by two passes
+# and released, in 40 steps, with walks of at most three strips of three
+# tiles. Their traces are written by simulation of the witness, which is far
+# quicker than the solver's own trace of this design.
 
 [tasks]
 queue
@@ -20,13 +25,15 @@ publish2
 publish3
 publish4
 publish5
-reach
+reach reach_strip: cover
 
 [options]
-reach: mode cover
-reach: depth 10
-~reach: mode prove
-~reach: depth 2
+cover: mode cover
+cover: vcd_sim on
+reach: depth 24
+reach_strip: depth 40
+~cover: mode prove
+~cover: depth 2
 
 [engines]
 queue: smtbmc bitwuzla
@@ -39,6 +46,7 @@ publish3: smtbmc yices
 publish4: smtbmc yices
 publish5: smtbmc yices
 reach: smtbmc bitwuzla
+reach_strip: smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions mdp_pkg.sv formal_ram_free.sv mdp_pbuf_pass.sv mdp_pbuf_ring.sv mdp_pbuf_stage.sv mdp_pbuf_ram.sv mdp_pbuf.sv --top mdp_pbuf -G STAGE_DEPTH=4
@@ -52,6 +60,7 @@ publish3: read_slang mdp_pkg.sv formal_pbuf.sv --top formal_pbuf -G DEPTH=4 -G C
 publish4: read_slang mdp_pkg.sv formal_pbuf.sv --top formal_pbuf -G DEPTH=4 -G CHECK=8192
 publish5: read_slang mdp_pkg.sv formal_pbuf.sv --top formal_pbuf -G DEPTH=4 -G CHECK=16384
 reach: read_slang mdp_pkg.sv formal_pbuf.sv --top formal_pbuf -G DEPTH=4 -G COVER=1
+reach_strip: read_slang mdp_pkg.sv formal_pbuf.sv --top formal_pbuf -G DEPTH=4 -G COVER=2
 hierarchy -top formal_pbuf
 proc
 flatten
@@ -131,6 +140,31 @@ connect -set i_state_pass_release[8:6] u_pbuf.g_plane[2].u_pass.release_r
 connect -set i_state_pass_release[11:9] u_pbuf.g_plane[3].u_pass.release_r
 connect -set i_state_pass_release[14:12] u_pbuf.g_plane[4].u_pass.release_r
 connect -set i_state_pass_release[17:15] u_pbuf.g_plane[5].u_pass.release_r
+connect -set i_state_pass_need[11:0] u_pbuf.g_plane[0].u_pass.need_r
+connect -set i_state_pass_need[23:12] u_pbuf.g_plane[1].u_pass.need_r
+connect -set i_state_pass_need[35:24] u_pbuf.g_plane[2].u_pass.need_r
+connect -set i_state_pass_need[47:36] u_pbuf.g_plane[3].u_pass.need_r
+connect -set i_state_pass_need[59:48] u_pbuf.g_plane[4].u_pass.need_r
+connect -set i_state_pass_need[71:60] u_pbuf.g_plane[5].u_pass.need_r
+connect -set i_state_pass_ready[0] u_pbuf.g_plane[0].u_pass.tile_ready_r
+connect -set i_state_pass_ready[1] u_pbuf.g_plane[1].u_pass.tile_ready_r
+connect -set i_state_pass_ready[2] u_pbuf.g_plane[2].u_pass.tile_ready_r
+connect -set i_state_pass_ready[3] u_pbuf.g_plane[3].u_pass.tile_ready_r
+connect -set i_state_pass_ready[4] u_pbuf.g_plane[4].u_pass.tile_ready_r
+connect -set i_state_pass_ready[5] u_pbuf.g_plane[5].u_pass.tile_ready_r
+connect -set i_state_pass_acted[0] u_pbuf.g_plane[0].u_pass.acted_r
+connect -set i_state_pass_acted[1] u_pbuf.g_plane[1].u_pass.acted_r
+connect -set i_state_pass_acted[2] u_pbuf.g_plane[2].u_pass.acted_r
+connect -set i_state_pass_acted[3] u_pbuf.g_plane[3].u_pass.acted_r
+connect -set i_state_pass_acted[4] u_pbuf.g_plane[4].u_pass.acted_r
+connect -set i_state_pass_acted[5] u_pbuf.g_plane[5].u_pass.acted_r
+connect -set i_state_pass_last[0] u_pbuf.g_plane[0].u_pass.last_r
+connect -set i_state_pass_last[1] u_pbuf.g_plane[1].u_pass.last_r
+connect -set i_state_pass_last[2] u_pbuf.g_plane[2].u_pass.last_r
+connect -set i_state_pass_last[3] u_pbuf.g_plane[3].u_pass.last_r
+connect -set i_state_pass_last[4] u_pbuf.g_plane[4].u_pass.last_r
+connect -set i_state_pass_last[5] u_pbuf.g_plane[5].u_pass.last_r
+connect -set i_state_cmd_rrelease u_pbuf.cmd_rrelease_r
 prep -top formal_pbuf
 # The RAM model returns free read data
 setundef -undriven -anyseq

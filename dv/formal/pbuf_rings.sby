@@ -1,7 +1,7 @@
 # mdp_pbuf: the reserved-space accounts of each plane's ring, the groups ring0
 # to ring5 of the write-side proof (see pbuf.sby and formal_pbuf.sv), in a
 # proof of their own so that each proof stays within the time limit; layers
-# are unrotated, as in pbuf.sby
+# are rotated or not, as in pbuf.sby
 
 [tasks]
 ring0
@@ -110,6 +110,31 @@ connect -set i_state_pass_release[8:6] u_pbuf.g_plane[2].u_pass.release_r
 connect -set i_state_pass_release[11:9] u_pbuf.g_plane[3].u_pass.release_r
 connect -set i_state_pass_release[14:12] u_pbuf.g_plane[4].u_pass.release_r
 connect -set i_state_pass_release[17:15] u_pbuf.g_plane[5].u_pass.release_r
+connect -set i_state_pass_need[11:0] u_pbuf.g_plane[0].u_pass.need_r
+connect -set i_state_pass_need[23:12] u_pbuf.g_plane[1].u_pass.need_r
+connect -set i_state_pass_need[35:24] u_pbuf.g_plane[2].u_pass.need_r
+connect -set i_state_pass_need[47:36] u_pbuf.g_plane[3].u_pass.need_r
+connect -set i_state_pass_need[59:48] u_pbuf.g_plane[4].u_pass.need_r
+connect -set i_state_pass_need[71:60] u_pbuf.g_plane[5].u_pass.need_r
+connect -set i_state_pass_ready[0] u_pbuf.g_plane[0].u_pass.tile_ready_r
+connect -set i_state_pass_ready[1] u_pbuf.g_plane[1].u_pass.tile_ready_r
+connect -set i_state_pass_ready[2] u_pbuf.g_plane[2].u_pass.tile_ready_r
+connect -set i_state_pass_ready[3] u_pbuf.g_plane[3].u_pass.tile_ready_r
+connect -set i_state_pass_ready[4] u_pbuf.g_plane[4].u_pass.tile_ready_r
+connect -set i_state_pass_ready[5] u_pbuf.g_plane[5].u_pass.tile_ready_r
+connect -set i_state_pass_acted[0] u_pbuf.g_plane[0].u_pass.acted_r
+connect -set i_state_pass_acted[1] u_pbuf.g_plane[1].u_pass.acted_r
+connect -set i_state_pass_acted[2] u_pbuf.g_plane[2].u_pass.acted_r
+connect -set i_state_pass_acted[3] u_pbuf.g_plane[3].u_pass.acted_r
+connect -set i_state_pass_acted[4] u_pbuf.g_plane[4].u_pass.acted_r
+connect -set i_state_pass_acted[5] u_pbuf.g_plane[5].u_pass.acted_r
+connect -set i_state_pass_last[0] u_pbuf.g_plane[0].u_pass.last_r
+connect -set i_state_pass_last[1] u_pbuf.g_plane[1].u_pass.last_r
+connect -set i_state_pass_last[2] u_pbuf.g_plane[2].u_pass.last_r
+connect -set i_state_pass_last[3] u_pbuf.g_plane[3].u_pass.last_r
+connect -set i_state_pass_last[4] u_pbuf.g_plane[4].u_pass.last_r
+connect -set i_state_pass_last[5] u_pbuf.g_plane[5].u_pass.last_r
+connect -set i_state_cmd_rrelease u_pbuf.cmd_rrelease_r
 prep -top formal_pbuf
 # The RAM model returns free read data
 setundef -undriven -anyseq
