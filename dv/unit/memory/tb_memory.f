@@ -12,3 +12,5 @@ rtl/mdp_pbuf.sv
 rtl/mdp_mon_starve.sv
 dv/unit/memory/tb_memory.sv
 dv/unit/memory/tb_stage_probe.sv
+dv/unit/memory/tb_pbuf_check.sv
+dv/unit/memory/tb_pass_check.sv
