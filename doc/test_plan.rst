@@ -1160,26 +1160,38 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
      - proved
    * - ``pbuf``, tasks ``queue``, ``tag``, ``write`` and ``publish0`` to ``publish5``, with
        ``pbuf_rings``, tasks ``ring0`` to ``ring5``
-     - ``mdp_pbuf`` with its rings, staging queue and RAM slots, package sizes except a staging
-       queue of 4 beats (``STAGE_DEPTH``), RAM macros with free read data, 8 data bits
-     - every beat that arrives finds room; the tagged accepted beat is written to the RAM at most
-       once, and within 2 x 4 + 1 cycles unless its plane is flushed; only if its plane was not
-       flushed (its layer neither started nor hit) since it was accepted; with its plane, address,
-       data, publish flag and burst size; at the next word of its plane's ring as loaded, inside
-       the ring; and with fewer than a ring of its plane's earlier words unread, so the word it
-       lands on has been read (no overrun)
+     - ``mdp_pbuf`` with its rings, pass sequencers, staging queue and RAM slots, package sizes
+       except a staging queue of 4 beats (``STAGE_DEPTH``), RAM macros with free read data, 8 data
+       bits; every layer rotated or not, with any strip walk
+     - for every plane, rotated or not: every beat that arrives finds room; the tagged accepted
+       beat is written to the RAM at most once, and within 2 x 4 + 1 cycles unless its plane is
+       flushed; only if its plane was not flushed (its layer neither started nor hit) since it was
+       accepted; with its plane, address, data, publish flag and burst size; at the next word of
+       its plane's ring as loaded, inside the ring; and with fewer than a ring of its plane's
+       earlier words unreleased, so the word it lands on has been read, and for a rotated plane
+       released by the last pass of its strip (no overrun)
      - smtbmc bitwuzla (``queue``, ``tag``, ``write``) and yices (the others), k-induction
      - full
-     - 238 s (``pbuf``), 220 s (``pbuf_rings``)
+     - 337 s (``pbuf``), 285 s (``pbuf_rings``)
      - proved
    * - ``pbuf``, task ``reach``
-     - as above
+     - as above, walks by the checker's rules of at most 3 strips of 3 tiles
      - covers the tagged beat written alone and with a partner in the other column, behind unread
-       words of its plane, as the last beat of a two-beat burst, and dropped by a flush
+       words of its plane, as the last beat of a two-beat burst, dropped by a flush, of a rotated
+       plane, and of an unrotated plane after a write of a rotated one; and a strip of a rotated
+       plane read by a first pass and released by its last
      - smtbmc bitwuzla, cover
-     - 10 steps
-     - included above
+     - 24 steps
+     - 74 s
      - all reached
+   * - ``pbuf``, task ``reach_strip``
+     - as ``reach``
+     - covers a whole strip walk of a rotated plane: a strip of 3 tiles read by a first pass and
+       released tile by tile by its last
+     - smtbmc bitwuzla, cover
+     - 40 steps
+     - 97 s
+     - reached
    * - ``fetch_agen``, tasks ``luma`` and ``chroma``
      - ``mdp_fetch_agen``, CHROMA 0 and 1, pitch below 1 KB and crops within 16 surface rows
      - a frame walks only after a start of a visible, walked and used plane; its rows in order and,
@@ -1459,8 +1471,9 @@ within the plane's free space and never in a cycle that starts or hits its layer
 after a cycle in which the buffer was ready (the R register and the output register of the fetch); a
 beat of a plane that is not flushed only for space reserved since the plane's last flush (the fetch
 drops the beats of older epochs); and, since a plane's bursts return in order, a last beat that carries
-its burst's number of beats, at most four. Starts, hits, the ring settings, the plane requests and the
-layers' room are free. Disjoint rings are not assumed, since every property concerns the beat's own
+its burst's number of beats, at most four. Starts, hits, the ring settings, each layer's rotation and
+strip walk, the plane requests and the layers' room are free, so rotated and unrotated planes are proved
+together, in any mix. Disjoint rings are not assumed, since every property concerns the beat's own
 plane; that a write never lands in another plane's data follows from the write landing in its own ring
 and from the checker's rule that rings do not overlap.
 
@@ -1470,19 +1483,54 @@ and are not yet read. Bit 0 of the data marks the tagged beat and bits 1 to 7 ca
 other bits are zero, since the buffer moves every data bit alike and never looks at them. For each plane it keeps a reference since the plane's
 last flush: the ring as loaded, the reserved words not yet arrived, the arrived words not yet published,
 the beats of the burst that is arriving and the ring offset of the next beat. The proof script ties
-the rings' registers, the staging queue's entries and the RAM command registers to harness inputs, as
-in the ring proof. The lemmas fall into 15 groups: the staging queue, the command slots and each ring's
-settings and write pointer (``queue``), the tagged beat's place (``tag``), the properties (``write``),
-and for each plane the accounts of its reserved space (``ringN``) and its unpublished words, which equal
+the rings' registers, the pass sequencers' registers, the staging queue's entries and the RAM command
+registers to harness inputs, as in the ring proof. The lemmas fall into 15 groups: the staging queue,
+the command slots, each ring's settings and write pointer and each pass sequencer (``queue``), the
+tagged beat's place (``tag``), the properties (``write``), and for each plane the accounts of its reserved space (``ringN``) and its unpublished words, which equal
 the beats of its arriving burst plus the bursts of its staged and commanded last beats (``publishN``). One induction over all of them does not finish, so each task
 proves one group and assumes that the other groups held in every earlier cycle; the ring groups are
 in a proof of their own, ``pbuf_rings``, so that each proof finishes within the time limit. Together the tasks
 prove every group: in the first cycle in which any group fails, all groups held before it, so the task
 of that group would have found the failure. The staging queue has 4 beats instead of 8, since the
 publish tasks did not finish within 500 s each with 8; the parameter ``STAGE_DEPTH`` of ``mdp_pbuf``
-keeps 8 in the design. The run times are those of one ``make formal PROOF="pbuf pbuf_rings"`` run, with each
-proof's tasks one after another on one core and the two proofs at once. The read side (grants, the read pipeline and the push ports) is
-checked in simulation only.
+keeps 8 in the design. The read side (grants, the read pipeline and the push ports) is checked in
+simulation only.
+
+A rotated plane is written as an unrotated one is, and only its reads differ. The last pass of a strip
+retires each tile from the level as it reads it, and the buffer releases the tile's reserved space in
+the next cycle with the read. An earlier pass releases nothing, and a strip with no needed line retires
+each tile once it has arrived and releases it in the next cycle without a read. The reference counts
+these words as being released, as it counts a grant, so for a rotated plane the words that are not yet
+released include every published tile of a strip that a later pass still reads. The group ``queue``
+holds, for each plane, the lemmas of its pass sequencer that the accounts need:
+
+- it is idle unless its layer is rotated;
+- it needs one tile outside a pass and at least one tile in a pass;
+- a skip counts as its strip's last pass, so it retires every tile that it releases;
+- a tile judged ready stays published until the pass acts on it, so a retire never exceeds the level;
+- a skip releases one tile, never in a cycle in which a read of the same plane releases, since the
+  buffer ORs the two.
+
+For a rotated plane, ``tag_not_overrun`` therefore states that the word the tagged beat lands on has
+been released. The proof ``pbuf_pass`` shows that a pass releases a tile only in the last needed pass
+of its strip or in a skipped strip, in tile order, and the two together show that a write never lands
+on a word of a strip that a later pass still reads. Which tiles a pass reads, and when, are left to
+``pbuf_pass``. Here the walk is free at every start, at package widths, so the write side holds for any
+walk, including walks that the checker rejects.
+
+The cover tasks take walks by the checker's rules at the size of ``pbuf_pass``: at most 3 strips of 3
+tiles, lines within the strips and ``ROTATION`` 2 rejected. Each covered frame is therefore one that the
+checker accepts. ``reach`` reaches its last point, a strip released by its last pass, in step 18 of 24.
+``reach_strip`` reaches a whole strip walk at that size, a strip of 3 tiles read by a first pass and
+released by its last, in step 36 of 40. The two cover tasks write their traces by simulating the
+solver's witness (``vcd_sim``), since the solver's own trace of 36 steps of this design took longer than
+the time limit.
+
+The run times are the wall times of each task, with the tasks run one after another while the same
+tasks without rotated layers ran beside them, on a machine with a load average of 10 to 17 on its 8
+cores. Without rotated layers the tasks took 298 s (``pbuf``), 225 s (``pbuf_rings``) and 90 s
+(``reach``), so admitting rotated layers and the task ``reach_strip`` add 3 minutes of wall time (613 s
+to 793 s) and 2.4 minutes of solver process time (357 s to 501 s).
 
 The same properties are written in ``mdp_pbuf`` for simulation, where one accepted beat at a time is
 followed by its plane and address: ``tracked_written_once``, ``tracked_written_in_time``,
@@ -1493,6 +1541,22 @@ found by a bounded check of the same harness: writing each beat one word past it
 ``tag_in_own_ring`` at step 7, and leaving a RAM command column valid after its write, so that a beat is
 written again, failed ``tag_epoch_current`` and, checked alone, ``tag_written_once`` at step 9. These
 checks ran the properties of ``write`` without the lemmas, for 10 and 12 steps from reset.
+
+These simulation assertions count releases as the buffer makes them, so they follow rotated planes as
+well, and the ``memory_rot_*`` tests run them on rotated layers. The memory testbench
+binds two checkers for what rotation added. ``tb_pbuf_check``, bound into ``mdp_pbuf``, asserts
+``ring_accounts`` (each plane's reserved words are the words not yet arrived, not yet published,
+readable or being released, a pass's releases included) and ``read_apart_from_skip``. ``tb_pass_check``,
+bound into ``mdp_pbuf_pass``, asserts the pass sequencer lemmas above as ``pass_known_state``,
+``pass_idle_unrotated``, ``pass_needs_tile``, ``pass_skip_last``, ``pass_ready_published`` and
+``pass_release_tile``.
+
+Three one-line faults of rotated reads were put on a copy of the RTL. A read of a rotated plane that
+releases its words in every pass, as a grant does, fails the induction of ``pbuf_rings:ring0`` (and
+``ring_accounts`` in ``memory_rot_formats``). A skipped strip that releases its tiles without retiring
+them from the level fails the same induction. A sequencer that retires and releases tiles in every pass,
+not only in the last, keeps the accounts whole, so ``pbuf_rings:ring0`` still holds, and
+``pbuf_pass:luma`` fails ``release_in_last_pass`` at step 14.
 
 ``WLAST`` is passed through from the write FIFO, so it is checked by the simulation assertion of
 ``mdp_wb_axi`` and not by the proof.
