@@ -156,3 +156,27 @@ ifeq ($(MDP_TOP),mdp_regs_table)
     $(error mdp_regs_table is laid out with MDP_VARIANT=gamma or MDP_VARIANT=clut)
   endif
 endif
+
+# Units whose RAM tiles are fakeram_512x8 macros, 4.18 um wide and narrower
+# than the pitch of the M5 power straps: the macro placer left some macros
+# between two straps, without power (PDN-0233 in the first run of the gamma
+# stage). syn/macro_straps.tcl places each macro under a strap, on a die
+# sized for the columns and rows it needs.
+ifeq ($(MDP_TOP),mdp_post_gamma)
+  export MACRO_PLACEMENT_TCL = $(MDP_ROOT)/syn/macro_straps.tcl
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 140 110
+  export CORE_AREA = 2 2 138 108
+endif
+ifeq ($(MDP_TOP)$(MDP_VARIANT),mdp_regs_tablegamma)
+  export MACRO_PLACEMENT_TCL = $(MDP_ROOT)/syn/macro_straps.tcl
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 140 60
+  export CORE_AREA = 2 2 138 58
+endif
+ifeq ($(MDP_TOP),mdp_regs_scoef)
+  export MACRO_PLACEMENT_TCL = $(MDP_ROOT)/syn/macro_straps.tcl
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 60 60
+  export CORE_AREA = 2 2 58 58
+endif
