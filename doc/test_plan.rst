@@ -830,6 +830,38 @@ Two directed tests cover rules that the random seeds do not reach.
        the bursts presented written in full, the bytes of the others unchanged, and the next capture
        done and bit-exact
 
+Urgency after delivery and layers stored by write-back
+=======================================================
+
+These directed tests check urgency at the end of a plane's frame and the fetch of a layer that write-back
+owns, in every element size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Check
+   * - ``top_urgent_delivered_linear``, ``top_urgent_delivered_rotated``
+     - Port 0 at 128 x 32 shows G0 (64 x 32 ARGB8888, 8 KB, linear or rotated by 90 degrees from a tiled
+       surface) beside G1 (64 x 32 ARGB8888). G0's ring of 8 KB has ``LOW``, ``HIGH`` and ``URGENT`` at
+       16, so G0 fetches its whole frame in the lead and then drains it a line at a time. G1 has
+       ``URGENT`` 0 and is never urgent. The memory has a fixed latency of 200 ns.
+     - Every G0 request carries ``QOS.URGENT`` and ``o_urgent`` rises while G0 fetches. From 16 cycles
+       after G0's last burst has returned to the next commit-line event, ``o_urgent`` stays low, and the
+       next request (G1's) carries ``QOS.NORMAL``. The last burst must return before the frame's first
+       active line, so the ring still holds frame data below ``URGENT``. Both entries are listed known
+       failures on the present RTL, where ``o_urgent`` stays high for about 6,000 cycles after the last
+       burst, until the ring has drained.
+   * - ``top_wb_layer_index8``, ``top_wb_layer_rgb565``, ``top_wb_layer_rgb888``, ``top_wb_layer_nv12``
+     - A layer owned by write-back (G0, or V0 for NV12) over a 96 x 20 surface whose pitch is one beat
+       longer than its row. Write-back stores three crops: 64 x 8 from the origin and 45 x 9 at (13, 3),
+       both unscaled in the source's family, and 53 x 11 at (5, 1) scaled to 37 x 7 into the other family.
+     - Every written byte equal to the model, every AR the model's next burst inside the surface window,
+       and the layer's requests counted against the model's walk. ARGB8888 is covered by
+       ``top_wb_formats`` (G0 owned by write-back, stored in all seven formats), and the rotated
+       ARGB8888 and NV12 sources by ``top_rot_wb_argb`` and ``top_rot_wb_nv12``.
+
 Resets at the top level
 =======================
 
