@@ -893,17 +893,22 @@ void Bench::place_start(int port, uint64_t time_ps) {
   HeldStart held = reset_start_[port];
   reset_start_[port] = HeldStart();
   bool shared = held.valid && event_latest + 2 <= held.copy_lo;
-  if (held.valid && !shared && event_cycle <= held.copy_hi + 1)
-    log().error("port %d: its first commit-line event reaches the core at cycles %" PRIu64 " to %" PRIu64
-                ", around the end of the table copies (cycles %" PRIu64 " to %" PRIu64
-                ") for which frame %" PRIu64 " waits: sharing unpredictable",
-                port, event_cycle, event_latest, held.copy_lo, held.copy_hi, held.serial);
+  if (held.valid && !shared && event_cycle <= held.copy_hi + 1) {
+    std::string text = strf("port %d: its first commit-line event reaches the core at cycles %" PRIu64 " to %" PRIu64
+                            ", around the end of the table copies (cycles %" PRIu64 " to %" PRIu64
+                            ") for which frame %" PRIu64 " waits: sharing unpredictable",
+                            port, event_cycle, event_latest, held.copy_lo, held.copy_hi, held.serial);
+    if (opt.held_start_either)
+      log().info("%s", text.c_str());
+    else
+      log().error("%s", text.c_str());
+  }
   if (shared) {
     ++shared_starts_[size_t(port)];
     log().info("port %d: its first commit-line event shares the frame start of frame %" PRIu64
                ", which waits for table copies until cycle %" PRIu64,
                port, held.serial, held.copy_hi);
-    if (committed_at_event_[port] || restarted)
+    if ((committed_at_event_[port] || restarted) && !opt.held_start_either)
       log().error("port %d: a commit at its first commit-line event changes the banks of frame %" PRIu64
                   ", taken before the reset: not followed",
                   port, held.serial);
@@ -1234,6 +1239,16 @@ void Bench::merge_start(int port, uint64_t event) {
 
 void Bench::sink_frame(int port, int parity, const mdp::Frame& frame, const mdp::PortCfg& cfg) {
   mon_frame(port, parity, frame, cfg);
+  if (!opt.check_frames) {
+    FrameExpect expect;
+    if (!expects_[port].empty()) {
+      expect = *expects_[port].front();
+      expects_[port].pop_front();
+    }
+    ++frames_checked_[port];
+    if (on_frame) on_frame(port, expect, frame);
+    return;
+  }
   if (expects_[port].empty()) {
     log().error("port %d: a frame was shown without a frame start", port);
     return;

@@ -37,6 +37,11 @@ struct BenchOptions {
   bool verbose = false;
   uint64_t trace_pairs = 0;  // port levels logged after each settings load
   bool mon_reads = true;     // CRC_RESULT read after every monitor result
+  // Frames are handed to on_frame unchecked; the test checks them itself
+  bool check_frames = true;
+  // A restarted port's first event may reach the core around the end of the
+  // copies that a held frame start waits for: either outcome is followed
+  bool held_start_either = false;
   std::vector<std::string> plusargs;  // passed to Verilator
 };
 
