@@ -943,6 +943,23 @@ first commit-line event shares that frame start, and past the end of the copy, s
 while the port is held), ``top_mon_reset_*`` follow the monitor's results and freeze runs
 across each reset, and ``top_wb_reset`` resets the core inside a W burst.
 
+``top_restart_held_start`` places the restarted port's first event around the end of the copies that a
+held frame start waits for. Port 0 runs 128 x 8 through gamma with G0 (ARGB8888) from line 1 on, so that
+line 0 is background alone. Each of its 24 rounds commits one gamma entry, so that the frame start waits
+for the 1,024-cycle gamma copy, then writes a new G0 surface and background color with GO, which stays
+pending through the reset, and resets port 0 so that the restarted port's event comes a cycle later than
+in the round before. A first round, which releases the port long after the copy, measures the times from
+the commit line to the held frame's first request and from the release to the restarted frame's first
+request. The test sorts each round by what the fetch shows: the event came before the end of the copy and
+restarted it (the held frame start never came), it came so soon after the held frame start that the held
+frame fetched nothing, or both frames fetched. The bench's own frame checks are off in this test, since
+they follow only one way of settling the held start. Instead, every frame that the port shows must be the
+composition of one committed set from the model, each line a prefix of that set's line of the same index
+followed by underflow pixels, and the newest set must be shown whole within three frames of the restart.
+With seed 31 the present RTL passes, with 8 rounds in each of the three groups and none of 130 frames
+failing. A local variant that compared each line with the next line of the composition failed on the
+first frame.
+
 Monitor unit tests
 ==================
 
