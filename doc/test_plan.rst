@@ -956,7 +956,7 @@ frame fetched nothing, or both frames fetched. The bench's own frame checks are 
 they follow only one way of settling the held start. Instead, every frame that the port shows must be the
 composition of one committed set from the model, each line a prefix of that set's line of the same index
 followed by underflow pixels, and the newest set must be shown whole within three frames of the restart.
-With seed 31 the present RTL passes, with 8 rounds in each of the three groups and none of 130 frames
+With seed 31 the present RTL passes, with 8 rounds in each of the three groups and none of 125 frames
 failing. A local variant that compared each line with the next line of the composition failed on the
 first frame.
 

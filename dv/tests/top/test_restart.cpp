@@ -53,11 +53,12 @@ class RestartCheck {
     ++frames_;
     const uint32_t underflow = bench_.model().active_output(0).port.underflow_color & 0x3FFFFFFF;
 
-    // The bench may have committed a set since the last note
+    // The noted sets from the newest, then the bench's active set, which may
+    // have been committed since the last note
     CommittedSet current;
     current.name = "the active set";
     current.model = bench_.model();
-    sets_.push_back(current);
+    sets_.push_front(current);
     int match = -1;
     bool whole = false;
     for (int index = int(sets_.size()) - 1; index >= 0 && match < 0; --index) {
@@ -78,7 +79,7 @@ class RestartCheck {
     std::string why = match < 0 ? describe(shown, underflow) : std::string();
     std::string name = match < 0 ? std::string() : sets_[size_t(match)].name;
     int id = match < 0 ? 0 : sets_[size_t(match)].id;
-    sets_.pop_back();
+    sets_.pop_front();
     if (match >= 0 && id == 0) {
       note_set("shown");
       id = sets_.back().id;
@@ -235,6 +236,7 @@ TOP_TEST(restart_held_start) {
     line_cycle = 0;
     if (!bench.run_until([&] { return line_cycle != 0; }, 400000, "the commit line")) break;
     const uint64_t line_at = line_cycle;
+    check.note_set("gamma entry");
 
     // Next surface with GO once the commit has surely reached the core, pending through the reset
     bench.run_cycles(100);
@@ -265,7 +267,6 @@ TOP_TEST(restart_held_start) {
         !bench.run_until([&] { return !bench.sink[0]->idle() && !bench.port_starting(0); }, 100000,
                          "the restart"))
       break;
-    check.note_set("gamma entry");
 
     // The new surface is committed by the next commit line at the latest
     if (!bench.run_until([&] { return !bench.model().go_pending(0); }, 400000, "the surface commit")) break;
