@@ -830,6 +830,38 @@ Two directed tests cover rules that the random seeds do not reach.
        the bursts presented written in full, the bytes of the others unchanged, and the next capture
        done and bit-exact
 
+Urgency after delivery and layers stored by write-back
+=======================================================
+
+These directed tests check urgency at the end of a plane's frame and the fetch of a layer that write-back
+owns, in every element size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Check
+   * - ``top_urgent_delivered_linear``, ``top_urgent_delivered_rotated``
+     - Port 0 at 128 x 32 shows G0 (64 x 32 ARGB8888, 8 KB, linear or rotated by 90 degrees from a tiled
+       surface) beside G1 (64 x 32 ARGB8888). G0's ring of 8 KB has ``LOW``, ``HIGH`` and ``URGENT`` at
+       16, so G0 fetches its whole frame in the lead and then drains it a line at a time. G1 has
+       ``URGENT`` 0 and is never urgent. The memory has a fixed latency of 200 ns.
+     - Every G0 request carries ``QOS.URGENT`` and ``o_urgent`` rises while G0 fetches. From 16 cycles
+       after G0's last burst has returned to the next commit-line event, ``o_urgent`` stays low, and the
+       next request (G1's) carries ``QOS.NORMAL``. The last burst must return before the frame's first
+       active line, so the ring still holds frame data below ``URGENT``. Both entries are listed known
+       failures on the present RTL, where ``o_urgent`` stays high for about 6,000 cycles after the last
+       burst, until the ring has drained.
+   * - ``top_wb_layer_index8``, ``top_wb_layer_rgb565``, ``top_wb_layer_rgb888``, ``top_wb_layer_nv12``
+     - A layer owned by write-back (G0, or V0 for NV12) over a 96 x 20 surface whose pitch is one beat
+       longer than its row. Write-back stores three crops: 64 x 8 from the origin and 45 x 9 at (13, 3),
+       both unscaled in the source's family, and 53 x 11 at (5, 1) scaled to 37 x 7 into the other family.
+     - Every written byte equal to the model, every AR the model's next burst inside the surface window,
+       and the layer's requests counted against the model's walk. ARGB8888 is covered by
+       ``top_wb_formats`` (G0 owned by write-back, stored in all seven formats), and the rotated
+       ARGB8888 and NV12 sources by ``top_rot_wb_argb`` and ``top_rot_wb_nv12``.
+
 Resets at the top level
 =======================
 
@@ -910,6 +942,23 @@ a gamma table copy, with blender 0 captured at every frame start (briefly, so th
 first commit-line event shares that frame start, and past the end of the copy, so that the start comes
 while the port is held), ``top_mon_reset_*`` follow the monitor's results and freeze runs
 across each reset, and ``top_wb_reset`` resets the core inside a W burst.
+
+``top_restart_held_start`` places the restarted port's first event around the end of the copies that a
+held frame start waits for. Port 0 runs 128 x 8 through gamma with G0 (ARGB8888) from line 1 on, so that
+line 0 is background alone. Each of its 24 rounds commits one gamma entry, so that the frame start waits
+for the 1,024-cycle gamma copy, then writes a new G0 surface and background color with GO, which stays
+pending through the reset, and resets port 0 so that the restarted port's event comes a cycle later than
+in the round before. A first round, which releases the port long after the copy, measures the times from
+the commit line to the held frame's first request and from the release to the restarted frame's first
+request. The test sorts each round by what the fetch shows: the event came before the end of the copy and
+restarted it (the held frame start never came), it came so soon after the held frame start that the held
+frame fetched nothing, or both frames fetched. The bench's own frame checks are off in this test, since
+they follow only one way of settling the held start. Instead, every frame that the port shows must be the
+composition of one committed set from the model, each line a prefix of that set's line of the same index
+followed by underflow pixels, and the newest set must be shown whole within three frames of the restart.
+With seed 31 the present RTL passes, with 8 rounds in each of the three groups and none of 125 frames
+failing. A local variant that compared each line with the next line of the composition failed on the
+first frame.
 
 Monitor unit tests
 ==================
