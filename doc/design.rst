@@ -71,6 +71,12 @@ Units
      - 1
      - source select, its own scaler and matrix, chroma downsampling, packer, write FIFO and AXI write master
 
+The sizes of each pixel format are given once, by the function ``fmt_size`` of ``mdp_pkg``: the bytes per
+pixel, the bytes per chroma sample (the pixel pair of UYVY and YUY2, the Cb, Cr pair of a chroma plane),
+whether the format can be tiled, and the element size and rows of each plane's tiles. The checker, the
+address generators, the pass sequencers and the unpackers take their sizes from it, so a new format is
+added to that one table.
+
 Streams
 =======
 

@@ -111,6 +111,10 @@ module mdp_fetch_agen
   /* verilator lint_off UNUSEDSIGNAL */
   tile_walk_t walk;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Only the row sizes are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fmt_size_t size;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0] unit_bytes;
   logic by_sample;
   logic [2:0] to_boundary;
@@ -118,26 +122,16 @@ module mdp_fetch_agen
   logic row_done;
 
   // Select the bytes per unit and whether units are chroma samples
+  assign size = fmt_size(i_cfg.fmt);
+
   always_comb begin
     plane_used = 1'b1;
-    by_sample  = 1'b0;
-    unit_bytes = 3'd4;
+    by_sample  = (i_cfg.fmt == FMT_UYVY) || (i_cfg.fmt == FMT_YUY2);
     if (CHROMA) begin
       by_sample  = 1'b1;
-      unit_bytes = (i_cfg.fmt == FMT_P010) ? 3'd4 : 3'd2;
       plane_used = (i_cfg.fmt == FMT_NV12) || (i_cfg.fmt == FMT_NV21) || (i_cfg.fmt == FMT_P010);
-    end else begin
-      unique case (i_cfg.fmt)
-        FMT_RGB888: unit_bytes = 3'd3;
-        FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_P010: unit_bytes = 3'd2;
-        FMT_INDEX8, FMT_NV12, FMT_NV21: unit_bytes = 3'd1;
-        FMT_UYVY, FMT_YUY2: begin
-          unit_bytes = 3'd4;
-          by_sample  = 1'b1;
-        end
-        default: unit_bytes = 3'd4;
-      endcase
     end
+    unit_bytes = by_sample ? size.sample_bytes : size.pixel_bytes;
   end
 
   assign rotated = (i_cfg.rotation == ROT_90) || (i_cfg.rotation == ROT_270);

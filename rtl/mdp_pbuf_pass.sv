@@ -97,22 +97,24 @@ module mdp_pbuf_pass
   logic                     even_needed;
   logic                     odd_needed;
   logic                     column;
+  // Only the element sizes are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fmt_size_t                size;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [       1:0] element_code;
 
   assign load_rotated = (i_rotation == ROT_90) || (i_rotation == ROT_270);
 
-  // Element size of the plane's tiles
-  function automatic logic [1:0] element_code(input fmt_e fmt);
-    logic [1:0] code;
-    unique case (fmt)
-      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_P010: code = REVERSE_2;
-      FMT_INDEX8, FMT_NV12, FMT_NV21: code = REVERSE_1;
-      default: code = REVERSE_4;
+  // Reverse by the element size of the plane's tiles
+  assign size = fmt_size(i_fmt);
+
+  always_comb begin
+    unique case (size.element_log[CHROMA])
+      2'd0: element_code = REVERSE_1;
+      2'd1: element_code = REVERSE_2;
+      default: element_code = REVERSE_4;
     endcase
-    if (CHROMA) begin
-      code = (fmt == FMT_P010) ? REVERSE_4 : REVERSE_2;
-    end
-    return code;
-  endfunction
+  end
 
   // Take the walk at the layer's start
   always_ff @(posedge i_clk) begin
@@ -131,7 +133,7 @@ module mdp_pbuf_pass
     end else if (i_load) begin
       rotated_r <= load_rotated;
       turn90_r <= i_rotation == ROT_90;
-      reverse_r <= (i_rotation == ROT_90) ? element_code(i_fmt) : REVERSE_NONE;
+      reverse_r <= (i_rotation == ROT_90) ? element_code : REVERSE_NONE;
       odd_needed_r <= i_field ^ i_walk.line_first;
       field_fetch_r <= i_field_fetch;
       strips_r <= WALK_W'(i_walk.strips);

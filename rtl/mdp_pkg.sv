@@ -152,6 +152,71 @@ package mdp_pkg;
     logic [TILE_OFFSET_W-1:0] tail;
   } tile_walk_t;
 
+  // Sizes of a format's planes
+  // A chroma sample is the pixel pair of UYVY and YUY2 in plane 0, and the Cb, Cr pair of
+  // plane 1. Planes without tiles take 4-byte elements in plane 0 and 2-byte elements in
+  // plane 1, which no walk reads. Codes past P010 have no pixel size.
+  localparam int unsigned ELEMENT_LOG_W = 2;
+  localparam int unsigned TILE_ROW_LOG_W = 3;
+
+  typedef struct packed {
+    logic [2:0]                     pixel_bytes;
+    logic [2:0]                     sample_bytes;
+    logic                           tiled;
+    logic [1:0][ELEMENT_LOG_W-1:0]  element_log;
+    logic [1:0][TILE_ROW_LOG_W-1:0] tile_row_log;
+  } fmt_size_t;
+
+  function automatic fmt_size_t fmt_size(input fmt_e fmt);
+    fmt_size_t size;
+    size.pixel_bytes = 3'd0;
+    size.sample_bytes = 3'd0;
+    size.tiled = 1'b0;
+    size.element_log[0] = ELEMENT_LOG_W'(2);
+    size.element_log[1] = ELEMENT_LOG_W'(1);
+    case (fmt)
+      FMT_ARGB8888, FMT_ABGR8888, FMT_RGBA8888, FMT_BGRA8888, FMT_ARGB2101010: begin
+        size.pixel_bytes = 3'd4;
+        size.tiled = 1'b1;
+      end
+      FMT_RGB888: size.pixel_bytes = 3'd3;
+      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: begin
+        size.pixel_bytes = 3'd2;
+        size.tiled = 1'b1;
+        size.element_log[0] = ELEMENT_LOG_W'(1);
+      end
+      FMT_INDEX8: begin
+        size.pixel_bytes = 3'd1;
+        size.tiled = 1'b1;
+        size.element_log[0] = ELEMENT_LOG_W'(0);
+      end
+      FMT_UYVY, FMT_YUY2: begin
+        size.pixel_bytes  = 3'd2;
+        size.sample_bytes = 3'd4;
+      end
+      FMT_NV12, FMT_NV21: begin
+        size.pixel_bytes = 3'd1;
+        size.sample_bytes = 3'd2;
+        size.tiled = 1'b1;
+        size.element_log[0] = ELEMENT_LOG_W'(0);
+      end
+      FMT_P010: begin
+        size.pixel_bytes = 3'd2;
+        size.sample_bytes = 3'd4;
+        size.tiled = 1'b1;
+        size.element_log[0] = ELEMENT_LOG_W'(1);
+        size.element_log[1] = ELEMENT_LOG_W'(2);
+      end
+      default: ;
+    endcase
+
+    // Fill one 64-byte tile column with elements
+    for (int p = 0; p < 2; p++) begin
+      size.tile_row_log[p] = TILE_ROW_LOG_W'(TILE_OFFSET_W) - TILE_ROW_LOG_W'(size.element_log[p]);
+    end
+    return size;
+  endfunction
+
   // Layer owners
   typedef enum logic [1:0] {
     OWNER_OUT0 = 2'd0,

@@ -184,39 +184,11 @@ module mdp_regs_check_layer
       wide_sample_r <= i_cfg.fmt == FMT_P010;
       used0_r <= (i_cfg.owner != OWNER_NONE) && fmt_defined(i_cfg.fmt);
       used1_r <= (i_cfg.owner != OWNER_NONE) && fmt_two_plane(i_cfg.fmt);
+      bpp_r <= fmt_size(i_cfg.fmt).pixel_bytes;
       case (i_cfg.fmt)
-        FMT_ARGB8888, FMT_ABGR8888, FMT_RGBA8888, FMT_BGRA8888, FMT_ARGB2101010: begin
-          fmt_class_r <= CLASS_PACKED;
-          bpp_r <= 3'd4;
-        end
-        FMT_RGB888: begin
-          fmt_class_r <= CLASS_PACKED;
-          bpp_r <= 3'd3;
-        end
-        FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: begin
-          fmt_class_r <= CLASS_PACKED;
-          bpp_r <= 3'd2;
-        end
-        FMT_INDEX8: begin
-          fmt_class_r <= CLASS_PACKED;
-          bpp_r <= 3'd1;
-        end
-        FMT_UYVY, FMT_YUY2: begin
-          fmt_class_r <= CLASS_PAIRS;
-          bpp_r <= 3'd2;
-        end
-        FMT_NV12, FMT_NV21: begin
-          fmt_class_r <= CLASS_PLANAR;
-          bpp_r <= 3'd1;
-        end
-        FMT_P010: begin
-          fmt_class_r <= CLASS_PLANAR;
-          bpp_r <= 3'd2;
-        end
-        default: begin
-          fmt_class_r <= CLASS_NONE;
-          bpp_r <= 3'd0;
-        end
+        FMT_UYVY, FMT_YUY2: fmt_class_r <= CLASS_PAIRS;
+        FMT_NV12, FMT_NV21, FMT_P010: fmt_class_r <= CLASS_PLANAR;
+        default: fmt_class_r <= fmt_defined(i_cfg.fmt) ? CLASS_PACKED : CLASS_NONE;
       endcase
     end
   end

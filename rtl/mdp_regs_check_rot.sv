@@ -36,16 +36,14 @@ module mdp_regs_check_rot
 
   // Signed positions on the surface and in the rotated image
   localparam int unsigned POS_W = COORD_W + 4;
-  localparam int unsigned ELOG_W = 2;
-  localparam int unsigned TLOG_W = 3;
   localparam int unsigned STAGES = 3;
   localparam logic signed [POS_W-1:0] POS_ONE = POS_W'(1);
 
   logic rot90;
-  logic rotatable;
-  logic [ELOG_W-1:0] elog0;
-  logic [ELOG_W-1:0] elog1;
-  logic [TLOG_W-1:0] tlog0;
+  // Only the tile shape is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fmt_size_t size;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [STAGES-1:0] stage_r;
 
   // Crop corners and walk origins
@@ -98,18 +96,17 @@ module mdp_regs_check_rot
   // An empty range, possible only for a layer that breaks the scale rule,
   // walks no strip and no tile.
   function automatic tile_walk_t walk_of(
-      input logic rot90_in, input logic [ELOG_W-1:0] elog, input logic signed [POS_W-1:0] col_first,
+      input logic rot90_in, input logic [ELEMENT_LOG_W-1:0] elog,
+      input logic [TILE_ROW_LOG_W-1:0] tlog, input logic signed [POS_W-1:0] col_first,
       input logic signed [POS_W-1:0] col_last, input logic signed [POS_W-1:0] row_first,
       input logic signed [POS_W-1:0] row_last, input logic [COORD_W-1:0] lines);
     tile_walk_t walk;
-    logic [TLOG_W-1:0] tlog;
     logic signed [POS_W-1:0] strip_first;
     logic signed [POS_W-1:0] strip_last;
     logic signed [POS_W-1:0] tile_first;
     logic signed [POS_W-1:0] tile_last;
     logic signed [POS_W-1:0] strips;
     logic signed [POS_W-1:0] tiles;
-    tlog = TLOG_W'(TILE_OFFSET_W) - TLOG_W'(elog);
     strip_first = col_first >>> 1;
     strip_last = col_last >>> 1;
     tile_first = row_first >>> tlog;
@@ -128,30 +125,9 @@ module mdp_regs_check_rot
   endfunction
 
   // Decode the rotation and the tile shape
-  // Elements times rows of a tile is always one 64-byte column, so the
-  // element size alone gives the rows.
   assign o_rotated = (i_cfg.rotation == ROT_90) || (i_cfg.rotation == ROT_270);
   assign rot90 = i_cfg.rotation == ROT_90;
-
-  always_comb begin
-    rotatable = 1'b1;
-    elog1 = 2'd1;
-    case (i_cfg.fmt)
-      FMT_ARGB8888, FMT_ABGR8888, FMT_RGBA8888, FMT_BGRA8888, FMT_ARGB2101010: elog0 = 2'd2;
-      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444: elog0 = 2'd1;
-      FMT_P010: begin
-        elog0 = 2'd1;
-        elog1 = 2'd2;
-      end
-      FMT_INDEX8, FMT_NV12, FMT_NV21: elog0 = 2'd0;
-      default: begin
-        elog0 = 2'd0;
-        rotatable = 1'b0;
-      end
-    endcase
-  end
-
-  assign tlog0  = TLOG_W'(TILE_OFFSET_W) - TLOG_W'(elog0);
+  assign size = fmt_size(i_cfg.fmt);
 
   // Find the rotated crop
   // Its offsets are the parities of the rounded corners, so no adder is needed.
@@ -223,8 +199,8 @@ module mdp_regs_check_rot
   // Find the last line and sample position of each plane
   always_ff @(posedge i_clk) begin
     if (i_walk) begin
-      keep_r[0] <= o_rotated && rotatable && i_used0 && i_vis;
-      keep_r[1] <= o_rotated && rotatable && i_used1 && i_vis;
+      keep_r[0] <= o_rotated && size.tiled && i_used0 && i_vis;
+      keep_r[1] <= o_rotated && size.tiled && i_used1 && i_vis;
       lines0_r <= i_cfg.field_fetch ? {i_src_h[COORD_W-2:0], 1'b0} : i_src_h;
       line_first_r <= POS_W'(i_src_y);
       line_last_r <= POS_W'(i_src_y) + POS_W'(i_cfg.field_fetch ? {i_src_h, 1'b0} : {1'b0, i_src_h}) -
@@ -262,7 +238,14 @@ module mdp_regs_check_rot
       row_last_r[1] <= place_row(rot90, row_base_r[1], chroma_sample_last_r);
       lines_r[1] <= COORD_W'(chroma_line_last_r - chroma_line_first_r + POS_ONE);
       walk_r[0] <= keep_r[0] ? walk_of(
-          rot90, elog0, col_first_r[0], col_last_r[0], row_first_r[0], row_last_r[0], lines_r[0]
+          rot90,
+          size.element_log[0],
+          size.tile_row_log[0],
+          col_first_r[0],
+          col_last_r[0],
+          row_first_r[0],
+          row_last_r[0],
+          lines_r[0]
       ) : '0;
     end
   end
@@ -270,15 +253,23 @@ module mdp_regs_check_rot
   // Walk plane 1
   always_ff @(posedge i_clk) begin
     if (stage_r[2]) begin
-      walk_r[1] <= keep_r[1] ? walk_of(rot90, elog1, col_first_r[1], col_last_r[1], row_first_r[1],
-                                       row_last_r[1], lines_r[1]) : '0;
+      walk_r[1] <= keep_r[1] ? walk_of(
+          rot90,
+          size.element_log[1],
+          size.tile_row_log[1],
+          col_first_r[1],
+          col_last_r[1],
+          row_first_r[1],
+          row_last_r[1],
+          lines_r[1]
+      ) : '0;
     end
   end
 
   // Count the pixels of a pass and check that each ring holds two strips
   // These follow the walk and settle one cycle after its last stage.
   always_ff @(posedge i_clk) begin
-    pass_pixels_r <= X_W'(walk_r[0].tiles) << tlog0;
+    pass_pixels_r <= X_W'(walk_r[0].tiles) << size.tile_row_log[0];
     fail_strips_r <= (walk_r[0].tiles > COORD_W'({i_cfg.ring[0].size, 3'b000})) ||
         (walk_r[1].tiles > COORD_W'({i_cfg.ring[1].size, 3'b000}));
   end

@@ -161,12 +161,7 @@ module mdp_unpack_frame
   assign fmt_swap = fmt_r == FMT_NV21;
 
   always_comb begin
-    case (fmt_r)
-      FMT_ARGB8888, FMT_ABGR8888, FMT_RGBA8888, FMT_BGRA8888, FMT_ARGB2101010: pixel_bytes = 3'd4;
-      FMT_RGB888: pixel_bytes = 3'd3;
-      FMT_RGB565, FMT_ARGB1555, FMT_ARGB4444, FMT_UYVY, FMT_YUY2, FMT_P010: pixel_bytes = 3'd2;
-      default: pixel_bytes = 3'd1;
-    endcase
+    pixel_bytes = fmt_size(fmt_r).pixel_bytes;
     if (IS_VIDEO) begin
       fmt_supported = (fmt_r <= FMT_P010) && !fmt_index;
     end else begin
