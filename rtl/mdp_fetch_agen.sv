@@ -140,16 +140,20 @@ module mdp_fetch_agen
       walk.strips != '0 && walk.tiles != '0;
 
   // Multiply a unit index by 1 to 4 bytes
+  // Each item assigns and the function returns once at its end, so that every
+  // item carries a line counter of its own in a coverage build.
   function automatic logic [BYTE_W-1:0] unit_to_byte(input logic [POS_W-1:0] unit,
                                                      input logic [2:0] bytes);
     logic [BYTE_W-1:0] wide;
+    logic [BYTE_W-1:0] product;
     wide = BYTE_W'(unit);
     unique case (bytes)
-      3'd1: return wide;
-      3'd2: return wide << 1;
-      3'd3: return (wide << 1) + wide;
-      default: return wide << 2;
+      3'd1: product = wide;
+      3'd2: product = wide << 1;
+      3'd3: product = (wide << 1) + wide;
+      default: product = wide << 2;
     endcase
+    return product;
   endfunction
 
   function automatic logic [POS_W-1:0] min_pos(input logic [POS_W-1:0] a,
