@@ -2248,6 +2248,58 @@ int main(int argc, char** argv) {
     tb.prm.stray = tb.prm.stray_foreign = tb.prm.lost_last = 0.0;
     tb.drain(40000);
     run_frames(2, 400000);
+  } else if (test == "wb_owner") {
+    // Layers lent to write-back, linear and rotated, walk on write-back's
+    // start alone; the outputs' starts leave them idle
+    tb.prm.latency_min = 2;
+    tb.prm.latency_max = 80;
+    tb.prm.pop = 0.5;
+    tb.prm.arready = 0.7;
+    tb.prm.r_stall = 0.2;
+    uint64_t lent_frames = 0;
+    uint64_t lent_words = 0;
+    for (int round = 0; round < 10 * scale && error_count == 0; round++) {
+      unsigned lent = 0;
+      for (int l = 0; l < NUM_LAYERS; l++) {
+        bool to_wb = l == round % NUM_LAYERS || rng.chance(0.3);
+        int owner = to_wb ? WB : l % 2;
+        if (to_wb) lent |= 1u << l;
+        if (rng.chance(0.4)) {
+          tb.write_cfg(l, random_rot_layer(rng, l, owner, 12 * l, 12, l >= 2, 200, 0.2));
+        } else {
+          tb.write_cfg(l, random_layer(rng, l, owner, 12 * l, 12, l >= 2, 200, true));
+        }
+      }
+      tb.apply_cfg();
+
+      // Start write-back's layers alone and count what they deliver
+      uint64_t words_before[NUM_PLANES];
+      for (int p = 0; p < NUM_PLANES; p++) words_before[p] = tb.cons[p].words;
+      tb.start(lent);
+      if (!tb.wait_frames(400000)) break;
+      for (int p = 0; p < NUM_PLANES; p++) {
+        if (!(lent >> PLANE_LAYER[p] & 1)) continue;
+        uint64_t words = tb.cons[p].words - words_before[p];
+        size_t due = tb.cons[p].active ? tb.cons[p].plan.beats.size() : 0;
+        CHECK(words == due,
+              "round %d: plane %d of a lent layer delivered %llu of %zu words", round, p,
+              (unsigned long long)words, due);
+        lent_words += words;
+      }
+      lent_frames++;
+
+      // Then the outputs' layers, then every layer together
+      if (lent != ALL) {
+        tb.start(ALL & ~lent);
+        if (!tb.wait_frames(400000)) break;
+      }
+      tb.start(ALL);
+      if (!tb.wait_frames(400000)) break;
+      frames += 3;
+    }
+    std::printf("memory: %llu frames of lent layers, %llu words\n",
+                (unsigned long long)lent_frames, (unsigned long long)lent_words);
+    CHECK(lent_words > 0, "no lent layer delivered a word");
   } else if (test == "random") {
     tb.prm.latency_min = rng.range(1, 20);
     tb.prm.latency_max = tb.prm.latency_min + rng.range(0, 300);

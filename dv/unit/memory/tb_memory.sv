@@ -126,15 +126,34 @@ module tb_memory
     end
   end
 
-  // Every start of this bench is a frame start of the layer's owner
+  // Pulse the frame start of the owner of each starting layer
+  // A layer owned by write-back therefore walks on write-back's start alone.
+  logic [NUM_OUTPUTS-1:0] frame_start;
+  logic                   wb_start;
+
+  always_comb begin
+    frame_start = '0;
+    wb_start = 1'b0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (i_layer_start[l]) begin
+        unique case (cfg_r[l].owner)
+          OWNER_OUT0: frame_start[0] = 1'b1;
+          OWNER_OUT1: frame_start[1] = 1'b1;
+          OWNER_WB:   wb_start = 1'b1;
+          default:    ;
+        endcase
+      end
+    end
+  end
+
   mdp_fetch u_fetch (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_layer_cfg    (cfg_r),
       .i_layer_start  (i_layer_start),
       .i_layer_field  (i_layer_field),
-      .i_frame_start  ({NUM_OUTPUTS{|i_layer_start}}),
-      .i_wb_start     (|i_layer_start),
+      .i_frame_start  (frame_start),
+      .i_wb_start     (wb_start),
       .i_qos_normal   (i_qos_normal),
       .i_qos_urgent   (i_qos_urgent),
       .o_arid         (o_arid),
