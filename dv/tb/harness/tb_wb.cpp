@@ -288,8 +288,16 @@ void Bench::wb_settle_candidate(bool taken, uint64_t cycle) {
                frame.cfg.fmt, frame.cfg.source, frame.want.plane[0].bursts.size(),
                frame.want.plane[1].bursts.size(), frame.want.bytes.size());
     if (wb_frames_.size() > 4) wb_frames_.pop_front();
-    if (!wb_frames_.back().want.valid)
-      log().error("write-back frame %" PRIu64 " writes nothing: its end cannot be told", wb_frames_.back().serial);
+    WbFrame& taken_frame = wb_frames_.back();
+    if (!taken_frame.want.valid && taken_frame.cfg.source >= 2) {
+      // A layer source without pixels has nothing to wait for, so the frame
+      // drains at once and ends done without a write
+      log().info("write-back frame %" PRIu64 ": its layer gives no pixels, so it ends done without a write",
+                 taken_frame.serial);
+      wb_try_end(taken_frame, taken_frame.start_lo);
+    } else if (!taken_frame.want.valid) {
+      log().error("write-back frame %" PRIu64 " writes nothing: its end cannot be told", taken_frame.serial);
+    }
     return;
   }
   if (!wb_candidate_valid_) return;

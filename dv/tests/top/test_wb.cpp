@@ -742,6 +742,65 @@ TOP_TEST(wb_formats) {
   return finish_wb(bench, args.name, "formats");
 }
 
+// A START of a video layer owned by write-back whose scaled source is empty
+// (its first tap lies past the crop, so the layer is not visible): write-back
+// takes the frame, writes nothing and raises done. The same layer unscaled is
+// then captured in full by the next START.
+TOP_TEST(wb_empty_layer) {
+  Bench bench(args.options());
+  write_scaler(bench, MDP_SCALER_WB, filter_table(false));
+  write_scaler(bench, MDP_SCALER_V0, filter_table(false));
+
+  // V0 owned by write-back, 37 x 11, its window scaled from past the crop's last column
+  LayerSetup v0 = argb_layer(bench, MDP_OWNER_WB, 37, 11, 11, 0, 0, ring_of(0, 2));
+  v0.scale_en = true;
+  v0.win_w = 16;
+  v0.win_h = 8;
+  v0.hphase = int32_t((v0.crop_w + 2) << 16);
+  bench.program_layer(2, v0);
+  WbSetup wb;
+  wb.source = int(MDP_WB_SRC_LAYER(2));
+  wb.fmt = MDP_FMT_ARGB8888;
+  wb.scale_en = true;
+  wb.out_w = 16;
+  wb.out_h = 8;
+  WB_REQUIRE(commit_capture(bench, wb, wb.out_h, -1));
+  if (bench.model().active_layer(2).vis) log().error("V0 with HPHASE 0x%x is visible", uint32_t(v0.hphase));
+
+  // START: done without an AW, and idle again
+  clear_status(bench);
+  uint64_t aws = bench.axi.aw_count();
+  uint64_t done = bench.wb_frames_done();
+  bench.write(MDP_WB_START, 1);
+  bench.flush();
+  WB_REQUIRE(bench.run_until([&] { return bench.wb_frames_done() > done && !bench.wb_busy(); }, 2000,
+                             "the empty capture"));
+  bench.run_cycles(200);
+  if (bench.wb_frames_done() != done + 1) log().error("the empty capture did not end done");
+  if (bench.axi.aw_count() != aws) log().error("the empty capture presented %" PRIu64 " AWs", bench.axi.aw_count() - aws);
+  expect_status(bench, MDP_WB_STATUS_DONE, 0x1F, "after the empty capture");
+  expect_irq(bench, MDP_IRQ_WB_DONE, "WB_DONE");
+  clear_status(bench);
+
+  // The layer unscaled: the next START captures every byte
+  v0.scale_en = false;
+  v0.hphase = 0;
+  v0.win_w = v0.crop_w;
+  v0.win_h = v0.crop_h;
+  bench.program_layer(2, v0);
+  wb.hstep = uint32_t((int64_t(v0.crop_w) << 16) / wb.out_w);
+  wb.vstep = uint32_t((int64_t(v0.crop_h) << 16) / wb.out_h);
+  WB_REQUIRE(commit_capture(bench, wb, wb.out_h, -1));
+  aws = bench.axi.aw_count();
+  uint64_t exact = bench.wb_frames_exact();
+  WB_REQUIRE(wb_start_frame(bench));
+  WB_REQUIRE(bench.run_until([&] { return !bench.wb_busy(); }, 200000, "the capture"));
+  if (bench.wb_frames_exact() != exact + 1) log().error("the capture of the visible layer is not exact");
+  if (bench.axi.aw_count() == aws) log().error("the capture of the visible layer presented no AW");
+  expect_status(bench, MDP_WB_STATUS_DONE, 0x1F, "after the capture");
+  return finish_wb(bench, args.name, "empty layer");
+}
+
 // A core reset in the middle of a write burst, then an APB access, a stray B
 // response and a stray R beat in the first cycle after it; a new program then
 // captures bit-exact
