@@ -1618,9 +1618,10 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` after ``make test`` on coverage builds (``make ci``)
-of the suite of 545 entries, with the twelve exclusions of the list (154 points), and are the per-file
-table of that report summed by unit. The mutants run on mutated copies of the design and write no
-coverage.
+of the suite of 545 entries, with the twelve exclusions that the list held then (154 points), and are the
+per-file table of that report summed by unit. The mutants run on mutated copies of the design and write no
+coverage. The changes given after the table came later, and the whole suite has not been measured again
+since.
 
 .. list-table::
    :header-rows: 1
@@ -1662,13 +1663,45 @@ coverage.
      - 4,168 of 4,174 (99.9%)
      - 1,306 of 1,308 (99.8%)
 
-Eight points are not reached. The line and the branch of ``mdp_vp_output`` at line 134 are discussed
-below. The four case arms of ``unit_to_byte`` in ``mdp_fetch_agen`` (lines 154 to 157) and the write-back
-arm of the walk start in ``mdp_fetch`` (line 115) are counted by the unit tests of the fetch and the memory
-side alone, and were reached before rotation; why their points now read zero has not been worked out. The
-``else`` branch of ``mdp_wb_ctrl`` at line 172 (a frame accepted while the source's frame is no longer
-arriving, which goes to draining) was reached before rotation and is not reached now. Since rotation the
-random and error seeds draw other programs, and which test reached it before has not been traced.
+That run left eight points unreached. The line and the branch of ``mdp_vp_output`` at line 134 are
+discussed below. The other six are reachable, and each is now reached by a test of the list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Why it read zero
+     - Change and test
+   * - ``mdp_fetch_agen``, the four case items of ``unit_to_byte``
+     - Each item ended in ``return``, so Verilator never counted it. An exclusion of lines 119 to 122
+       covered these items until rotation moved the function 30 lines down. The exclusion then matched
+       other lines of the same file, so the report took no note of it.
+     - The items assign the product and the function returns once at its end. The exclusion is removed.
+       ``memory_formats`` reaches the items of 1, 2, 3 and 4 bytes.
+   * - ``mdp_fetch``, the write-back arm of the walk start
+     - No test gave a layer to write-back. The memory-side testbench starts from random register values,
+       and before rotation the owner field of a layer held the write-back code at time zero, ahead of the
+       reset and the clearing of the banks. Rotation widened the layer bank, so the random values changed.
+     - The testbench pulses the frame start of the starting layer's owner, and ``memory_wb_owner`` starts
+       linear and rotated layers lent to write-back on write-back's start alone, with every word checked.
+   * - ``mdp_wb_ctrl``, line 172, the ``else`` outcome of the conditional operator
+     - The branch is taken when write-back accepts a ``START`` of a layer whose scaled source is empty, so
+       that the layer is not visible and the frame goes straight to draining. The error seeds, the only
+       random tests that capture a layer, write no ``START`` for such a layer, because the harness could
+       not tell when a frame that writes nothing ends. Which run reached the branch before rotation has
+       not been traced.
+     - The harness ends a frame of a layer source without pixels as done from its start.
+       ``top_wb_empty_layer`` captures such a layer (done raised, no AW) and then the same layer
+       unscaled, bit-exact.
+
+These six points were checked with coverage builds of the new and changed tests only (``MDP_COVERAGE=1
+make test`` on ``memory_formats`` and ``memory_wb_owner``, then on ``top_wb_empty_layer``). On such a
+subset ``make coverage`` stops at the files without data, so the points were read from the
+``verilator_coverage --write-info`` listing of each test's data. ``memory_formats`` hits each of the four
+items and leaves the write-back arm at zero, ``memory_wb_owner`` hits the write-back arm and the four
+items, and ``top_wb_empty_layer`` takes each outcome of line 172 once. On a copy of the design whose
+write-back arm gives no walk, or the walk of output 0's frame start, ``memory_wb_owner`` fails, and on a
+copy that runs an empty capture as a full one, ``top_wb_empty_layer`` fails.
 
 Every one of the 90 cover points is hit. The write-back rule points are hit only in the register
 file's unit testbench (``regs_wb_rules`` hits all five, ``regs_random`` four), because no top-level test
@@ -1766,6 +1799,9 @@ Cases not reached yet
      - a write-back GO that waits for the capture's end, placed against the blender's next frame start
    * - An early B response in the random and error seeds (``top_wb_early_b`` covers it alone)
      - the bus-error outcome and ``WB_STATUS``
+   * - In the error seeds, a ``START`` of a layer lent to write-back whose scaled source is empty
+       (``top_wb_empty_layer`` covers it alone)
+     - the capture ends done without a write
    * - A capture whose port was reset before its source frame ended, with its last write response
        inside the bounds of the restart's frame start
      - the outcome of the capture and of that frame start
