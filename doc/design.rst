@@ -179,6 +179,11 @@ epochs are counted per layer and dropped when they return, and a layer issues no
 advances until they have all returned. ``RREADY`` is high while the staging queue of eight beats has room
 for three more.
 
+A plane is urgent while its data level is below ``URGENT`` and its frame is still owed, that is while its
+generator walks, a reservation is on its way or a reserved beat has not yet reached the staging queue. Each
+ring counts the reserved words whose beats have not arrived, so a plane stops being urgent a few cycles
+after the last RLAST of its frame even when its layer has not yet taken the words.
+
 Read grants go round robin to planes whose consumer has room for two words. A plane is granted again only
 after its room signal has seen the previous push, so a single plane gets at most 64 bytes per four cycles,
 and all planes together 32 bytes per cycle.

@@ -806,10 +806,10 @@ that every seed from 201 to 400 runs exactly once.
        frame start rather than 1,800, since a rejection copies no table (372), and the room is checked in
        the cycle after the read that shows the end rather than 200 cycles later (374).
 
-Starvation settings and early write responses
-=============================================
+Starvation settings, urgency and early write responses
+======================================================
 
-Two directed tests cover rules that the random seeds do not reach.
+Three directed tests cover rules that the random seeds do not reach.
 
 .. list-table::
    :header-rows: 1
@@ -823,6 +823,16 @@ Two directed tests cover rules that the random seeds do not reach.
        next frame starts with ``LOW`` 1 and meets the same stall.
      - no starvation event in the first frame and at least one in the second. In every memory test the
        monitor's flag matches the prefill rule in every cycle.
+   * - ``memory_urgent_delivered``
+     - In the memory testbench, G0 fetches a frame smaller than its ``URGENT`` level, linear and rotated by
+       90 or 270 degrees in alternate rounds, while its layer takes nothing, so the ring keeps the whole
+       frame below ``URGENT``. After the last burst has returned, G1 (``URGENT`` 0) starts, and then G0
+       starts its next frame.
+     - every request of G0's frame with ``QOS.URGENT``; ``o_urgent`` high during the frame, low within 8
+       cycles of the last RLAST handshake and for the next 200 cycles with the ring still full; G1's
+       first request with ``QOS.NORMAL`` and G0's first request of the next frame with ``QOS.URGENT``.
+       The 8 cycles cover the fetch's two response registers, the ring's count and the registered flag.
+       The test fails on a buffer that keeps a plane urgent until its words are read.
    * - ``top_wb_early_b``
      - The AXI model answers a write burst with an OKAY B response before its last W beat, once on the
        first burst of an ARGB8888 capture and once after nine bursts of an NV12 capture
@@ -1144,10 +1154,12 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
    * - ``pbuf_ring``
      - ``mdp_pbuf_ring``, package sizes
      - data level and free space within the ring; beats written at consecutive words of their own ring
-       from its base, reads likewise; unread words never more than the ring holds
+       from its base, reads likewise; unread words never more than the ring holds; the plane urgent
+       exactly while its level is below ``URGENT`` and its generator is active or a reservation or a
+       reserved beat is on its way
      - smtbmc yices, k-induction
      - full
-     - 57 s
+     - 41 s
      - proved
    * - ``pbuf_stage``, tasks ``depth3`` and ``depth4``
      - ``mdp_pbuf_stage``, DEPTH 3 and 4

@@ -48,6 +48,8 @@ module mdp_pbuf_ring
   logic [        FILL_W-1:0] used_r;
   logic [        FILL_W-1:0] free_r;
   logic                      filling_r;
+  logic [        FILL_W-1:0] awaited_r;
+  logic                      delivering;
   logic [        FILL_W-1:0] wr_next;
   logic [        FILL_W-1:0] rd_plus_one;
   logic [        FILL_W-1:0] rd_plus_two;
@@ -102,6 +104,7 @@ module mdp_pbuf_ring
       used_r <= '0;
       free_r <= '0;
       filling_r <= 1'b0;
+      awaited_r <= '0;
     end else if (i_flush) begin
       wr_r <= '0;
       rd_r <= '0;
@@ -109,6 +112,7 @@ module mdp_pbuf_ring
       used_r <= '0;
       free_r <= i_load ? (FILL_W'(i_cfg.size) << SEG_WORDS_SHIFT) : size_r;
       filling_r <= 1'b0;
+      awaited_r <= '0;
     end else begin
       if (i_push) begin
         wr_r <= wr_next;
@@ -120,8 +124,12 @@ module mdp_pbuf_ring
       used_r <= used_r + FILL_W'(i_reserve) - FILL_W'(i_release);
       free_r <= free_r - FILL_W'(i_reserve) + FILL_W'(i_release);
       filling_r <= request;
+      awaited_r <= awaited_r + FILL_W'(i_reserve) - FILL_W'(i_push);
     end
   end
+
+  // Keep the frame owed while bursts are left to issue or on their way
+  assign delivering = i_active || (i_reserve != '0) || (awaited_r != '0);
 
   assign o_base = base_r;
   assign o_size = size_r;
@@ -132,7 +140,7 @@ module mdp_pbuf_ring
   assign o_free = free_r;
   assign o_request = request;
   assign o_pending = i_active || (used_r != '0);
-  assign o_urgent = o_pending && (32'(level_r) < 32'(urgent_r));
+  assign o_urgent = delivering && (32'(level_r) < 32'(urgent_r));
 
   reservation_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -157,5 +165,15 @@ module mdp_pbuf_ring
 
   level_within_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= used_r && used_r <= size_r);
+
+  beat_was_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flush && i_push |-> awaited_r != '0);
+
+  awaited_within_reservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) awaited_r <= used_r - level_r);
+
+  not_urgent_when_delivered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_active && i_reserve == '0 && awaited_r == '0 |-> !o_urgent);
 
 endmodule

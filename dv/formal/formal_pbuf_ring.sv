@@ -23,10 +23,13 @@ module formal_pbuf_ring
     input logic      [ADDR_W-1:0] i_state_base,
     input logic      [FILL_W-1:0] i_state_size,
     input logic      [FILL_W-1:0] i_state_wr,
-    input logic      [FILL_W-1:0] i_state_rd
+    input logic      [FILL_W-1:0] i_state_rd,
+    input logic      [FILL_W-1:0] i_state_awaited,
+    input logic      [      11:0] i_state_urgent
 );
 
   localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned THRESH_WORDS = PBUF_THRESH_UNIT / AXI_BEAT_BYTES;
 
   logic [ADDR_W-1:0] o_base;
   logic [FILL_W-1:0] o_size;
@@ -42,6 +45,7 @@ module formal_pbuf_ring
   logic              started_r = 1'b0;
   logic [ADDR_W-1:0] base_r;
   logic [FILL_W-1:0] size_r;
+  logic [      31:0] urgent_r;
   logic [FILL_W-1:0] reserved_r;
   logic [FILL_W-1:0] pushed_r;
   logic [FILL_W-1:0] published_r;
@@ -123,11 +127,13 @@ module formal_pbuf_ring
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      base_r <= '0;
-      size_r <= '0;
+      base_r   <= '0;
+      size_r   <= '0;
+      urgent_r <= '0;
     end else if (i_load) begin
-      base_r <= ADDR_W'(i_cfg.base) * ADDR_W'(SEG_WORDS);
-      size_r <= FILL_W'(i_cfg.size) * FILL_W'(SEG_WORDS);
+      base_r   <= ADDR_W'(i_cfg.base) * ADDR_W'(SEG_WORDS);
+      size_r   <= FILL_W'(i_cfg.size) * FILL_W'(SEG_WORDS);
+      urgent_r <= 32'(i_cfg.urgent) * THRESH_WORDS;
     end
     if (!i_rst_n || i_flush) begin
       reserved_r     <= '0;
@@ -155,8 +161,10 @@ module formal_pbuf_ring
   // Reference and ring state agree, and the reference stays consistent
   state_matches :
   assert property (@(posedge i_clk) !i_rst_n || !started_r ||
-      (i_state_size == size_r && (size_r == '0 || (i_state_base == base_r &&
-       i_state_wr == write_offset_r && i_state_rd == read_offset_r))));
+      (i_state_size == size_r && i_state_awaited == unpushed &&
+       32'(i_state_urgent) == urgent_r && (size_r == '0 ||
+       (i_state_base == base_r && i_state_wr == write_offset_r &&
+        i_state_rd == read_offset_r))));
 
   reference_consistent :
   assert property (@(posedge i_clk) !i_rst_n || !started_r ||
@@ -187,6 +195,13 @@ module formal_pbuf_ring
   offsets_in_ring :
   assert property (@(posedge i_clk) !i_rst_n || !started_r || size_r == '0 ||
       (write_offset_r < size_r && read_offset_r < size_r));
+
+  // A plane is urgent while its level is below URGENT and its frame is owed:
+  // the generator is active, or a reservation or a reserved beat is on its way
+  urgent_while_owed :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r ||
+      (o_urgent == ((i_active || i_reserve != '0 || unpushed != '0) &&
+                    32'(o_level) < urgent_r)));
 
   // Unread words never exceed the ring, so a beat never lands on one
   unread_within_ring :

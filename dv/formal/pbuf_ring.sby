@@ -1,4 +1,5 @@
-# mdp_pbuf_ring: levels within the ring, beats and reads inside the ring space
+# mdp_pbuf_ring: levels within the ring, beats and reads inside the ring space,
+# urgency only while the frame is owed
 
 [options]
 mode prove
@@ -16,6 +17,8 @@ connect -set i_state_base u_ring.base_r
 connect -set i_state_size u_ring.size_r
 connect -set i_state_wr u_ring.wr_r
 connect -set i_state_rd u_ring.rd_r
+connect -set i_state_awaited u_ring.awaited_r
+connect -set i_state_urgent u_ring.urgent_r
 
 [files]
 ../../rtl/mdp_pkg.sv

@@ -501,6 +501,16 @@ class Bench {
   bool last_pushed = false;
   uint64_t trace_from = ~0ULL;
 
+  // Urgency after delivery: planes whose consumer is held without room, the
+  // last RLAST handshake of each layer, the sampled urgency and empty rings,
+  // and the plane and QoS of the last request
+  unsigned hold_room = 0;
+  uint64_t rlast_at[NUM_LAYERS] = {};
+  bool urgent_now = false;
+  unsigned ring_empty_now = 0;
+  int request_plane = -1, request_qos = -1;
+  uint64_t requests = 0;
+
   // Staging queue and buffer columns
   size_t plan_beat[NUM_PLANES] = {};
   int ar_plane = -1, ar_index = 0;
@@ -582,7 +592,7 @@ class Bench {
     set_data(words);
     unsigned room = 0;
     for (int p = 0; p < NUM_PLANES; p++) {
-      if (prm.fifo_depth - cons[p].level >= 2) room |= 1u << p;
+      if (!(hold_room >> p & 1) && prm.fifo_depth - cons[p].level >= 2) room |= 1u << p;
     }
     top_->i_pb_room = room;
 
@@ -619,6 +629,8 @@ class Bench {
     }
     last_starved = starved;
     last_pushed = pb_valid != 0;
+    urgent_now = urgent;
+    ring_empty_now = ring_empty;
     unsigned layer_starved = top_->o_layer_starved;
     int low_in_cycle[NUM_LAYERS][2];
     std::memcpy(low_in_cycle, ring_low, sizeof(ring_low));
@@ -688,6 +700,9 @@ class Bench {
         rec.epoch = epoch_begin_prev[arid];
         ref[arid].records.push_back(rec);
         check_ar(arid, araddr >> 5, arlen + 1, gen_begin_prev[arid]);
+        request_plane = ar_plane;
+        request_qos = arqos;
+        requests++;
       }
       ar_count++;
     }
@@ -831,6 +846,7 @@ class Bench {
 
     // Read data handshake
     if (r_fire) {
+      if (present.last && present.id < NUM_LAYERS) rlast_at[present.id] = cycle_count;
       accepted_prev = present;
       r_beats++;
       present.valid = false;
@@ -2159,6 +2175,139 @@ int main(int argc, char** argv) {
       tb.wait_frames(400000);
       frames++;
     }
+  } else if (test == "urgent_delivered") {
+    // G0 fetches a frame smaller than its URGENT level into a ring that its
+    // consumer never drains, linear and rotated by turns. While the frame is
+    // owed every request of G0 is urgent. Once its last burst has returned
+    // the frame is fully delivered, so o_urgent must fall, within the
+    // buffer's pipeline from the R handshake to the flag, and stay low while
+    // the ring still holds the frame below URGENT. The next request, G1's
+    // with URGENT 0, is normal, and G0's next frame is urgent again.
+    const uint64_t URGENT_LATENCY = 8;
+    const int HOLD_CYCLES = 200;
+    tb.prm.latency_min = 4;
+    tb.prm.latency_max = 60;
+    LayerCfg off;
+    off.owner = NONE;
+    int rounds[2] = {0, 0};
+    uint64_t worst[2] = {0, 0};
+    uint64_t held_cycles = 0;
+
+    // Step until a request of the plane, checking its QoS
+    auto next_request = [&](int plane, int qos, const char* what) {
+      uint64_t seen = tb.requests, until = cycle_count + 20000;
+      while (cycle_count < until) {
+        tb.step();
+        if (tb.requests != seen && tb.request_plane == plane) {
+          CHECK(tb.request_qos == qos, "%s: ARQOS %d, expected %d", what, tb.request_qos, qos);
+          return;
+        }
+        seen = tb.requests;
+      }
+      CHECK(false, "%s: no request of plane %d", what, plane);
+    };
+
+    for (int round = 0; round < 10 * scale && error_count == 0; round++) {
+      bool rot = round % 2 == 1;
+      LayerCfg g0;
+      g0.owner = OUT0;
+      g0.vis = true;
+      g0.fmt = ARGB8888;
+      g0.base[0] = 0x100000u + 0x1000u * uint32_t(rng.range(0, 15));
+      if (rot) {
+        // Up to three strips of up to three tiles of 128 bytes
+        int t_rows = 64 / element_bytes(g0.fmt, false);
+        g0.rotation = rng.chance(0.5) ? ROT_90 : ROT_270;
+        g0.crop_x = rng.range(0, 3);
+        g0.crop_w = rng.range(1, 4);
+        g0.crop_y = t_rows * rng.range(0, 2);
+        g0.crop_h = t_rows * rng.range(1, 3);
+        Rotated r(g0);
+        g0.src_x = r.vcrop_x;
+        g0.src_w = g0.crop_h;
+        g0.src_y = r.vcrop_y;
+        g0.src_h = g0.crop_w;
+        g0.pitch[0] = uint32_t((g0.crop_x + g0.crop_w - 1) / 2 + 1);
+        derive_walks(g0);
+      } else {
+        // Up to four rows of up to 316 bytes
+        g0.crop_x = g0.src_x = rng.range(0, 15);
+        g0.crop_w = g0.src_w = rng.range(1, 64);
+        g0.crop_y = g0.src_y = rng.range(0, 3);
+        g0.crop_h = g0.src_h = rng.range(1, 4);
+        g0.pitch[0] = 512;
+      }
+      g0.ring[0] = Ring{0, 1, 4, 4, 4};
+      Plan plan = make_plan(g0, false, 0);
+      uint64_t frame_bytes = 0;
+      for (const auto& burst : plan.bursts) frame_bytes += 32u * uint64_t(burst.second);
+      CHECK(frame_bytes > 0 && frame_bytes < uint64_t(g0.ring[0].urgent) * 512 &&
+                frame_bytes <= uint64_t(g0.ring[0].size) * 2048,
+            "round %d: frame of %llu bytes does not fit below URGENT", round,
+            (unsigned long long)frame_bytes);
+      LayerCfg g1 = random_layer(rng, 1, OUT1, 2, 2, false, 96, true);
+      g1.ring[0].urgent = 0;
+      tb.write_cfg(0, g0);
+      tb.write_cfg(1, g1);
+      tb.write_cfg(2, off);
+      tb.write_cfg(3, off);
+      tb.apply_cfg();
+
+      // Fetch G0's frame with its consumer held; every request is urgent
+      tb.hold_room = 1u << 0;
+      tb.start(0x1);
+      bool urgent_seen = false;
+      uint64_t seen = tb.requests, until = cycle_count + 20000;
+      auto returned = [&]() {
+        return tb.plan_next[0] == tb.cons[0].plan.bursts.size() && tb.mq[0].empty() &&
+               !(tb.present.valid && tb.present.id == 0);
+      };
+      while (!returned() && cycle_count < until) {
+        tb.step();
+        urgent_seen = urgent_seen || tb.urgent_now;
+        if (tb.requests != seen && tb.request_plane == 0) {
+          CHECK(tb.request_qos == QOS_URGENT, "round %d: G0 request while owed with ARQOS %d",
+                round, tb.request_qos);
+        }
+        seen = tb.requests;
+      }
+      CHECK(returned(), "round %d: G0's frame never returned", round);
+      CHECK(urgent_seen, "round %d: o_urgent never high while G0's frame was owed", round);
+
+      // o_urgent falls after the last RLAST and stays low with the ring holding the frame
+      uint64_t last = tb.rlast_at[0];
+      until = last + 100;
+      while (tb.urgent_now && cycle_count < until) tb.step();
+      uint64_t delay = cycle_count - last;
+      worst[rot] = std::max(worst[rot], delay);
+      CHECK(!tb.urgent_now && delay <= URGENT_LATENCY,
+            "round %d: %s plane still urgent %llu cycles after its last RLAST", round,
+            rot ? "rotated" : "linear", (unsigned long long)delay);
+      for (int i = 0; i < HOLD_CYCLES && error_count == 0; i++) {
+        tb.step();
+        CHECK(!tb.urgent_now, "round %d: o_urgent with G0's frame delivered", round);
+        CHECK(!(tb.ring_empty_now & 1) && tb.cons[0].index == 0,
+              "round %d: G0's ring was drained while held", round);
+        held_cycles++;
+      }
+
+      // The next request is G1's, never urgent, and G0's next frame is urgent again
+      tb.start(0x2);
+      next_request(1, QOS_NORMAL, "G1's first request after G0's frame");
+      CHECK(!tb.urgent_now, "round %d: o_urgent with G0 delivered and G1 never urgent", round);
+      tb.start(0x1);
+      next_request(0, QOS_URGENT, "G0's first request of its next frame");
+      tb.hold_room = 0;
+      tb.wait_frames(200000);
+      frames += 3;
+      rounds[rot]++;
+      tb.drain(20000);
+    }
+    std::printf("memory: %d linear and %d rotated frames, o_urgent fell at most %llu and %llu "
+                "cycles after the last RLAST, low for %llu cycles with the ring held\n",
+                rounds[0], rounds[1], (unsigned long long)worst[0], (unsigned long long)worst[1],
+                (unsigned long long)held_cycles);
+    CHECK(rounds[0] > 0 && rounds[1] > 0, "linear or rotated plane never run");
   } else if (test == "rot_starve") {
     // After the prefill a memory stall leaves the pass waiting for a tile
     // that has not been published, which starves the plane
