@@ -174,7 +174,9 @@ Memory side
 ===========
 
 The fetch reserves ring space for a burst when it issues it and passes the returned beats to the buffer
-with their plane. A burst is published when its last beat arrives without error. Stale bursts of older
+with their plane. The reservation leaves the fetch's issue register with the burst's AR, one cycle after
+the pick, and the ring's free space and request count it in that cycle. The fetch therefore picks from
+the ring's own figures alone and can issue for the same plane in consecutive cycles. A burst is published when its last beat arrives without error. Stale bursts of older
 epochs are counted per layer and dropped when they return, and a layer issues nothing after its epoch
 advances until they have all returned. ``RREADY`` is high while the staging queue of eight beats has room
 for three more.

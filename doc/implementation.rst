@@ -99,6 +99,12 @@ because a register there would let one more beat arrive after the staging queue 
 margin allows. ``o_arvalid`` and ``o_rready`` are also gated by ``i_rst_n``, because the interface
 specification requires them low in every cycle of a core reset, its first included.
 
+The buffer's free space and request of a plane count the reservation that leaves the fetch's issue
+register in the same cycle. The path from that register through the ring's adder and comparators and back
+to the fetch's pick is therefore a register-to-register path through both units, and a unit build of
+``mdp_pbuf`` times it from the pins ``i_issue_valid``, ``i_issue_plane`` and ``i_issue_beats`` to
+``o_plane_free`` and ``o_plane_request``.
+
 RAM macros
 ==========
 

@@ -1154,12 +1154,13 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
    * - ``pbuf_ring``
      - ``mdp_pbuf_ring``, package sizes
      - data level and free space within the ring; beats written at consecutive words of their own ring
-       from its base, reads likewise; unread words never more than the ring holds; the plane urgent
-       exactly while its level is below ``URGENT`` and its generator is active or a reservation or a
-       reserved beat is on its way
+       from its base, reads likewise; unread words never more than the ring holds; the free space and
+       the request counting the reservation that arrives in the cycle, the request never at or past
+       ``HIGH`` and always given below ``LOW``; the plane urgent exactly while its level is below
+       ``URGENT`` and its generator is active or a reservation or a reserved beat is on its way
      - smtbmc yices, k-induction
      - full
-     - 41 s
+     - 89 s
      - proved
    * - ``pbuf_stage``, tasks ``depth3`` and ``depth4``
      - ``mdp_pbuf_stage``, DEPTH 3 and 4
@@ -1254,12 +1255,13 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
        most 3 strips of 3 tiles
      - a pass reads every published tile of its strip once per needed line, never before the tile's
        publication or after its release; words are released only by the last needed pass of their
-       strip or by a strip with no needed line; the level stays within the reservation and the ring;
+       strip or by a strip with no needed line; the level stays within the reservation and the ring,
+       and the free space counts the tile issued in the cycle;
        ``reach`` covers a pass that is not its strip's last, a read after the ring wrapped, both word
        drops, a skipped strip and a whole frame read and released
      - abc pdr (``reach``: smtbmc cover)
      - full (``reach``: 40)
-     - 93 s (``luma``), 140 s (``chroma``), 7 s (``reach``)
+     - 255 s (all three tasks at once)
      - proved, all covers reached
    * - ``fetch_ret``, tasks ``legal_slave`` and ``any_slave``
      - ``mdp_fetch_ret``, MAX_READS 2, LOST_CYCLES 8

@@ -65,8 +65,6 @@ module mdp_fetch
   localparam int unsigned BEAT_SHIFT = $clog2(AXI_BEAT_BYTES);
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_SHIFT;
   localparam int unsigned LAYER_W = $clog2(NUM_LAYERS);
-  localparam int unsigned SEG_BEATS_SHIFT = $clog2(PBUF_SEG_BYTES / AXI_BEAT_BYTES);
-  localparam int unsigned THRESH_BEATS_SHIFT = $clog2(PBUF_THRESH_UNIT / AXI_BEAT_BYTES);
 
   // Layer of each plane and whether it is a chroma plane
   localparam logic [NUM_PLANES-1:0][LAYER_W-1:0] PLANE_LAYER = {
@@ -85,8 +83,6 @@ module mdp_fetch
   logic [NUM_PLANES-1:0]                  gen_take;
   logic [NUM_PLANES-1:0]                  gen_active;
   logic [NUM_PLANES-1:0]                  in_flight;
-  logic [NUM_PLANES-1:0][     FREE_W-1:0] headroom_r;
-  logic [NUM_PLANES-1:0][     FREE_W-1:0] free_needed;
   logic [NUM_LAYERS-1:0]                  hit_state;
   logic [NUM_LAYERS-1:0]                  draining;
   logic                                   reads_full;
@@ -144,53 +140,15 @@ module mdp_fetch
     assign o_plane_active[p] = gen_active[p] || in_flight[p];
   end
 
-  // Latch each ring's space above HIGH when the buffer loads the ring
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      headroom_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PLANES; p++) begin
-        if (i_layer_start[PLANE_LAYER[p]]) begin
-          headroom_r[p] <= ring_headroom(
-              i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].size,
-              i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]].high
-          );
-        end
-      end
-    end
-  end
-
-  function automatic logic [FREE_W-1:0] ring_headroom(input logic [PBUF_SEG_W-1:0] segments,
-                                                      input logic [PBUF_THRESH_W-1:0] high);
-    logic [FREE_W-1:0] size_beats;
-    logic [FREE_W-1:0] high_beats;
-    size_beats = FREE_W'(segments) << SEG_BEATS_SHIFT;
-    high_beats = FREE_W'(high) << THRESH_BEATS_SHIFT;
-    return (size_beats > high_beats) ? size_beats - high_beats : '0;
-  endfunction
-
-  // Count a reservation still on its way to the buffer
-  // The buffer's free space and request do not count a reservation until the
-  // cycle after it arrives. The plane that issued last cycle is filling, so
-  // its request still holds after that reservation exactly when its free
-  // space stays above the headroom over HIGH.
-  always_comb begin
-    for (int p = 0; p < NUM_PLANES; p++) begin
-      free_needed[p] = FREE_W'(gen_beats[p]);
-      if (in_flight[p]) begin
-        free_needed[p] = FREE_W'(issue_beats_r) +
-            ((headroom_r[p] >= FREE_W'(gen_beats[p])) ? headroom_r[p] + 1'b1 :
-             FREE_W'(gen_beats[p]));
-      end
-    end
-  end
-
   // Find the planes that may issue now
+  // The buffer's free space and request already count the reservation that
+  // leaves the issue register in this cycle.
   assign ar_free = !arvalid_r || i_arready;
 
   always_comb begin
     for (int p = 0; p < NUM_PLANES; p++) begin
-      eligible[p] = gen_valid[p] && i_plane_request[p] && (i_plane_free[p] >= free_needed[p]) &&
+      eligible[p] = gen_valid[p] && i_plane_request[p] &&
+          (i_plane_free[p] >= FREE_W'(gen_beats[p])) &&
           !hit_state[PLANE_LAYER[p]] && !draining[PLANE_LAYER[p]] &&
           !i_layer_start[PLANE_LAYER[p]] &&
           !reads_full && ar_free;
@@ -323,15 +281,11 @@ module mdp_fetch
       pick_beats
   ) && 32'(o_arlen) + 1 == 32'(o_issue_beats) && 32'(o_arid) == 32'(PLANE_LAYER[o_issue_plane]));
 
-  reservation_fits_free :
+  // A burst is picked only within the free space that its ring reports
+  // after the reservation in flight, and only while the ring requests
+  pick_fits_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_issue_valid |-> 32'(o_issue_beats) <= 32'(i_plane_free[o_issue_plane]));
-
-  // Each reservation arrives while its ring holds less than HIGH
-  reservation_below_high :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_issue_valid && !i_layer_start[PLANE_LAYER[o_issue_plane]] |->
-      i_plane_free[o_issue_plane] > headroom_r[o_issue_plane]);
+      pick_valid |-> 32'(pick_beats) <= 32'(i_plane_free[pick]) && i_plane_request[pick]);
 
   ar_id_is_layer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arvalid |-> 32'(o_arid) < NUM_LAYERS);

@@ -49,6 +49,8 @@ module mdp_pbuf_ring
   logic [        FILL_W-1:0] free_r;
   logic                      filling_r;
   logic [        FILL_W-1:0] awaited_r;
+  logic [        FILL_W-1:0] used_now;
+  logic [        FILL_W-1:0] free_now;
   logic                      delivering;
   logic [        FILL_W-1:0] wr_next;
   logic [        FILL_W-1:0] rd_plus_one;
@@ -75,9 +77,15 @@ module mdp_pbuf_ring
     endcase
   end
 
+  // Count the reservation that arrives in this cycle
+  // The fetch picks its next burst from this free space and request, so the
+  // reservation it sent in the previous cycle must already be taken off here.
+  assign used_now = used_r + FILL_W'(i_reserve);
+  assign free_now = free_r - FILL_W'(i_reserve);
+
   // Request from LOW until HIGH, counting reserved space
-  assign request = i_active && (32'(used_r) < 32'(high_r)) &&
-      (filling_r || (32'(used_r) < 32'(low_r)));
+  assign request = i_active && (32'(used_now) < 32'(high_r)) &&
+      (filling_r || (32'(used_now) < 32'(low_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,7 +145,7 @@ module mdp_pbuf_ring
   assign o_read_addr0 = base_r + ADDR_W'(rd_r);
   assign o_read_addr1 = base_r + ADDR_W'(rd_second);
   assign o_level = level_r;
-  assign o_free = free_r;
+  assign o_free = free_now;
   assign o_request = request;
   assign o_pending = i_active || (used_r != '0);
   assign o_urgent = delivering && (32'(level_r) < 32'(urgent_r));
@@ -165,6 +173,15 @@ module mdp_pbuf_ring
 
   level_within_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= used_r && used_r <= size_r);
+
+  reservation_in_flight_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_flush |-> 32'(used_r) + 32'(i_reserve) <= 32'(size_r) &&
+      32'(o_free) + 32'(used_now) == 32'(size_r));
+
+  reservation_below_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_flush && i_reserve != '0 |-> 32'(used_r) < 32'(high_r));
 
   beat_was_awaited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flush && i_push |-> awaited_r != '0);

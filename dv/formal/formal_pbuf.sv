@@ -239,7 +239,7 @@ module formal_pbuf
       // free space, and never in a cycle that starts or hits its layer
       assume (32'(i_issue_plane) < NUM_PLANES && i_issue_beats != '0 && i_issue_beats <= 3'd4);
       assume (ring_ok_r[i_issue_plane] && !flush[i_issue_plane]);
-      assume (32'(i_issue_beats) <= 32'(o_plane_free[i_issue_plane]));
+      assume (32'(i_issue_beats) <= 32'(i_state_ring_free[i_issue_plane]));
     end
     if (i_rst_n && i_beat_valid) begin
       // A beat leaves the fetch two cycles after its R handshake, which it

@@ -316,7 +316,9 @@ module formal_pbuf_pass
   // What the fetch and the checker guarantee: a frame starts with a ring of
   // two strips at least inside the buffer and a walk whose strips hold its
   // lines; the fetch issues the frame's tiles within the free space, a tile's
-  // four beats arrive after its issue and it is published after its last beat
+  // four beats arrive after its issue and it is published after its last beat.
+  // The ring's free space already counts the tile issued in this cycle, so
+  // the space before it is that sum, taken at the ring's width.
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
@@ -332,7 +334,8 @@ module formal_pbuf_pass
       assume (i_walk.tiles != 16'd1 || i_walk.head < 6'd32 || i_walk.tail < 6'd32);
     end
     if (on && !flush) begin
-      assume (!i_issue || (rotated_frame && issued_r < frame_tiles && free >= FILL_W'(4)));
+      assume (!i_issue || (rotated_frame && issued_r < frame_tiles &&
+                           free + FILL_W'(reserve) >= FILL_W'(TILE_WORDS)));
       assume (!i_push || 32'(arrived_r) < 32'(issued_r) * TILE_WORDS);
       assume (!i_publish || 32'(published_r + 1'b1) * TILE_WORDS <= 32'(arrived_r));
     end
@@ -367,12 +370,12 @@ module formal_pbuf_pass
 
   // The level counts published and unreleased words, within the reservation
   // and the ring; the reservation keeps a read's tile until its release in
-  // the next cycle
+  // the next cycle, and the free space counts the tile issued in this cycle
   level_counts_unreleased :
   assert property (@(posedge i_clk) !on || !rotated_frame ||
       (32'(level) == (32'(published_r) - 32'(released_r)) * TILE_WORDS &&
-       32'(free) + (32'(issued_r) - 32'(released_r)) * TILE_WORDS + 32'(release_words) ==
-       32'(size_r) &&
+       32'(free) + 32'(reserve) + (32'(issued_r) - 32'(released_r)) * TILE_WORDS +
+       32'(release_words) == 32'(size_r) &&
        32'(level) <= 32'(size_r) - 32'(free)));
 
   // The walk's next tile is read within the bound once published

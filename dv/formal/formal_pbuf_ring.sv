@@ -25,7 +25,10 @@ module formal_pbuf_ring
     input logic      [FILL_W-1:0] i_state_wr,
     input logic      [FILL_W-1:0] i_state_rd,
     input logic      [FILL_W-1:0] i_state_awaited,
-    input logic      [      11:0] i_state_urgent
+    input logic      [      11:0] i_state_urgent,
+    input logic      [      11:0] i_state_low,
+    input logic      [      11:0] i_state_high,
+    input logic      [FILL_W-1:0] i_state_used
 );
 
   localparam int unsigned SEG_WORDS = PBUF_SEG_BYTES / AXI_BEAT_BYTES;
@@ -46,6 +49,8 @@ module formal_pbuf_ring
   logic [ADDR_W-1:0] base_r;
   logic [FILL_W-1:0] size_r;
   logic [      31:0] urgent_r;
+  logic [      31:0] low_r;
+  logic [      31:0] high_r;
   logic [FILL_W-1:0] reserved_r;
   logic [FILL_W-1:0] pushed_r;
   logic [FILL_W-1:0] published_r;
@@ -60,6 +65,7 @@ module formal_pbuf_ring
   logic [FILL_W-1:0] unpublished;
   logic [FILL_W-1:0] ungranted;
   logic [FILL_W-1:0] unreleased;
+  logic [      31:0] reserved_now;
 
   mdp_pbuf_ring u_ring (
       .i_clk       (i_clk),
@@ -97,12 +103,17 @@ module formal_pbuf_ring
   assign ungranted   = published_r - granted_r;
   assign unreleased  = granted_r - released_r;
 
+  // Reserved words, counting the reservation that arrives in this cycle
+  assign reserved_now = 32'(reserved_r - released_r) + 32'(i_reserve);
+
   // Traffic as the buffer makes it: a ring is loaded only at a layer start,
   // which also flushes it, with a ring that the checker accepts. Space is
-  // reserved within the free space, beats arrive for reserved words and are
-  // published after they arrive, grants stay within the data level and each
-  // grant is released in the next cycle. Passes of rotated planes, which
-  // retire words without a grant, have their own proof (see pbuf_pass.sby).
+  // reserved within the space free before the reservation arrives, which
+  // holds in a flush cycle too since the burst was picked earlier, beats
+  // arrive for reserved words and are published after they arrive, grants
+  // stay within the data level and each grant is released in the next cycle.
+  // Passes of rotated planes, which retire words without a grant, have their
+  // own proof (see pbuf_pass.sby).
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
@@ -110,8 +121,10 @@ module formal_pbuf_ring
     if (i_load) begin
       assume (i_flush && i_cfg.size != '0 && 32'(i_cfg.base) + 32'(i_cfg.size) <= PBUF_SEGS);
     end
+    if (i_rst_n) begin
+      assume (reserved_now <= 32'(size_r) && i_reserve <= 3'd4);
+    end
     if (i_rst_n && !i_flush) begin
-      assume (32'(i_reserve) <= 32'(o_free) && i_reserve <= 3'd4);
       assume (!i_push || unpushed != '0);
       assume (32'(i_publish) <= 32'(unpublished) && i_publish <= 4'd8);
       assume (i_grant != 2'd3 && 32'(i_grant) <= 32'(ungranted));
@@ -130,10 +143,14 @@ module formal_pbuf_ring
       base_r   <= '0;
       size_r   <= '0;
       urgent_r <= '0;
+      low_r    <= '0;
+      high_r   <= '0;
     end else if (i_load) begin
       base_r   <= ADDR_W'(i_cfg.base) * ADDR_W'(SEG_WORDS);
       size_r   <= FILL_W'(i_cfg.size) * FILL_W'(SEG_WORDS);
       urgent_r <= 32'(i_cfg.urgent) * THRESH_WORDS;
+      low_r    <= 32'(i_cfg.low) * THRESH_WORDS;
+      high_r   <= 32'(i_cfg.high) * THRESH_WORDS;
     end
     if (!i_rst_n || i_flush) begin
       reserved_r     <= '0;
@@ -162,7 +179,9 @@ module formal_pbuf_ring
   state_matches :
   assert property (@(posedge i_clk) !i_rst_n || !started_r ||
       (i_state_size == size_r && i_state_awaited == unpushed &&
-       32'(i_state_urgent) == urgent_r && (size_r == '0 ||
+       32'(i_state_urgent) == urgent_r && 32'(i_state_low) == low_r &&
+       32'(i_state_high) == high_r && i_state_used == reserved_r - released_r &&
+       (size_r == '0 ||
        (i_state_base == base_r && i_state_wr == write_offset_r &&
         i_state_rd == read_offset_r))));
 
@@ -180,7 +199,18 @@ module formal_pbuf_ring
 
   levels_follow_traffic :
   assert property (@(posedge i_clk) !i_rst_n || !started_r ||
-      (o_level == ungranted && o_free == size_r - (reserved_r - released_r)));
+      (o_level == ungranted &&
+       o_free == size_r - (reserved_r - released_r) - FILL_W'(i_reserve)));
+
+  // The request counts the reservation in flight: never at or past HIGH with
+  // it, and always below LOW and HIGH with it
+  request_below_high :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || !o_request ||
+      (i_active && reserved_now < high_r));
+
+  request_below_low :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || !i_active ||
+      reserved_now >= low_r || reserved_now >= high_r || o_request);
 
   // Each beat lands at the next word of its own ring, and reads follow
   write_in_ring :

@@ -1,5 +1,6 @@
 # mdp_pbuf_ring: levels within the ring, beats and reads inside the ring space,
-# urgency only while the frame is owed
+# urgency only while the frame is owed, free space and request counting the
+# reservation in flight
 
 [options]
 mode prove
@@ -19,6 +20,9 @@ connect -set i_state_wr u_ring.wr_r
 connect -set i_state_rd u_ring.rd_r
 connect -set i_state_awaited u_ring.awaited_r
 connect -set i_state_urgent u_ring.urgent_r
+connect -set i_state_low u_ring.low_r
+connect -set i_state_high u_ring.high_r
+connect -set i_state_used u_ring.used_r
 
 [files]
 ../../rtl/mdp_pkg.sv

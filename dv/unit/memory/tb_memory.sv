@@ -216,9 +216,17 @@ module tb_memory
   );
 
   // Interface between the two units
+  // The free space that the ring reports already counts the reservation in
+  // flight, so a reservation must fit the space reported when it was picked.
+  logic [NUM_PLANES-1:0][FREE_W-1:0] plane_free_r;
+
+  always_ff @(posedge i_clk) begin
+    plane_free_r <= plane_free;
+  end
+
   issue_fits_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid |-> 32'(issue_beats) <= 32'(plane_free[issue_plane]));
+      issue_valid |-> 32'(issue_beats) <= 32'(plane_free_r[issue_plane]));
 
   rready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rready && !o_arvalid);
