@@ -587,7 +587,10 @@ routing then grew to 22.3 GB, the memory of the machine, at 80 % of its first pa
 still open after 30 minutes, and was stopped. That run was paused while another layout routed, stopped,
 and taken up again from the saved result of global routing, so its step times are not those of one
 ``make pnr`` run. The unit therefore has no routed figure. Its twelve 256 x 256 macros need a smaller die
-per run, for example the buffer laid out in two halves of six macros each.
+per run, so ``syn/config.mk`` now lays out half of the buffer as its sample. The parameter ``WORDS`` of
+``mdp_pbuf`` is 1,536 there (six macros, ring addresses of 11 bits), and the shipped build keeps the
+package's 3,072 words. Both settings pass Verilator and slang lint and Yosys elaboration. That layout
+has not been run yet.
 
 The first layout of the fetch unit ``mdp_fetch``
 was stopped in detailed routing before it finished.

@@ -4,9 +4,11 @@ module mdp_pbuf
   import mdp_pkg::*;
 #(
     // Beats the staging queue holds; the formal proof runs with 4
-    parameter  int unsigned STAGE_DEPTH = 8,
+    parameter int unsigned STAGE_DEPTH = 8,
+    // Words of the RAM, fewer only in the layout configuration
+    parameter int unsigned WORDS = PBUF_WORDS,
     localparam int unsigned PLANE_W = $clog2(NUM_PLANES),
-    localparam int unsigned FREE_W  = $clog2(PBUF_WORDS + 1)
+    localparam int unsigned FREE_W = $clog2(PBUF_WORDS + 1)
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -45,9 +47,10 @@ module mdp_pbuf
 
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned COLUMNS = 2;
-  localparam int unsigned ROW_W = PBUF_WORD_AW - 1;
+  localparam int unsigned ADDR_W = $clog2(WORDS);
+  localparam int unsigned ROW_W = ADDR_W - 1;
   localparam int unsigned LAYER_W = $clog2(NUM_LAYERS);
-  localparam int unsigned FILL_W = FREE_W;
+  localparam int unsigned FILL_W = $clog2(WORDS + 1);
 
   // Beats already past the R handshake can still arrive after RREADY drops:
   // one in the fetch's R register and one in its output register
@@ -68,95 +71,96 @@ module mdp_pbuf
   localparam logic [1:0] REVERSE_2 = 2'd2;
   localparam logic [1:0] REVERSE_4 = 2'd3;
 
-  logic [   NUM_PLANES-1:0]                   flush;
-  logic [   NUM_PLANES-1:0]                   load;
+  logic [   NUM_PLANES-1:0]                 flush;
+  logic [   NUM_PLANES-1:0]                 load;
 
   // Ring tables
-  logic [   NUM_PLANES-1:0][             2:0] reserve;
-  logic [   NUM_PLANES-1:0]                   push_plane;
-  logic [   NUM_PLANES-1:0][             3:0] publish;
-  logic [   NUM_PLANES-1:0][             1:0] grant;
-  logic [   NUM_PLANES-1:0][             2:0] release_words;
-  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] ring_base;
-  logic [   NUM_PLANES-1:0][      FILL_W-1:0] ring_size;
-  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] write_addr;
-  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] read_addr0;
-  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] read_addr1;
-  logic [   NUM_PLANES-1:0][      FILL_W-1:0] level;
-  logic [   NUM_PLANES-1:0]                   pending;
+  logic [   NUM_PLANES-1:0][           2:0] reserve;
+  logic [   NUM_PLANES-1:0]                 push_plane;
+  logic [   NUM_PLANES-1:0][           3:0] publish;
+  logic [   NUM_PLANES-1:0][           1:0] grant;
+  logic [   NUM_PLANES-1:0][           2:0] release_words;
+  logic [   NUM_PLANES-1:0][    ADDR_W-1:0] ring_base;
+  logic [   NUM_PLANES-1:0][    FILL_W-1:0] ring_size;
+  logic [   NUM_PLANES-1:0][    ADDR_W-1:0] write_addr;
+  logic [   NUM_PLANES-1:0][    ADDR_W-1:0] read_addr0;
+  logic [   NUM_PLANES-1:0][    ADDR_W-1:0] read_addr1;
+  logic [   NUM_PLANES-1:0][    FILL_W-1:0] level;
+  logic [   NUM_PLANES-1:0][    FILL_W-1:0] free;
+  logic [   NUM_PLANES-1:0]                 pending;
 
   // Passes of rotated planes
-  logic [   NUM_PLANES-1:0]                   rotated;
-  logic [   NUM_PLANES-1:0]                   pass_pick;
-  logic [   NUM_PLANES-1:0]                   pass_ready;
-  logic [   NUM_PLANES-1:0][PBUF_WORD_AW-1:0] pass_addr;
-  logic [   NUM_PLANES-1:0][             1:0] pass_words;
-  logic [   NUM_PLANES-1:0]                   pass_first;
-  logic [   NUM_PLANES-1:0][             1:0] pass_reverse;
-  logic [   NUM_PLANES-1:0][             2:0] pass_retire;
-  logic [   NUM_PLANES-1:0][             2:0] pass_release;
-  logic [   NUM_PLANES-1:0]                   pass_waiting;
+  logic [   NUM_PLANES-1:0]                 rotated;
+  logic [   NUM_PLANES-1:0]                 pass_pick;
+  logic [   NUM_PLANES-1:0]                 pass_ready;
+  logic [   NUM_PLANES-1:0][    ADDR_W-1:0] pass_addr;
+  logic [   NUM_PLANES-1:0][           1:0] pass_words;
+  logic [   NUM_PLANES-1:0]                 pass_first;
+  logic [   NUM_PLANES-1:0][           1:0] pass_reverse;
+  logic [   NUM_PLANES-1:0][           2:0] pass_retire;
+  logic [   NUM_PLANES-1:0][           2:0] pass_release;
+  logic [   NUM_PLANES-1:0]                 pass_waiting;
 
   // Staging queue
-  logic                                       stage_push;
-  logic                                       stage_take;
-  logic [STAGE_COUNT_W-1:0]                   stage_count;
-  logic [STAGE_COUNT_W-1:0]                   stage_count_next;
-  logic                                       head_valid;
-  logic                                       head_live;
-  logic [      PLANE_W-1:0]                   head_plane;
-  logic [ PBUF_WORD_AW-1:0]                   head_addr;
-  logic [   AXI_DATA_W-1:0]                   head_data;
-  logic                                       head_publish;
-  logic [              2:0]                   head_burst;
-  logic                                       pair_valid;
-  logic                                       pair_live;
-  logic [      PLANE_W-1:0]                   pair_plane;
-  logic [ PBUF_WORD_AW-1:0]                   pair_addr;
-  logic [   AXI_DATA_W-1:0]                   pair_data;
-  logic                                       pair_publish;
-  logic [              2:0]                   pair_burst;
+  logic                                     stage_push;
+  logic                                     stage_take;
+  logic [STAGE_COUNT_W-1:0]                 stage_count;
+  logic [STAGE_COUNT_W-1:0]                 stage_count_next;
+  logic                                     head_valid;
+  logic                                     head_live;
+  logic [      PLANE_W-1:0]                 head_plane;
+  logic [       ADDR_W-1:0]                 head_addr;
+  logic [   AXI_DATA_W-1:0]                 head_data;
+  logic                                     head_publish;
+  logic [              2:0]                 head_burst;
+  logic                                     pair_valid;
+  logic                                     pair_live;
+  logic [      PLANE_W-1:0]                 pair_plane;
+  logic [       ADDR_W-1:0]                 pair_addr;
+  logic [   AXI_DATA_W-1:0]                 pair_data;
+  logic                                     pair_publish;
+  logic [              2:0]                 pair_burst;
 
   // Slot decision and RAM command
-  logic                                       wslot_r;
-  logic                                       write_next;
-  logic [   NUM_PLANES-1:0]                   busy;
-  logic [   NUM_PLANES-1:0]                   readable;
-  logic                                       pick_valid;
-  logic [      PLANE_W-1:0]                   pick;
-  logic [      PLANE_W-1:0]                   rr_r;
-  logic [   NUM_PLANES-1:0][             1:0] plane_words;
-  logic [   NUM_PLANES-1:0]                   plane_first;
-  logic [   NUM_PLANES-1:0][       ROW_W-1:0] plane_row0;
-  logic [   NUM_PLANES-1:0][       ROW_W-1:0] plane_row1;
-  logic                                       cmd_write_r;
-  logic [      COLUMNS-1:0]                   cmd_wvalid_r;
-  logic [      COLUMNS-1:0][     PLANE_W-1:0] cmd_wplane_r;
-  logic [      COLUMNS-1:0][       ROW_W-1:0] cmd_row_r;
-  logic [      COLUMNS-1:0][  AXI_DATA_W-1:0] cmd_wdata_r;
-  logic [      COLUMNS-1:0]                   cmd_wpublish_r;
-  logic [      COLUMNS-1:0][             2:0] cmd_wburst_r;
-  logic                                       cmd_read_r;
-  logic [      PLANE_W-1:0]                   cmd_rplane_r;
-  logic [              1:0]                   cmd_rwords_r;
-  logic                                       cmd_rfirst_r;
-  logic [              2:0]                   cmd_rrelease_r;
-  logic [              1:0]                   cmd_rreverse_r;
-  logic [      COLUMNS-1:0]                   ram_en;
-  logic [      COLUMNS-1:0]                   ram_we;
-  logic [      COLUMNS-1:0][  AXI_DATA_W-1:0] ram_rdata;
-  logic [      COLUMNS-1:0]                   write_live;
-  logic                                       read_live;
+  logic                                     wslot_r;
+  logic                                     write_next;
+  logic [   NUM_PLANES-1:0]                 busy;
+  logic [   NUM_PLANES-1:0]                 readable;
+  logic                                     pick_valid;
+  logic [      PLANE_W-1:0]                 pick;
+  logic [      PLANE_W-1:0]                 rr_r;
+  logic [   NUM_PLANES-1:0][           1:0] plane_words;
+  logic [   NUM_PLANES-1:0]                 plane_first;
+  logic [   NUM_PLANES-1:0][     ROW_W-1:0] plane_row0;
+  logic [   NUM_PLANES-1:0][     ROW_W-1:0] plane_row1;
+  logic                                     cmd_write_r;
+  logic [      COLUMNS-1:0]                 cmd_wvalid_r;
+  logic [      COLUMNS-1:0][   PLANE_W-1:0] cmd_wplane_r;
+  logic [      COLUMNS-1:0][     ROW_W-1:0] cmd_row_r;
+  logic [      COLUMNS-1:0][AXI_DATA_W-1:0] cmd_wdata_r;
+  logic [      COLUMNS-1:0]                 cmd_wpublish_r;
+  logic [      COLUMNS-1:0][           2:0] cmd_wburst_r;
+  logic                                     cmd_read_r;
+  logic [      PLANE_W-1:0]                 cmd_rplane_r;
+  logic [              1:0]                 cmd_rwords_r;
+  logic                                     cmd_rfirst_r;
+  logic [              2:0]                 cmd_rrelease_r;
+  logic [              1:0]                 cmd_rreverse_r;
+  logic [      COLUMNS-1:0]                 ram_en;
+  logic [      COLUMNS-1:0]                 ram_we;
+  logic [      COLUMNS-1:0][AXI_DATA_W-1:0] ram_rdata;
+  logic [      COLUMNS-1:0]                 write_live;
+  logic                                     read_live;
 
   // Read pipeline
-  logic                                       data_valid_r;
-  logic [      PLANE_W-1:0]                   data_plane_r;
-  logic [              1:0]                   data_words_r;
-  logic                                       data_first_r;
-  logic [              1:0]                   data_reverse_r;
-  logic                                       out_valid_r;
-  logic [      PLANE_W-1:0]                   out_plane_r;
-  logic [              1:0]                   out_words_r;
+  logic                                     data_valid_r;
+  logic [      PLANE_W-1:0]                 data_plane_r;
+  logic [              1:0]                 data_words_r;
+  logic                                     data_first_r;
+  logic [              1:0]                 data_reverse_r;
+  logic                                     out_valid_r;
+  logic [      PLANE_W-1:0]                 out_plane_r;
+  logic [              1:0]                 out_words_r;
 
   // Flush a layer's planes at its start and at a hit, load rings at start
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
@@ -165,7 +169,9 @@ module mdp_pbuf
     assign reserve[p] = (i_issue_valid && (i_issue_plane == PLANE_W'(p))) ? i_issue_beats : '0;
     assign push_plane[p] = stage_push && (i_beat_plane == PLANE_W'(p));
 
-    mdp_pbuf_ring u_ring (
+    mdp_pbuf_ring #(
+        .WORDS(WORDS)
+    ) u_ring (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_cfg       (i_layer_cfg[PLANE_LAYER[p]].ring[PLANE_CHROMA[p]]),
@@ -184,16 +190,19 @@ module mdp_pbuf
         .o_read_addr0(read_addr0[p]),
         .o_read_addr1(read_addr1[p]),
         .o_level     (level[p]),
-        .o_free      (o_plane_free[p]),
+        .o_free      (free[p]),
         .o_request   (o_plane_request[p]),
         .o_urgent    (o_plane_urgent[p]),
         .o_pending   (pending[p])
     );
 
+    assign o_plane_free[p] = FREE_W'(free[p]);
     assign pass_pick[p] = pick_valid && (pick == PLANE_W'(p)) && rotated[p];
 
     mdp_pbuf_pass #(
-        .CHROMA(PLANE_CHROMA[p])
+        .CHROMA(PLANE_CHROMA[p]),
+        .ADDR_W(ADDR_W),
+        .FILL_W(FILL_W)
     ) u_pass (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -224,7 +233,8 @@ module mdp_pbuf
   assign stage_push = i_beat_valid && !flush[i_beat_plane];
 
   mdp_pbuf_stage #(
-      .DEPTH(STAGE_DEPTH)
+      .DEPTH (STAGE_DEPTH),
+      .ADDR_W(ADDR_W)
   ) u_stage (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -274,15 +284,13 @@ module mdp_pbuf
       if (rotated[p]) begin
         plane_words[p] = pass_words[p];
         plane_first[p] = pass_first[p];
-        plane_row0[p]  = pass_addr[p][PBUF_WORD_AW-1:1];
-        plane_row1[p]  = pass_addr[p][PBUF_WORD_AW-1:1];
+        plane_row0[p]  = pass_addr[p][ADDR_W-1:1];
+        plane_row1[p]  = pass_addr[p][ADDR_W-1:1];
       end else begin
         plane_words[p] = (level[p] >= FILL_W'(PBUF_GRANT_WORDS)) ? 2'd2 : 2'd1;
         plane_first[p] = read_addr0[p][0];
-        plane_row0[p] = read_addr0[p][0] ? read_addr1[p][PBUF_WORD_AW-1:1] :
-            read_addr0[p][PBUF_WORD_AW-1:1];
-        plane_row1[p] = read_addr0[p][0] ? read_addr0[p][PBUF_WORD_AW-1:1] :
-            read_addr1[p][PBUF_WORD_AW-1:1];
+        plane_row0[p]  = read_addr0[p][0] ? read_addr1[p][ADDR_W-1:1] : read_addr0[p][ADDR_W-1:1];
+        plane_row1[p]  = read_addr0[p][0] ? read_addr0[p][ADDR_W-1:1] : read_addr1[p][ADDR_W-1:1];
       end
     end
   end
@@ -331,13 +339,13 @@ module mdp_pbuf
     end
     if (write_next) begin
       cmd_wplane_r[head_addr[0]] <= head_plane;
-      cmd_row_r[head_addr[0]] <= head_addr[PBUF_WORD_AW-1:1];
+      cmd_row_r[head_addr[0]] <= head_addr[ADDR_W-1:1];
       cmd_wdata_r[head_addr[0]] <= head_data;
       cmd_wpublish_r[head_addr[0]] <= head_publish;
       cmd_wburst_r[head_addr[0]] <= head_burst;
       if (pair_valid) begin
         cmd_wplane_r[pair_addr[0]] <= pair_plane;
-        cmd_row_r[pair_addr[0]] <= pair_addr[PBUF_WORD_AW-1:1];
+        cmd_row_r[pair_addr[0]] <= pair_addr[ADDR_W-1:1];
         cmd_wdata_r[pair_addr[0]] <= pair_data;
         cmd_wpublish_r[pair_addr[0]] <= pair_publish;
         cmd_wburst_r[pair_addr[0]] <= pair_burst;
@@ -379,7 +387,9 @@ module mdp_pbuf
     end
   end
 
-  mdp_pbuf_ram u_ram (
+  mdp_pbuf_ram #(
+      .WORDS(WORDS)
+  ) u_ram (
       .i_clk  (i_clk),
       .i_en   (ram_en),
       .i_we   (ram_we),
@@ -465,7 +475,7 @@ module mdp_pbuf
   for (genvar c = 0; c < COLUMNS; c++) begin : g_check
     row_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ram_en[c] |-> 32'(cmd_row_r[c]) < PBUF_WORDS / COLUMNS);
+        ram_en[c] |-> 32'(cmd_row_r[c]) < WORDS / COLUMNS);
   end
 
   pass_release_alone :
@@ -555,16 +565,16 @@ module mdp_pbuf
 
   // Follow one accepted beat at a time, known by its plane and address,
   // until its plane is flushed or the write bound has passed
-  logic                     track_r;
-  logic                     track_written_r;
-  logic [      PLANE_W-1:0] track_plane_r;
-  logic [ PBUF_WORD_AW-1:0] track_addr_r;
-  logic [   AXI_DATA_W-1:0] track_data_r;
-  logic                     track_publish_r;
-  logic [              2:0] track_burst_r;
-  logic [             31:0] track_unread_r;
-  logic [             31:0] track_age_r;
-  logic [      COLUMNS-1:0] track_write;
+  logic                  track_r;
+  logic                  track_written_r;
+  logic [   PLANE_W-1:0] track_plane_r;
+  logic [    ADDR_W-1:0] track_addr_r;
+  logic [AXI_DATA_W-1:0] track_data_r;
+  logic                  track_publish_r;
+  logic [           2:0] track_burst_r;
+  logic [          31:0] track_unread_r;
+  logic [          31:0] track_age_r;
+  logic [   COLUMNS-1:0] track_write;
 
   for (genvar c = 0; c < COLUMNS; c++) begin : g_track_write
     assign track_write[c] = track_r && write_live[c] && cmd_wplane_r[c] == track_plane_r &&

@@ -3,8 +3,9 @@
 module mdp_pbuf_ram
   import mdp_pkg::*;
 #(
+    parameter  int unsigned WORDS   = PBUF_WORDS,
     localparam int unsigned COLUMNS = 2,
-    localparam int unsigned ROWS    = PBUF_WORDS / COLUMNS,
+    localparam int unsigned ROWS    = WORDS / COLUMNS,
     localparam int unsigned ROW_W   = $clog2(ROWS)
 ) (
     input  logic                               i_clk,

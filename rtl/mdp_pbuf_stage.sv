@@ -4,6 +4,7 @@ module mdp_pbuf_stage
   import mdp_pkg::*;
 #(
     parameter int unsigned DEPTH = 8,
+    parameter int unsigned ADDR_W = PBUF_WORD_AW,
     localparam int unsigned PLANE_W = $clog2(NUM_PLANES),
     localparam int unsigned STAGE_COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -11,7 +12,7 @@ module mdp_pbuf_stage
     input  logic                     i_rst_n,
     input  logic                     i_push,
     input  logic [      PLANE_W-1:0] i_plane,
-    input  logic [ PBUF_WORD_AW-1:0] i_addr,
+    input  logic [       ADDR_W-1:0] i_addr,
     input  logic [   AXI_DATA_W-1:0] i_data,
     input  logic                     i_publish,
     input  logic [              2:0] i_burst,
@@ -21,30 +22,30 @@ module mdp_pbuf_stage
     output logic [STAGE_COUNT_W-1:0] o_count_next,
 
     // Oldest beat and its partner in the other column
-    output logic                    o_head_valid,
-    output logic                    o_head_live,
-    output logic [     PLANE_W-1:0] o_head_plane,
-    output logic [PBUF_WORD_AW-1:0] o_head_addr,
-    output logic [  AXI_DATA_W-1:0] o_head_data,
-    output logic                    o_head_publish,
-    output logic [             2:0] o_head_burst,
-    output logic                    o_pair_valid,
-    output logic                    o_pair_live,
-    output logic [     PLANE_W-1:0] o_pair_plane,
-    output logic [PBUF_WORD_AW-1:0] o_pair_addr,
-    output logic [  AXI_DATA_W-1:0] o_pair_data,
-    output logic                    o_pair_publish,
-    output logic [             2:0] o_pair_burst
+    output logic                  o_head_valid,
+    output logic                  o_head_live,
+    output logic [   PLANE_W-1:0] o_head_plane,
+    output logic [    ADDR_W-1:0] o_head_addr,
+    output logic [AXI_DATA_W-1:0] o_head_data,
+    output logic                  o_head_publish,
+    output logic [           2:0] o_head_burst,
+    output logic                  o_pair_valid,
+    output logic                  o_pair_live,
+    output logic [   PLANE_W-1:0] o_pair_plane,
+    output logic [    ADDR_W-1:0] o_pair_addr,
+    output logic [AXI_DATA_W-1:0] o_pair_data,
+    output logic                  o_pair_publish,
+    output logic [           2:0] o_pair_burst
 );
 
   localparam int unsigned INDEX_W = $clog2(DEPTH);
 
   typedef struct packed {
-    logic [PLANE_W-1:0]      plane;
-    logic [PBUF_WORD_AW-1:0] addr;
-    logic                    publish;
-    logic [2:0]              burst;
-    logic                    dead;
+    logic [PLANE_W-1:0] plane;
+    logic [ADDR_W-1:0]  addr;
+    logic               publish;
+    logic [2:0]         burst;
+    logic               dead;
   } meta_t;
 
   meta_t [        DEPTH-1:0]                 meta_r;
@@ -159,7 +160,7 @@ module mdp_pbuf_stage
   // address and its data.
   logic                     track_r;
   logic [      PLANE_W-1:0] track_plane_r;
-  logic [ PBUF_WORD_AW-1:0] track_addr_r;
+  logic [       ADDR_W-1:0] track_addr_r;
   logic                     track_publish_r;
   logic [              2:0] track_burst_r;
   logic [   AXI_DATA_W-1:0] track_data_r;

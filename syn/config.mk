@@ -130,3 +130,13 @@ ifeq ($(MDP_TOP),mdp_post_matrix)
     $(error mdp_post_matrix is laid out with MDP_VARIANT=post or MDP_VARIANT=csc)
   endif
 endif
+
+# Half of the pixel buffer (mdp_pbuf), six of its twelve 256x256 macros, as
+# the sample of a buffer whose whole could not be routed: detailed routing of
+# the full unit (40,249 cells) grew to the 22 GB of the layout machine. WORDS
+# is set only here, and the ring addresses follow it one bit narrower; the
+# shipped build keeps the package's 3,072 words. The utilization and halo of
+# the block above still apply.
+ifeq ($(MDP_TOP),mdp_pbuf)
+  export VERILOG_TOP_PARAMS = WORDS 1536
+endif
