@@ -180,10 +180,17 @@ Memory side
 ===========
 
 The fetch reserves ring space for a burst when it issues it and passes the returned beats to the buffer
-with their plane. A burst is published when its last beat arrives without error. Stale bursts of older
+with their plane. The reservation leaves the fetch's issue register with the burst's AR, one cycle after
+the pick, and the ring's free space and request count it in that cycle. The fetch therefore picks from
+the ring's own figures alone and can issue for the same plane in consecutive cycles. A burst is published when its last beat arrives without error. Stale bursts of older
 epochs are counted per layer and dropped when they return, and a layer issues nothing after its epoch
 advances until they have all returned. ``RREADY`` is high while the staging queue of eight beats has room
 for three more.
+
+A plane is urgent while its data level is below ``URGENT`` and its frame is still owed, that is while its
+generator walks, a reservation is on its way or a reserved beat has not yet reached the staging queue. Each
+ring counts the reserved words whose beats have not arrived, so a plane stops being urgent a few cycles
+after the last RLAST of its frame even when its layer has not yet taken the words.
 
 Read grants go round robin to planes whose consumer has room for two words. A plane is granted again only
 after its room signal has seen the previous push, so a single plane gets at most 64 bytes per four cycles,

@@ -99,6 +99,12 @@ because a register there would let one more beat arrive after the staging queue 
 margin allows. ``o_arvalid`` and ``o_rready`` are also gated by ``i_rst_n``, because the interface
 specification requires them low in every cycle of a core reset, its first included.
 
+The buffer's free space and request of a plane count the reservation that leaves the fetch's issue
+register in the same cycle. The path from that register through the ring's adder and comparators and back
+to the fetch's pick is therefore a register-to-register path through both units, and a unit build of
+``mdp_pbuf`` times it from the pins ``i_issue_valid``, ``i_issue_plane`` and ``i_issue_beats`` to
+``o_plane_free`` and ``o_plane_request``.
+
 RAM macros
 ==========
 
@@ -581,7 +587,10 @@ routing then grew to 22.3 GB, the memory of the machine, at 80 % of its first pa
 still open after 30 minutes, and was stopped. That run was paused while another layout routed, stopped,
 and taken up again from the saved result of global routing, so its step times are not those of one
 ``make pnr`` run. The unit therefore has no routed figure. Its twelve 256 x 256 macros need a smaller die
-per run, for example the buffer laid out in two halves of six macros each.
+per run, so ``syn/config.mk`` now lays out half of the buffer as its sample. The parameter ``WORDS`` of
+``mdp_pbuf`` is 1,536 there (six macros, ring addresses of 11 bits), and the shipped build keeps the
+package's 3,072 words. Both settings pass Verilator and slang lint and Yosys elaboration. That layout
+has not been run yet.
 
 The first layout of the fetch unit ``mdp_fetch``
 was stopped in detailed routing before it finished.

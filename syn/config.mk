@@ -73,6 +73,16 @@ ifeq ($(MDP_TOP),mdp_pbuf)
   export MACRO_PLACE_HALO = 6 6
 endif
 
+# Half of the pixel buffer (mdp_pbuf), six of its twelve 256x256 macros, as
+# the sample of a buffer whose whole could not be routed: detailed routing of
+# the full unit (40,249 cells) grew to the 22 GB of the layout machine. WORDS
+# is set only here, and the ring addresses follow it one bit narrower; the
+# shipped build keeps the package's 3,072 words. The utilization and halo of
+# the block above still apply.
+ifeq ($(MDP_TOP),mdp_pbuf)
+  export VERILOG_TOP_PARAMS = WORDS 1536
+endif
+
 # The starvation counter has under a thousand cells but 3,808 pins, more than the edge of
 # a die sized by utilization can place, so its die is sized for the pins.
 ifeq ($(MDP_TOP),mdp_mon_starve)
