@@ -6,7 +6,9 @@ The architecture plan was reviewed before any design work by reviewers who had n
 had only the requirements and the plan. They worked concrete cases through it by reading. A second
 reading of the plan found five more cases (DR-14 to DR-18), and later reviews of the specification, the
 RTL and the testbenches found the cases from DR-19 to DR-29. The rotation plan was reviewed in the same way before its design
-work, which gave DR-30 to DR-32. The table gives each failing case, its severity,
+work, which gave DR-30 to DR-32, and so was the plan of the 3D LUT, which gave DR-33 to DR-38; those rows
+join the table with that feature. A reading of the RTL and of the known issues after rotation gave DR-39
+to DR-45. The table gives each failing case, its severity,
 the fix that the specification now carries, and the test or run that covers it. A test named here is an
 entry of the project's test list.
 
@@ -297,3 +299,87 @@ entry of the project's test list.
        the stall cover of a rotated plane's ring and for its thresholds (Rotation, Budgets and driver
        rules).
      - ``top_rot_quarter``, ``top_rot_rule_strips``
+   * - DR-39
+     - A frame start held past a port reset (it waited for table copies when the reset began) came two to
+       four core cycles before the restarted port's first commit-line event reached the core. The port
+       writer tagged the held frame's lines from the frame base that the reset had left, which the
+       restarted port's own lines also carry, so the event's frame start cut the held frame after its
+       first line header and the port showed that line as line 0 of the new frame.
+     - Serious
+     - The port writer takes a frame base only from events that reached the core two or more cycles
+       before the frame start, and stores nothing of a frame start with no such event since the last
+       reset. The core still takes the held start (``FRAME_COUNTk``, layers, blender, write-back), and the
+       port shows the event's own frame. The interface specification, section Port reset, gives the
+       outcome for every cycle of the held start. The branch of ``mdp_vp_output`` that only this case
+       reached is removed.
+     - ``vp_restart_start``, ``vp_restart_start_b``, ``top_restart_held_start`` (assertions
+       ``writer_store_after_restart``, ``writer_header_after_restart``, ``output_armed_data``)
+   * - DR-40
+     - A plane stayed urgent after the last burst of its frame had returned, for as long as its ring held
+       the frame's words below ``URGENT``, for linear and rotated planes alike. ``o_urgent`` then stayed
+       high while the layer read those words, although a plane whose frame is fully delivered is not
+       urgent.
+     - Minor
+     - Each ring counts the reserved words whose beats have not yet arrived, and a plane is urgent only
+       while its level is below ``URGENT`` and its address generator walks, a reservation is on its way
+       or that count is not zero. The interface specification, section Pixel buffer and rings, bounds the
+       delay of ``o_urgent`` to 8 core cycles.
+     - ``memory_urgent_delivered``, ``top_urgent_delivered_linear``, ``top_urgent_delivered_rotated``,
+       ``make formal PROOF=pbuf_ring`` (``urgent_while_owed``)
+   * - DR-41
+     - Three coverage points read zero after rotation with no known reason, which could hide a feature
+       that no longer ran. The case items of ``unit_to_byte`` in ``mdp_fetch_agen`` ended in ``return``,
+       which Verilator never counts, and their exclusion had slid onto other lines when the function
+       moved. No test gave a layer to write-back in the fetch's testbenches, where the write-back arm of
+       the walk start had been reached only by random register values at time zero. The error seeds wrote
+       no ``START`` of a write-back layer whose scaled source is empty, so write-back never accepted a
+       frame that goes straight to draining.
+     - Minor
+     - The case items assign and the function returns once, and the stale exclusion is removed. The
+       memory-side testbench starts each layer on its owner's start and lends layers to write-back. The
+       harness ends an empty capture of a layer as done. Two more exclusions of simulation checks
+       (``mdp_reset_sync``, ``mdp_wb_axi``) pointed at lines their blocks had left and now point at them.
+     - ``memory_formats``, ``memory_wb_owner``, ``top_wb_empty_layer``, ``top_wb_layer_index8``,
+       ``top_wb_layer_rgb565``, ``top_wb_layer_rgb888``, ``top_wb_layer_nv12``
+   * - DR-42
+     - The bytes per pixel and per chroma sample, the element size of a tile and the tile rows of each
+       format were written out in five places (the checker, its rotation stage, the address generator,
+       the pass sequencer and the unpacker), which could disagree when a format is added.
+     - Minor
+     - One package function, ``fmt_size``, gives the sizes of every format, and the five places use it.
+       Every output is unchanged for every defined format.
+     - ``regs_*``, ``fetch_*``, ``memory_*``, ``unpack_*``, ``layer_*``; ``make formal PROOF=fetch_agen``,
+       ``fetch_agen_strip``, ``fetch_agen_facts``, ``fetch_agen_wide``, ``pbuf_pass``; mutants m01, m02,
+       m15, m16, m34, m35 and m36
+   * - DR-43
+     - The fetch kept its own copy of each ring's space above ``HIGH``, latched when the layer started, to
+       count a reservation still on its way from its register to the buffer. The copy was right only while
+       both units loaded the ring's settings at the same event and computed the space the same way, and it
+       made the fetch depend on a threshold of the buffer.
+     - Minor
+     - The ring takes the reservation off its free space, and counts it in its request, in the cycle it
+       leaves the fetch's register. The fetch picks from the ring's figures alone, at one AR per cycle,
+       urgent planes first, and its copy is removed.
+     - ``memory_dr11_rate`` (31.7 bytes per clock in, as before), every ``memory_`` and ``fetch_`` entry,
+       ``fetch_io_paths``, ``make formal PROOF=pbuf_ring``, ``pbuf_stage``, ``pbuf``, ``pbuf_rings``,
+       ``pbuf_pass``
+   * - DR-44
+     - The proofs of the pixel buffer's write side assumed unrotated layers, so a rotated plane's beats
+       landing once in their own ring, and its strips being freed only after the last pass that reads
+       them, were checked in simulation only. Had a tile been released by the first of two passes, or a
+       skipped strip's release and a read's release of one plane been merged in one cycle, the fetch
+       could have reserved the space again under a pass still to come.
+     - Minor
+     - The proofs take rotated and unrotated layers in any mix, with the pass sequencer's releases in the
+       per-plane count. A tile is released only by its strip's last needed pass or by a strip with no
+       needed line, and a read and a skip of one plane never release in the same cycle.
+     - ``make formal PROOF=pbuf``, ``make formal PROOF=pbuf_rings`` (15 tasks by induction, cover tasks
+       ``reach`` and ``reach_strip``), ``make formal PROOF=pbuf_pass``, ``memory_rot_*`` (the bound
+       checkers of the new lemmas)
+   * - DR-45
+     - The color matrix of ``mdp_csc`` and that of ``mdp_post`` were left without a layout, on the
+       grounds that the package fixes their size. Each is two pixel lanes of the same arithmetic.
+     - Minor
+     - ``mdp_post_matrix`` takes a lane count that only the layout configuration sets, and each user's
+       matrix is laid out at one lane. The shipped build keeps two lanes.
+     - ``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``, ``MDP_VARIANT=post make pnr TOP=mdp_post_matrix``

@@ -1477,6 +1477,8 @@ bytes. Space for a burst is reserved when it is issued. A plane requests bursts 
 its reserved space falls below ``LOW`` x 512 bytes and keeps requesting until it reaches ``HIGH`` x 512
 bytes or its frame has been fetched. A plane is urgent while its data level is below ``URGENT`` x 512
 bytes and its frame has not been fully delivered; ``o_urgent`` is the OR over planes of enabled layers.
+It follows the planes' state at most 8 core cycles later, counted from the cycle in which the beat
+that fully delivers a frame is accepted on the R channel.
 
 Starvation
 ----------

@@ -14,9 +14,9 @@ namespace {
 constexpr uint32_t kNormal = 0x3;
 constexpr uint32_t kUrgent = 0xC;
 
-// o_urgent may follow the ring level through a few registers, so the pin is
-// judged from this many core cycles after the last beat
-constexpr uint64_t kSettleCycles = 16;
+// o_urgent follows the planes' state at most 8 core cycles after the beat
+// that fully delivers a frame
+constexpr uint64_t kSettleCycles = 8;
 
 // One frame of layer 0 as seen at the AXI pins and at o_urgent
 struct UrgencyWatch {

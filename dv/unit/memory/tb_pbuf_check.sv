@@ -51,11 +51,12 @@ module tb_pbuf_check
     end
   end
 
-  // Every reserved word is unarrived, unpublished, readable or being released
+  // Every reserved word is arriving, unarrived, unpublished, readable or being released
+  // The free space already counts the reservation that reaches the ring in this cycle.
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
     ring_accounts :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(i_size[p]) - int'(i_free[p]) ==
+        int'(i_size[p]) - int'(i_free[p]) == int'(i_reserve[p]) +
         unarrived_r[p] + unpublished_r[p] + int'(i_level[p]) + inflight[p]);
   end
 

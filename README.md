@@ -42,7 +42,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | Write-back: blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0 downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter | built, unit and top-level tests (see Known issues) |
 | Rotation by 90 and 270 degrees of every layer, in every format but RGB888, UYVY and YUY2: tiled surfaces of 128-byte tiles, the strip walk of the fetch, passes of the pixel buffer, checker rules 12 and 13 and the rotated rules, write-back of a rotated layer | built, unit and top-level tests, in the random and error seeds; strip walk and passes proved at reduced sizes (see Measured results and Known issues) |
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
-| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the passes of a rotated plane, the fetch address generator with its strip walk and the read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 54 tasks (see Measured results) |
+| `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the passes of a rotated plane, the fetch address generator with its strip walk and the read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 55 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
 | `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon`, `mdp_mon_starve`, one filter lane of each side of the scaler and `mdp_csc_upsample` have been taken through routing (see Known issues) |
 
@@ -109,7 +109,10 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | `make test TESTS=uc3_ffmpeg` |
 | Use case 3, unpacking of the four ARGB8888 orders, RGB888, RGB565, ARGB1555, ARGB2101010 and the indexed format against ffmpeg, on V0 and on G0 (target 2 LSB at 8 bits) | 1 LSB for every format; ARGB4444 misses (see Known issues) | `make test TESTS=uc3_ffmpeg_rgb` |
 | Monitor CRC against an independent CRC-32 of the captured port data | 99 frame results of port 0 and 121 field results of port 1 equal, over 11 regions each | `make test TESTS=top_mon_crc` |
-| Pixel buffer rate at full AXI rate with interleaved IDs | 31.7 bytes per clock in and out (target 32) | `make test TESTS=memory_dr11_rate` |
+| Pixel buffer rate at full AXI rate with interleaved IDs, with the reservation in flight counted by the ring | 31.7 bytes per clock in and 31.6 out (target 32) | `make test TESTS=memory_dr11_rate` |
+| Urgency after a plane's frame is fully delivered (DR-40), linear and rotated planes, the ring still holding the frame's words below `URGENT` | `o_urgent` falls 4 core cycles after the beat that completes the frame (the interface specification allows 8) and stays low while the layer reads the rest, and the next request, of a plane that is not urgent, carries `QOS.NORMAL` | `make test TESTS=memory_urgent_delivered` (also `top_urgent_delivered_`) |
+| Port restart after a frame start held for table copies (DR-39), the restarted port's first commit-line event placed from before the held start to well after it | 60 of 60 seeds of the port's scenario show no line of one frame as a line of another; at the top level, 125 frames over 24 restarts are each composed from one committed set from line 0 | `dv/unit/vp/run.sh restart_start --seed N` for N from 1 to 60 (the test list runs seeds 31 and 34), `make test TESTS=top_restart_held_start` |
+| Write-back storing a layer that it owns, in INDEX8, RGB565, RGB888 and NV12 (ARGB8888 in `top_wb_formats`), from the origin, at an odd crop and scaled | every byte equal to the model, every read request inside the surface window and on the model's walk | `make test TESTS=top_wb_layer_` |
 | Pixel buffer staging queue with beats arriving every cycle in the worst column order | never more than 7 of 8 beats staged, `RREADY` dropped 22,841 times, no beat lost | `make test TESTS=memory_staging_margin` |
 | Configuration checker verdict latency | ready 256 cycles after the last write | `make test TESTS=top_regs_check_latency` |
 | Read ownership models | 122,441 and 1,439,850 states, no violation | `make model` |
@@ -121,7 +124,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes, and of the generator's luma walk at full widths | proved by induction, 118 to 192 s per reduced generator task, 103 s for the tracker, 244 s for the full-width walk and 91 s for the facts it rests on | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret`, `make formal PROOF=fetch_agen_wide`, `make formal PROOF=fetch_agen_facts` |
 | Proofs of the held-word crossing and the port writer | proved, 16 to 18 s per task, 2 s | `make formal PROOF=word_sync`, `make formal PROOF=vp_writer` |
 | Write-back AXI master proofs with early B responses | both tasks proved, 96 s and 181 s | `make formal PROOF=wb_axi` |
-| Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words) with a 4-beat staging queue | 15 tasks proved by induction and 5 cover points reached, 238 s and 220 s with the two proofs run at once | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
+| Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words, and a rotated plane's tiles released only by their strip's last pass) with a 4-beat staging queue, for rotated and unrotated layers in any mix | 15 tasks proved by induction and 9 cover points reached in two cover tasks (24 and 40 steps) | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Gate-level simulation of `mdp_vp` on the netlist of its layout (speed-mapped, with the held-word crossing and the port writer's fix for long stalls, 35,554 cells with the 4 macros, ASAP7 cell models) | 32 of 32 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset; 164 minutes with two tests at a time on a shared machine | `GLS_NETLIST=layout make gls` |
 | Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished, with the hold repair asked for 40 ps of slack | 24,256 cells and 2 macros in 9,739 um2 at 41.7% utilization; setup at WC +239.3 ps; hold at BC +18.8 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 272 minutes on a machine shared with other layout and simulation work, 8.5 GB | `make pnr TOP=mdp_layer` |
@@ -198,9 +201,7 @@ slew limit, and `mdp_fetch`, on the RTL before rotation, with one setup endpoint
 | Lead of a commit line | The checker does not test the lead rule of the interface specification, section Frame start, because the hardware does not know the memory's latency. The rule is sufficient but not tight for the testbench's memory. | A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after it, and one 1,245 cycles short of it shows 598 underflow pixels in its first frame only (`make test TESTS=top_lead_rule_`) |
 | Video line work | Video formats of three or four bytes per pixel are read at four pixels per clock, because the buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them so. | Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes (`make test TESTS=regs_rules`) |
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The random and error seeds send no B response before a burst's last W beat. | Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow (`make test TESTS=top_wb_dr17`) |
-| Port restart after a held frame start | A frame start held past a port reset (it waited for table copies when the reset began) that comes two to four core cycles before the restarted port's first commit-line event reaches the core is cut by that event's own frame start after the held frame's first line header. The port then shows the held frame's first line as line 0 of the new frame, one line of wrong content. `vp_restart_start` places such starts, fails on the present RTL and is a listed known failure. | Fails in seeds 31, 33, 34 and 35 of the scenario, each at the one of its 24 resets whose held start comes 2 to 4 core cycles before the event; the test list runs seed 31 (`make test TESTS=vp_restart_start`) |
-| Urgency after a plane's frame is delivered | The interface specification ends a plane's urgency when its frame is fully delivered. The buffer keeps a plane urgent while the ring still holds words of the frame below `URGENT`, after every burst has returned, for linear and rotated planes alike, so `o_urgent` can stay high for as long as the layer takes to read them. No AR depends on it, since the plane requests nothing more. Found by reading the RTL against the specification, not measured by a test. | Not measured |
-| Rotation proofs | The strip walk is proved for crops of up to 128 surface columns, 512 rows and pitches below 32 tiles, and the passes for a buffer of 16 words with walks of at most 3 strips of 3 tiles. The proofs of the buffer's write side now assume unrotated layers, so the write side of a rotated plane is checked in simulation only (the test plan, section Formal proofs). | Every task proved (`make formal PROOF=fetch_agen_strip`, `make formal PROOF=pbuf_pass`) |
+| Rotation proofs | The strip walk is proved for crops of up to 128 surface columns, 512 rows and pitches below 32 tiles, and the passes for a buffer of 16 words with walks of at most 3 strips of 3 tiles. | Every task proved (`make formal PROOF=fetch_agen_strip`, `make formal PROOF=pbuf_pass`) |
 | Formal proofs | The proofs run at reduced sizes and model no metastability, and the read side of `mdp_pbuf` is checked in simulation only. The test plan, section Formal proofs, gives each proof's sizes and what it leaves out. | Every task proved (`make formal`) |
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Six lines and two branches are not reached: the line and branch of `mdp_vp_output` at line 134, which only the failing scenario `vp_restart_start` places (see the test plan, section Coverage), the case arms of `unit_to_byte` in `mdp_fetch_agen` and the write-back arm of the walk start in `mdp_fetch`, which read zero since rotation for a reason not yet worked out, and a branch of `mdp_wb_ctrl` that the seeds no longer reach since rotation changed what they draw. | 99.9% of lines (4,168 of 4,174), 99.8% of branches (1,306 of 1,308), 90 of 90 cover points (`make ci`) |
 | Commit point of a disabled output | While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span of a change of the port's running level may meet either kind of commit point, as the interface specification, section Commit point, allows. | Every outcome of GO across a port start, a port reset and the end of table copies predicted exactly by the model (`make test TESTS=top_start_`, `make test TESTS=regs_go_windows`) |
