@@ -184,6 +184,14 @@ ifeq ($(MDP_TOP)$(MDP_VARIANT),mdp_regs_tablegamma)
   export DIE_AREA  = 0 0 140 60
   export CORE_AREA = 2 2 138 58
 endif
+# The CLUT staging table has about 40 cells but one fakeram7_256x32 macro of
+# 8.4 x 42 um, taller than the square core that utilization gives it
+# (IFP-0002 in the first run), so its die is sized for the macro.
+ifeq ($(MDP_TOP)$(MDP_VARIANT),mdp_regs_tableclut)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 50 60
+  export CORE_AREA = 2 2 48 58
+endif
 ifeq ($(MDP_TOP),mdp_regs_scoef)
   export MACRO_PLACEMENT_TCL = $(MDP_ROOT)/syn/macro_straps.tcl
   export CORE_UTILIZATION =
