@@ -614,8 +614,9 @@ The monitor and the starvation counter are small enough for one run each.
 The sub-units of the scaler, the color converter, post and write-back were sized one by one with
 ``ABC_AREA=1 make synth TOP=<module>`` (``MDP_VARIANT=vert`` or ``horiz`` for the filter lane), and a unit
 past about 40,000 cells is cut further or left out. The sizes of these units come from the package
-(pixels per beat, taps, component widths), so none of them can be built at a reduced size without
-changing the RTL, and each is cut into the modules it instances. The table gives the synthesis figures
+(pixels per beat, taps, component widths), so each is cut into the modules it instances. The color
+matrix is the one exception: ``mdp_post_matrix`` takes a lane count, ``LANES``, that only the layout
+configuration sets, so that one of its two pixel lanes is laid out as the sample of the matrix. The table gives the synthesis figures
 (worst setup slack at the slow corner before placement) and the cut.
 
 .. list-table::
@@ -637,8 +638,9 @@ changing the RTL, and each is cut into the modules it instances. The table gives
    * - ``mdp_csc``
      - 77,321, none
      - +735 ps
-     - not laid out: its matrix (``mdp_post_matrix`` with ``IN_FRAC_W`` 3) alone has 67,659 cells and no
-       sub-unit, and the rest is 8,836 cells of glue and an 826-cell output stage
+     - its matrix (``mdp_post_matrix`` with ``IN_FRAC_W`` 3, 67,659 cells) laid out at one of its two
+       lanes (``MDP_VARIANT=csc``); the rest, 8,836 cells of glue and an 826-cell output stage, is not a
+       module of its own
    * - ``mdp_csc_upsample``
      - 14,286, 4 (``fakeram_256x128``)
      - +118 ps
@@ -647,11 +649,11 @@ changing the RTL, and each is cut into the modules it instances. The table gives
    * - ``mdp_post_matrix``
      - 55,548, none
      - +601 ps
-     - not laid out: one module of 18 multipliers with no sub-unit
+     - one of its two lanes of 9 multipliers (``MDP_VARIANT=post``)
    * - ``mdp_post_gamma``
      - 600, 24 (``fakeram_512x8``)
      - +1,269 ps
-     - whole
+     - whole, with its macros placed under the power straps on a die of 140 x 110 um
    * - ``mdp_wb_down``
      - 1,873, 1 (``fakeram7_2048x39``)
      - +711 ps
@@ -694,7 +696,104 @@ setup path runs through the unit without a register, from the input ``i_odd_x`` 
 which the unit's constraints give 30 % of the period at each end, as for ``mdp_fetch``. Whether the
 whole path inside ``mdp_unpack`` fits is not shown by this run.
 
-``mdp_post_gamma``, ``mdp_wb_pack`` and ``mdp_wb_axi`` have been sized and set up but not laid out yet.
+The sub-units below were laid out with the configuration's 40 % utilization, 2 um macro halo and
+40 ps hold margin unless the table says otherwise. Each routed and finished with 0 DRC, slew,
+capacitance and fanout violations and no failing endpoint. Cells are counted on the finished layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make pnr``)
+     - Cells, macros
+     - Core, utilization
+     - Setup at WC
+     - Hold at BC
+     - Run time, peak memory
+   * - ``mdp_post_matrix``, one lane with ``IN_FRAC_W`` 3 (``MDP_VARIANT=csc TOP=mdp_post_matrix``)
+     - 18,794, none
+     - 75.8 x 75.6 um, 40.9 %
+     - +34.0 ps
+     - +36.0 ps
+     - 44 min (routing 38), 5.8 GB
+   * - ``mdp_post_matrix``, one lane with ``IN_FRAC_W`` 0 (``MDP_VARIANT=post TOP=mdp_post_matrix``)
+     - 15,365, none
+     - 69.0 x 68.8 um, 40.6 %
+     - +53.1 ps
+     - +36.3 ps
+     - 28 min (routing 21), 5.0 GB
+   * - ``mdp_post_gamma`` (``TOP=mdp_post_gamma``)
+     - 1,701, 24 (``fakeram_512x8``)
+     - 135.9 x 105.8 um, 30.9 %
+     - +1,176.2 ps
+     - +5.8 ps
+     - 34 min (routing 17, finish 16), 3.3 GB
+   * - ``mdp_wb_down`` (``TOP=mdp_wb_down``)
+     - 2,154, 1 (``fakeram7_2048x39``)
+     - 55.9 x 180.6 um, 36.4 %
+     - +683.7 ps
+     - +1.7 ps
+     - 34 min (routing 29), 3.2 GB
+   * - ``mdp_wb_pack`` (``TOP=mdp_wb_pack``)
+     - 8,654, none
+     - 54.1 x 54.0 um, 42.6 %
+     - +302.3 ps
+     - +35.4 ps
+     - 31 min (routing 26), 5.4 GB
+   * - ``mdp_wb_axi`` (``TOP=mdp_wb_axi``), hold margin 0
+     - 543, none
+     - 35.9 x 35.6 um, 5.4 %
+     - +585.7 ps
+     - +3.1 ps
+     - 4 min, 1.6 GB
+   * - ``mdp_regs_apb`` (``TOP=mdp_regs_apb``)
+     - 1,516, none
+     - 16.5 x 16.5 um, 54.0 %
+     - +403.8 ps
+     - +38.5 ps
+     - 8 min, 1.3 GB
+   * - ``mdp_regs_status`` (``TOP=mdp_regs_status``)
+     - 3,956, none
+     - 33.5 x 33.5 um, 46.5 %
+     - +734.0 ps
+     - +36.1 ps
+     - 13 min (routing 10), 1.9 GB
+   * - ``mdp_regs_table``, gamma staging (``MDP_VARIANT=gamma TOP=mdp_regs_table``)
+     - 832, 12 (``fakeram_512x8``)
+     - 135.9 x 55.6 um, 29.1 %
+     - +1,039.8 ps
+     - +31.5 ps
+     - 9 min, 2.5 GB
+   * - ``mdp_regs_scoef`` (``TOP=mdp_regs_scoef``)
+     - 798, 4 (``fakeram_512x8``)
+     - 55.9 x 55.6 um, 26.1 %
+     - +1,145.3 ps
+     - +32.9 ps
+     - 5 min, 1.4 GB
+
+The gamma stage failed its first run in the floorplan's power grid (PDN-0233). A ``fakeram_512x8`` macro
+is 4.18 um wide, narrower than the 5.4 um pitch of the platform's M5 power straps, and the macro placer
+left some macros between two straps with no via to their M4 power pins. ``syn/macro_straps.tcl`` therefore
+places the macros of the units that use this macro (the gamma stage, the gamma staging table and the
+scaler's coefficient table) in columns under a strap, on a die that ``syn/config.mk`` sizes for them.
+
+The write-back AXI master failed its first run in the clock-tree step (RSZ-0060). Its W data and strobes
+pass from the FIFO's input pins to its output pins without a register, and with zero minimum delay at
+both pins the 40 ps hold margin asked for 40 ps of buffers on each of those bits, more than the repair
+step may insert. For this unit alone the repair aims at zero hold slack, which is still checked at BC.
+The downsampler, whose first run stopped in the floorplan because its macro did not fit the die from
+utilization, was laid out on its own die of 60 x 185 um.
+
+The CLUT staging table (``MDP_VARIANT=clut make pnr TOP=mdp_regs_table``, about 40 cells and one
+``fakeram7_256x32``) did not route in two runs. In the first its macro did not fit the die from
+utilization (IFP-0002). In the second, on a die of 50 x 60 um, the clock-tree step stopped at the repair
+step's buffer limit (RSZ-0060) while it repaired hold into the macro's write-data pins, which the unit's
+inputs reach with no register. The hold margin of zero that the write-back master needed was not tried.
+
+The register file (114,687 cells and 38 macros in the area-mapped synthesis of the unit alone) is laid
+out by its parts. Of these, the APB decoder, the status block, the gamma and scaler-coefficient staging
+tables are routed (above). The banks (``mdp_regs_bank``, 53,207 cells) and the checker (``mdp_regs_check``,
+50,961 cells, of which the layer checker ``mdp_regs_check_layer`` has 30,163 and the checker's own logic
+16,348) are past the size of one run and have not been laid out. The commit block has 99 cells.
 
 The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
 variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
