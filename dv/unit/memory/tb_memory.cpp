@@ -2308,6 +2308,129 @@ int main(int argc, char** argv) {
                 rounds[0], rounds[1], (unsigned long long)worst[0], (unsigned long long)worst[1],
                 (unsigned long long)held_cycles);
     CHECK(rounds[0] > 0 && rounds[1] > 0, "linear or rotated plane never run");
+  } else if (test == "starve_delivered") {
+    // G0's last burst is held back after the prefill, linear and rotated by
+    // 90 or 270 degrees in turn, so the layer empties the ring, or the pass
+    // waits for the last tile, while the frame is still owed: the plane is
+    // starved. The RLAST handshake of that burst fully delivers the frame, and
+    // from the next cycle on the plane is never starved, although its last
+    // words have yet to cross the buffer. The flag is registered and shows
+    // the plane's state of the cycle before.
+    const int QUIET_CYCLES = 32;
+    LayerCfg off;
+    off.owner = NONE;
+    int rounds[2] = {0, 0};
+    uint64_t held_starved = 0, late_flags = 0;
+    for (int round = 0; round < 3 * scale; round++) {
+      int kind = round % 3;
+      bool rot = kind != 0;
+      LayerCfg g0;
+      g0.owner = OUT0;
+      g0.vis = true;
+      g0.fmt = ARGB8888;
+      g0.base[0] = 0x100000u + 0x1000u * uint32_t(rng.range(0, 15));
+      if (rot) {
+        g0.rotation = kind == 1 ? ROT_90 : ROT_270;
+        g0.crop_w = 2 * rng.range(4, 12);
+        g0.crop_h = 16 * rng.range(4, 8);
+        Rotated r(g0);
+        g0.src_x = r.vcrop_x;
+        g0.src_w = g0.crop_h;
+        g0.src_y = r.vcrop_y;
+        g0.src_h = g0.crop_w;
+        g0.pitch[0] = 16u;
+        derive_walks(g0);
+        g0.ring[0] = Ring{0, 2, 2, 8, 2};
+      } else {
+        g0.crop_x = g0.src_x = rng.range(0, 15);
+        g0.crop_w = g0.src_w = rng.range(32, 64);
+        g0.crop_y = g0.src_y = 0;
+        g0.crop_h = g0.src_h = rng.range(16, 32);
+        g0.pitch[0] = 512;
+        g0.ring[0] = Ring{0, 2, 4, 8, 0};
+      }
+      tb.write_cfg(0, g0);
+      tb.write_cfg(1, off);
+      tb.write_cfg(2, off);
+      tb.write_cfg(3, off);
+      tb.apply_cfg();
+      tb.start(0x1);
+
+      // Hold the frame's last burst from its issue
+      size_t bursts = tb.cons[0].plan.bursts.size();
+      int hold = rng.range(600, 900);
+      bool held = false;
+      uint64_t until = cycle_count + 40000;
+      while (!held && cycle_count < until) {
+        tb.step();
+        if (tb.plan_next[0] == bursts && !tb.mq[0].empty() && tb.mq[0].back().plane == 0 &&
+            tb.mq[0].back().sent == 0) {
+          tb.mq[0].back().ready = cycle_count + uint64_t(hold);
+          held = true;
+        }
+      }
+      CHECK(held, "round %d: G0's last burst was never issued", round);
+
+      // The layer takes what has arrived and then waits with room; it is
+      // starved until the held burst returns
+      auto returned = [&]() {
+        return tb.mq[0].empty() && !(tb.present.valid && tb.present.id == 0);
+      };
+      int quiet = 0;
+      uint64_t starved_round = 0;
+      until = cycle_count + uint64_t(hold) + 1000;
+      while (!returned() && cycle_count < until) {
+        tb.step();
+        quiet = tb.last_pushed ? 0 : quiet + 1;
+        if (quiet == QUIET_CYCLES) {
+          CHECK(tb.prefill_done[0], "round %d: prefill not over when the ring ran dry", round);
+        }
+        if (quiet >= QUIET_CYCLES) {
+          CHECK(tb.last_starved & 1, "round %d: %s plane waits with room and its frame owed, "
+                "not starved", round, rot ? "rotated" : "linear");
+          starved_round++;
+        }
+      }
+      CHECK(returned(), "round %d: held burst never returned", round);
+      CHECK(starved_round > 0, "round %d: the ring never ran dry while the last burst was held",
+            round);
+      held_starved += starved_round;
+
+      // Never starved from the cycle after the last RLAST until the frame is read
+      uint64_t last = tb.rlast_at[0];
+      CHECK(cycle_count == last, "round %d: last RLAST at %llu, not in the last step", round,
+            (unsigned long long)last);
+      CHECK(tb.last_starved & 1, "round %d: not starved in the cycle before the last RLAST", round);
+      tb.step();
+      int late = 0;
+      uint64_t late_first = 0, late_end = 0;
+      until = cycle_count + 40000;
+      while ((!tb.frames_done() || cycle_count < last + 100) && cycle_count < until) {
+        tb.step();
+        if (tb.last_starved & 1) {
+          if (late == 0) late_first = cycle_count - last;
+          late_end = cycle_count - last;
+          late++;
+        }
+      }
+      CHECK(tb.frames_done(), "round %d: G0's frame never read", round);
+      CHECK(late == 0, "round %d: %s plane starved in %d cycles after its frame was fully "
+            "delivered, %llu to %llu cycles after the last RLAST", round,
+            rot ? "rotated" : "linear", late, (unsigned long long)late_first,
+            (unsigned long long)late_end);
+      std::printf("memory: round %d, %s, %llu cycles starved with the last burst held, %d after "
+                  "the last RLAST\n", round, rot ? "rotated" : "linear",
+                  (unsigned long long)starved_round, late);
+      late_flags += uint64_t(late);
+      frames++;
+      rounds[rot]++;
+      tb.drain(20000);
+    }
+    std::printf("memory: %d linear and %d rotated frames, %llu starved cycles with the last burst "
+                "held, %llu starved cycles after full delivery\n",
+                rounds[0], rounds[1], (unsigned long long)held_starved,
+                (unsigned long long)late_flags);
+    CHECK(rounds[0] > 0 && rounds[1] > 0, "linear or rotated plane never run");
   } else if (test == "rot_starve") {
     // After the prefill a memory stall leaves the pass waiting for a tile
     // that has not been published, which starves the plane
