@@ -809,7 +809,7 @@ that every seed from 201 to 400 runs exactly once.
 Starvation settings, urgency and early write responses
 ======================================================
 
-Three directed tests cover rules that the random seeds do not reach.
+Four directed tests cover rules that the random seeds do not reach.
 
 .. list-table::
    :header-rows: 1
@@ -833,6 +833,17 @@ Three directed tests cover rules that the random seeds do not reach.
        first request with ``QOS.NORMAL`` and G0's first request of the next frame with ``QOS.URGENT``.
        The 8 cycles cover the fetch's two response registers, the ring's count and the registered flag.
        The test fails on a buffer that keeps a plane urgent until its words are read.
+   * - ``memory_starve_delivered``
+     - In the memory testbench, G0 fetches a frame of up to 12 KB, linear and rotated by 90 or 270 degrees
+       in turn, with ``LOW`` below the frame. The memory holds G0's last burst for 600 to 900 cycles
+       from its issue, so the layer empties the ring, or the pass waits for the last tile, after the
+       prefill.
+     - ``o_starved`` high in every cycle of the hold from 32 cycles without a push on, with room, and in
+       the cycle of the last RLAST handshake. From two cycles after that handshake until 100 cycles
+       after the layer has taken the frame, ``o_starved`` stays low. The two cycles cover the handshake
+       cycle, in which the burst is still outstanding, and the registered flag. The entry is a listed
+       known failure on the present RTL, where ``o_starved`` stays high 2 to 6 cycles after the last
+       RLAST while the last words cross the fetch's response registers and the buffer.
    * - ``top_wb_early_b``
      - The AXI model answers a write burst with an OKAY B response before its last W beat, once on the
        first burst of an ARGB8888 capture and once after nine bursts of an NV12 capture
