@@ -44,7 +44,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the passes of a rotated plane, the fetch address generator with its strip walk and the read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 55 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon`, `mdp_mon_starve`, one filter lane of each side of the scaler and `mdp_csc_upsample` have been taken through routing (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon`, `mdp_mon_starve`, one filter lane of each side of the scaler, `mdp_csc_upsample`, one lane of each color matrix, `mdp_post_gamma`, write-back's `mdp_wb_down`, `mdp_wb_pack` and `mdp_wb_axi`, and four parts of `mdp_regs` have been taken through routing (see Known issues) |
 
 ## Layout
 
@@ -136,6 +136,10 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Layout of one filter lane of the scaler's horizontal side (`mdp_scale_fir` with 6 taps of 16-bit samples, one of the 8 lanes of `mdp_scale_horiz`) at 450 MHz, routed and finished | 7,094 cells, no macro, in 2,167 um2 at 43.3% utilization; setup at WC +971.1 ps; hold at BC +41.6 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 12 minutes on a shared machine, 2.7 GB | `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir` |
 | Layout of the chroma upsampler of the video layers `mdp_csc_upsample` (four line-store macros) at 450 MHz, routed and finished | 14,007 cells and 4 macros in 17,611 um2 at 40.9% utilization; setup at WC +9.6 ps, on a path from the input `i_odd_x` to the output `o_cb` without a register; hold at BC +24.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 34 minutes on a shared machine, 6.4 GB | `make pnr TOP=mdp_csc_upsample` |
 | Layout of the monitor `mdp_mon` at 450 MHz core and 297 MHz port, routed and finished, with its port-side inputs timed against the port clock | 4,939 cells, no macro, in 1,649 um2 at 43.8% utilization; setup at WC +1,006.7 ps (core) and +1,769.3 ps (port); hold at BC +45.3 ps (core) and +36.0 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 7 minutes on a machine that also ran the port's unit tests, 2.4 GB | `make pnr TOP=mdp_mon` |
+| Layout of one pixel lane of each color matrix (`mdp_post_matrix` with `LANES` 1, a parameter that only the layout configuration sets; the shipped build has two lanes) at 450 MHz, routed and finished | video layers' matrix (`IN_FRAC_W` 3): 18,794 cells in 5,732 um2 at 40.9%, setup at WC +34.0 ps, hold at BC +36.0 ps; post's matrix: 15,365 cells in 4,752 um2 at 40.6%, setup +53.1 ps, hold +36.3 ps; no failing endpoint, 0 DRC, slew, capacitance and fanout violations; 44 and 28 minutes, 5.8 and 5.0 GB | `MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`, `MDP_VARIANT=post make pnr TOP=mdp_post_matrix` |
+| Layout of post's gamma stage `mdp_post_gamma` (24 `fakeram_512x8` macros placed under the power straps) at 450 MHz, routed and finished | 1,701 cells in 14,386 um2 at 30.9%, setup at WC +1,176.2 ps, hold at BC +5.8 ps, no failing endpoint, 0 DRC, slew, capacitance and fanout violations; 34 minutes, 3.3 GB | `make pnr TOP=mdp_post_gamma` |
+| Layout of write-back's own logic at 450 MHz, routed and finished: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi` | 2,154 cells and 1 macro, setup at WC +683.7 ps, hold at BC +1.7 ps; 8,654 cells, +302.3 ps, +35.4 ps; 543 cells, +585.7 ps, +3.1 ps; no failing endpoint and 0 DRC, slew, capacitance and fanout violations in each; 34, 31 and 4 minutes | `make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi` |
+| Layout of four parts of the register file at 450 MHz, routed and finished: the APB decoder `mdp_regs_apb`, the status block `mdp_regs_status`, the gamma staging table (`mdp_regs_table`, 12 macros) and the scaler coefficient table `mdp_regs_scoef` (4 macros) | 1,516 cells, setup at WC +403.8 ps, hold at BC +38.5 ps; 3,956 cells, +734.0 ps, +36.1 ps; 832 cells, +1,039.8 ps, +31.5 ps; 798 cells, +1,145.3 ps, +32.9 ps; no failing endpoint and 0 DRC, slew, capacitance and fanout violations in each; 5 to 13 minutes | `make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`, `make pnr TOP=mdp_regs_scoef` |
 | Synthesis of the whole design mapped for area, slow corner, before placement | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
@@ -178,7 +182,8 @@ suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it, 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. `mdp_layer` (G0) and one blender stage (`mdp_blend_stage`) are routed and finished with
 no violation (see Measured results), and so are the monitor (`mdp_mon`) and the starvation counter
-(`mdp_mon_starve`). `mdp_vp` is routed and finished with every endpoint met and one net 10 ps over the
+(`mdp_mon_starve`), one lane of each color matrix, post's gamma stage, write-back's downsampler, packer and
+AXI master, and four parts of the register file. `mdp_vp` is routed and finished with every endpoint met and one net 10 ps over the
 slew limit, and `mdp_fetch`, on the RTL before rotation, with one setup endpoint 1.8 ps short at WC. Every other block has a row below, and the implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
@@ -187,11 +192,11 @@ slew limit, and `mdp_fetch`, on the RTL before rotation, with one setup endpoint
 | Layout of `mdp_vp` | Routed and finished on the present RTL with every endpoint met at both corners, but one net is 10 ps over the slew limit: the pixel input `i_beat[29]`, after its input buffer, runs to the write data of both line buffers, and the repair steps left 330 ps at the buffer in front of the first line buffer's macro, against the limit of 320 ps. A buffer near the input pin, or a lower slew margin for that net, has not been tried. | 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 and +38.9 ps (`make pnr TOP=mdp_vp`) |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The twelve 256x256 macros need a smaller die per run, for example the buffer split into halves. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_fetch` | The one layout that finished predates rotation. Its setup miss at WC, 1.8 ps on a path from the input `i_layer_start` to the output `o_issue_beats` with no register, is gone from the RTL, since the reservation to the buffer now leaves from a register and no input reaches an output without one but the two gates of the implementation guide, section Timing constraints. The unit has not been laid out again since its strip walk was added. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations, on the RTL before rotation (`make pnr TOP=mdp_fetch`) |
-| Layout of `mdp_regs` | Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been split. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`) |
-| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. The color converter `mdp_csc` (77,321 cells) cannot be cut below its matrix of 67,659 cells, a single module whose size the package fixes, so it is not laid out (see the implementation guide, section Layout); the chroma upsampler `mdp_csc_upsample` is laid out whole. | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,197.2 ps setup and +44.1 ps hold (vertical) and +971.1 ps and +41.6 ps (horizontal) (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` routed with +9.6 ps setup and +24.9 ps hold (`make pnr TOP=mdp_csc_upsample`) |
+| Layout of `mdp_regs` | Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow handles in one run, so it is laid out by its parts. The APB decoder, the status block and the gamma and scaler-coefficient staging tables are routed with no violation. The CLUT staging table did not route in two runs: its macro did not fit the die from utilization (IFP-0002), and on a die sized for it the clock-tree step stopped at the repair step's buffer limit (RSZ-0060) repairing hold into the macro's data pins; a zero hold margin, as for `mdp_wb_axi`, was not tried. The banks `mdp_regs_bank` (53,207 cells) and the checker `mdp_regs_check` (50,961 cells, of which `mdp_regs_check_layer` has 30,163) have not been laid out. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`); parts routed with +403.8 to +1,145.3 ps setup and +31.5 to +38.5 ps hold (`make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `TOP=mdp_regs_scoef`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`); CLUT table no routed figure (`MDP_VARIANT=clut make pnr TOP=mdp_regs_table`) |
+| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,197.2 ps setup and +44.1 ps hold (vertical) and +971.1 ps and +41.6 ps (horizontal) (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` routed with +9.6 ps setup and +24.9 ps hold (`make pnr TOP=mdp_csc_upsample`); one matrix lane routed with +34.0 ps setup and +36.0 ps hold (`MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
-| Layout of `mdp_post` | Not laid out. At 62,123 cells it is past what the flow handles in one run. Of its stages, the matrix `mdp_post_matrix` (55,548 cells) is one module of 18 multipliers whose size the package fixes, so it cannot be cut or reduced and is not laid out; the gamma stage `mdp_post_gamma` (600 cells and 24 macros) is small enough for one run but has not been laid out yet. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_post_matrix` alone 55,548 cells and +601 ps, `mdp_post_gamma` alone +1,269 ps (`ABC_AREA=1 make synth TOP=mdp_post_matrix`, `TOP=mdp_post_gamma`) |
-| Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run. Of its own logic, the downsampler `mdp_wb_down` is laid out on a die sized for its macro (its first run, on the die from utilization, stopped in floorplan); the packer `mdp_wb_pack` (9,362 cells) and the AXI master `mdp_wb_axi` (807 cells, 710 pins, given a die of 40 x 40 um) have not been laid out yet. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_pack` alone +563 ps and `mdp_wb_axi` alone +697 ps (`ABC_AREA=1 make synth TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
+| Layout of `mdp_post` | Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix `mdp_post_matrix` (55,548 cells) is laid out at one of its two pixel lanes and its gamma stage `mdp_post_gamma` whole, both with no violation; the dither and the unit's control are not modules of their own. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); matrix lane +53.1 ps setup and +36.3 ps hold (`MDP_VARIANT=post make pnr TOP=mdp_post_matrix`); gamma stage +1,176.2 ps and +5.8 ps (`make pnr TOP=mdp_post_gamma`) |
+| Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its scaler, whose filter lanes are laid out as samples of `mdp_scale`. Its own logic is laid out: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi`, each with no violation. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_down` +683.7 ps setup and +1.7 ps hold, `mdp_wb_pack` +302.3 and +35.4 ps, `mdp_wb_axi` +585.7 and +3.1 ps (`make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has not been started while the latest layouts ran, since it needs the whole design synthesized first (50 minutes, 10.4 GB). | `mdp_vp` alone: 32 of 32 unit tests pass on the netlist of its layout, and every control output is known after reset from an unknown state (`GLS_NETLIST=layout make gls`) |
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 60.8 minutes on two processors of a shared machine (`taskset -c 6,7 bash .ci/run`), 26.7 minutes on six (`taskset -c 0-5 bash .ci/run`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
@@ -206,6 +211,7 @@ slew limit, and `mdp_fetch`, on the RTL before rotation, with one setup endpoint
 | Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Six lines and two branches are not reached: the line and branch of `mdp_vp_output` at line 134, which only the failing scenario `vp_restart_start` places (see the test plan, section Coverage), the case arms of `unit_to_byte` in `mdp_fetch_agen` and the write-back arm of the walk start in `mdp_fetch`, which read zero since rotation for a reason not yet worked out, and a branch of `mdp_wb_ctrl` that the seeds no longer reach since rotation changed what they draw. | 99.9% of lines (4,168 of 4,174), 99.8% of branches (1,306 of 1,308), 90 of 90 cover points (`make ci`) |
 | Commit point of a disabled output | While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span of a change of the port's running level may meet either kind of commit point, as the interface specification, section Commit point, allows. | Every outcome of GO across a port start, a port reset and the end of table copies predicted exactly by the model (`make test TESTS=top_start_`, `make test TESTS=regs_go_windows`) |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. | No event with ample bandwidth, and on the starved layer only between one event and one per returned burst and frame start (`make test TESTS=top_starve`) |
+| Starvation after a frame is delivered | The interface specification counts a plane as starved only while its frame is not fully delivered. The buffer learns of a beat only when the fetch pushes it, two cycles after its R handshake, and keeps a plane owed until its reserved words are released, so `o_starved` stays high 2 to 6 cycles after the beat that fully delivers the frame, and a ring that runs dry in that window counts an event the specification does not allow. Only the starvation count and flag are affected, no pixel. An exact fix (the fetch announcing each beat in its R register to the buffer) was tried on a copy, where the test passed, but it changes the interface between the fetch and the buffer and their proofs and was not made. `memory_starve_delivered` is a listed known failure. | 4 to 5 starved cycles after the delivering beat, linear and rotated planes (`make test TESTS=memory_starve_delivered`) |
 | Random and error seeds | Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. | Not run at 6 programs and 12 rounds since the video layers were added |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. | Not measurable in RTL simulation |
 | Top-level harness | The harness is stricter than the specification in two bounds, and the check that a layer reads its first frame only after the port's first commit line has not been shown to fire (see the test plan, section Port starts and table contents). The end of a write-back frame captured from a layer is allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap, which holds while the layer's input keeps up, and 64 cycles more; a layer slowed by memory at that point is given no more, since the specification states no latency from read data to write-back's input. The top-level probes run outside CI, because each builds its own testbench. | Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores (`make probes`) |
