@@ -33,6 +33,19 @@ The changes by unit:
 - ``mdp_unpack``: the first byte of a rotated line from the strip walk, and the crop limits from the
   rotated image. Its frame constants are now in a module of their own (``mdp_unpack_frame``).
 
+This build of 1.1 also corrects the following, each with a row in the design review table:
+
+- A frame start held past a port reset for table copies, which came two to four core cycles before the
+  restarted port's first commit-line event reached the core, showed its first line as line 0 of the new
+  frame. The port now shows nothing of such a frame, and the interface specification, section Port
+  reset, gives the outcome for every cycle of the held start (DR-39).
+- A plane no longer stays urgent after its frame is fully delivered, and ``o_urgent`` follows the
+  planes' state within 8 core cycles (DR-40).
+- The pixel buffer's ring counts a reservation still on its way from the fetch, and the fetch no longer
+  keeps a copy of the ring's headroom (DR-43). The sizes of every pixel format come from one package
+  function (DR-42).
+- The proofs of the buffer's write side cover rotated and unrotated layers together (DR-44).
+
 Contents
 ========
 
@@ -62,8 +75,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
        per layer, passes over the strips of rotated planes
      - Built, with unit and top-level tests. The write side is proved with a staging queue of 4 beats for
-       unrotated layers, and the passes of a rotated plane at a reduced size; the rest of the read side is
-       checked in simulation only. Neither of its two layouts routed: the first stopped
+       rotated and unrotated layers, and the passes of a rotated plane at a reduced size; the rest of the
+       read side is checked in simulation only. Neither of its two layouts routed: the first stopped
        in detailed placement and the second ran out of memory in detailed routing.
    * - ``mdp_unpack``
      - Every format at two (graphics) and eight (video) pixels per beat, CLUT, chroma upsampling, rotated
@@ -76,14 +89,16 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - V0 and V1, with a 4-tap vertical and 6-tap horizontal polyphase scaler (ratios 1/4 to 16), range
        mapping and matrix after the scaler, fill on error
      - Built, with unit and top-level tests. ``mdp_scale`` is synthesized alone, and one filter lane of
-       each of its sides and the chroma upsampler are laid out at 450 MHz, routed and finished.
+       each of its sides, the chroma upsampler and one pixel lane of the color matrix are laid out at
+       450 MHz, routed and finished.
    * - ``mdp_blend``
      - Z-order, keys, global, per-pixel and combined alpha, straight and premultiplied color
      - Built, with unit and top-level tests. One blender stage (``mdp_blend_stage``) is laid out at
        450 MHz, routed and finished.
    * - ``mdp_post``
      - Matrix, gamma, dither to 6, 8 or 10 bits
-     - Built, with unit and top-level tests.
+     - Built, with unit and top-level tests. One pixel lane of the matrix and the gamma stage are laid
+       out at 450 MHz, routed and finished.
    * - ``mdp_vp``
      - Progressive and interlaced timing, underflow fill and per-line recovery, settings handshake,
        resets of each domain
@@ -100,7 +115,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0
        downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter
      - Built, with unit and top-level tests, with the known issues below. The AXI master is proved with
-       early B responses.
+       early B responses. The downsampler, the packer and the AXI master are laid out at 450 MHz, routed
+       and finished.
 
 The whole design has been synthesized on ASAP7 with area mapping only, before placement. ``make formal``
 proves the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and
@@ -288,13 +304,14 @@ Known issues
 Each row is a feature, target or check that is missing or weak in this release, with its reason and the
 best figure that has been measured, named by the make target that measured it. A test that fails stays in
 the test list and is listed as a known failure, so it runs in CI without failing it. Two tests are
-listed as known failures in this release, ``uc3_ffmpeg_argb4444`` and ``vp_restart_start``, and the rows
-below give their reasons.
+listed as known failures in this release, ``uc3_ffmpeg_argb4444`` and ``memory_starve_delivered``, and the
+rows below give their reasons.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. ``mdp_layer`` (G0) and one blender stage (``mdp_blend_stage``) are routed and finished
-with no violation, and so are the monitor (``mdp_mon``) and the starvation counter (``mdp_mon_starve``).
-``mdp_vp`` is routed and finished with every endpoint met and one net 10 ps over the slew limit, and
+with no violation, and so are the monitor (``mdp_mon``), the starvation counter (``mdp_mon_starve``), one
+lane of each color matrix, post's gamma stage, write-back's downsampler, packer and AXI master, and four
+parts of the register file. ``mdp_vp`` is routed and finished with every endpoint met and one net 10 ps over the slew limit, and
 ``mdp_fetch``, on the RTL before rotation, with one setup endpoint 1.8 ps short at WC.
 The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
 each of them has a row below.
@@ -335,35 +352,44 @@ each of them has a row below.
      - Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and
        fanout violations, on the RTL before rotation (``make pnr TOP=mdp_fetch``)
    * - Layout of ``mdp_regs``
-     - Not laid out. At 92,870 cells it is past what the flow handles in one run, and it has not been
-       split.
-     - Worst setup slack +699 ps in synthesis (``ABC_AREA=1 make synth``)
+     - Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow
+       handles in one run, so it is laid out by its parts. The APB decoder, the status block and the
+       gamma and scaler-coefficient staging tables are routed with no violation. The CLUT staging table
+       did not route in two runs (its macro did not fit the die from utilization, then the clock-tree
+       step stopped at the repair step's buffer limit). The banks (53,207 cells) and the checker (50,961
+       cells) have not been laid out.
+     - Worst setup slack +699 ps in synthesis (``ABC_AREA=1 make synth``); parts +403.8 to +1,145.3 ps
+       setup at WC and +31.5 to +38.5 ps hold at BC (``make pnr TOP=mdp_regs_apb``, ``TOP=mdp_regs_status``,
+       ``TOP=mdp_regs_scoef``, ``MDP_VARIANT=gamma make pnr TOP=mdp_regs_table``)
    * - Layout of the video layers (``mdp_layer`` with ``IS_VIDEO``, with ``mdp_scale``)
      - Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The
        scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a
-       sample. The color converter ``mdp_csc`` (77,321 cells) cannot be cut below its matrix of
-       67,659 cells, a single module whose size the package fixes, and is not laid out. The chroma
-       upsampler ``mdp_csc_upsample`` is laid out whole.
+       sample. Of the color converter ``mdp_csc`` (77,321 cells), the matrix is laid out at one of its
+       two pixel lanes and the chroma upsampler ``mdp_csc_upsample`` whole.
      - Worst setup slack +799 ps in synthesis (``ABC_AREA=1 make synth``), ``mdp_scale`` alone 398,315
        cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``); one filter lane +1,197.2 ps setup at WC
        and +44.1 ps hold at BC (vertical) and +971.1 ps and +41.6 ps (horizontal) (``MDP_VARIANT=vert make
        pnr TOP=mdp_scale_fir``, ``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``); ``mdp_csc_upsample``
-       +9.6 ps setup and +24.9 ps hold (``make pnr TOP=mdp_csc_upsample``)
+       +9.6 ps setup and +24.9 ps hold (``make pnr TOP=mdp_csc_upsample``); one matrix lane +34.0 ps
+       setup and +36.0 ps hold (``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``)
    * - Layout of ``mdp_blend`` as a whole
      - Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender
        stage has been laid out.
      - Worst setup slack +1,223 ps in synthesis (``ABC_AREA=1 make synth``), one stage +133.9 ps setup at
        WC and +33.9 ps hold at BC (``make pnr TOP=mdp_blend_stage``)
    * - Layout of ``mdp_post``
-     - Not laid out. At 62,123 cells it is past what the flow handles in one run. Its matrix
-       (``mdp_post_matrix``, 55,548 cells) is one module whose size the package fixes and is not laid out;
-       its gamma stage (``mdp_post_gamma``, 600 cells and 24 macros) has not been laid out yet.
-     - Worst setup slack +1,170 ps in synthesis (``ABC_AREA=1 make synth``)
+     - Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix is
+       laid out at one of its two pixel lanes and its gamma stage whole, both with no violation.
+     - Worst setup slack +1,170 ps in synthesis (``ABC_AREA=1 make synth``); matrix lane +53.1 ps setup
+       and +36.3 ps hold (``MDP_VARIANT=post make pnr TOP=mdp_post_matrix``), gamma stage +1,176.2 ps and
+       +5.8 ps (``make pnr TOP=mdp_post_gamma``)
    * - Layout of ``mdp_wb``
-     - Not laid out whole. At 552,509 cells it is past what the flow handles in one run. Of its own logic,
-       the downsampler ``mdp_wb_down`` is laid out on a die sized for its macro; the packer
-       (``mdp_wb_pack``) and the AXI master (``mdp_wb_axi``) have not been laid out yet.
-     - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``)
+     - Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its
+       scaler. Its own logic, the downsampler, the packer and the AXI master, is laid out with no
+       violation.
+     - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``); ``mdp_wb_down`` +683.7 ps
+       setup and +1.7 ps hold, ``mdp_wb_pack`` +302.3 and +35.4 ps, ``mdp_wb_axi`` +585.7 and +3.1 ps
+       (``make pnr TOP=mdp_wb_down``, ``TOP=mdp_wb_pack``, ``TOP=mdp_wb_axi``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has
@@ -437,6 +463,14 @@ each of them has a row below.
        specification, section Commit point, allows.
      - Every outcome of GO across a port start, a port reset and the end of table copies predicted
        exactly by the model (``make test TESTS=top_start_``, ``make test TESTS=regs_go_windows``)
+   * - Starvation after a frame is delivered
+     - The interface specification counts a plane as starved only while its frame is not fully
+       delivered. The buffer learns of a beat only when the fetch pushes it, two cycles after its R
+       handshake, and keeps the plane owed until its reserved words are released, so ``o_starved`` stays
+       high a few cycles after the beat that fully delivers the frame. Only the starvation count and flag
+       are affected, no pixel. ``memory_starve_delivered`` is a listed known failure.
+     - 4 to 5 starved cycles after the delivering beat, linear and rotated planes (``make test
+       TESTS=memory_starve_delivered``)
    * - Starvation counts
      - They depend on memory timing, so only ``top_starve`` checks them at the top level, within ranges.
      - No event with ample bandwidth, and on the starved layer only between one event and one per
@@ -449,25 +483,9 @@ each of them has a row below.
      - Ignoring the count carried with the commit-line event passes every test, since in RTL simulation
        the gray-coded count always lands before the event. It is kept for real synchronizers.
      - Not measurable in RTL simulation
-   * - Port restart after a held frame start
-     - A frame start held past a port reset that comes two to four core cycles before the restarted
-       port's first commit-line event reaches the core is cut by that event's own frame start after the
-       held frame's first line header, and the port shows the held frame's first line as line 0 of the
-       new frame, one line of wrong content. ``vp_restart_start`` places such starts and is a listed
-       known failure.
-     - Fails in seeds 31, 33, 34 and 35 of the scenario, each at one of its 24 resets; the test list runs
-       seed 31 (``make test TESTS=vp_restart_start``)
-   * - Urgency after a plane's frame is delivered
-     - The interface specification ends a plane's urgency when its frame is fully delivered. The buffer
-       keeps a plane urgent while the ring still holds words of the frame below ``URGENT``, for linear
-       and rotated planes alike, so ``o_urgent`` can stay high while the layer reads them. No AR depends
-       on it. Found by reading the RTL against the specification.
-     - Not measured
    * - Rotation proofs
      - The strip walk is proved for crops of up to 128 surface columns, 512 rows and pitches below 32
-       tiles, and the passes for a buffer of 16 words with walks of at most 3 strips of 3 tiles. The
-       proofs of the buffer's write side assume unrotated layers, so the write side of a rotated plane is
-       checked in simulation only.
+       tiles, and the passes for a buffer of 16 words with walks of at most 3 strips of 3 tiles.
      - Every task proved (``make formal PROOF=fetch_agen_strip``, ``make formal PROOF=pbuf_pass``)
    * - Top-level harness
      - The harness is stricter than the specification in two bounds, and the check that a layer reads its
