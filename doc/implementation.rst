@@ -589,8 +589,9 @@ and taken up again from the saved result of global routing, so its step times ar
 ``make pnr`` run. The unit therefore has no routed figure. Its twelve 256 x 256 macros need a smaller die
 per run, so ``syn/config.mk`` now lays out half of the buffer as its sample. The parameter ``WORDS`` of
 ``mdp_pbuf`` is 1,536 there (six macros, ring addresses of 11 bits), and the shipped build keeps the
-package's 3,072 words. Both settings pass Verilator and slang lint and Yosys elaboration. That layout
-has not been run yet.
+package's 3,072 words. Both settings pass Verilator and slang lint and Yosys elaboration. A run of that
+layout (``make pnr TOP=mdp_pbuf``) was started and stopped in placement after about 35 minutes, to keep
+the machine's memory for another layout and the test suite, so it has no figure yet.
 
 The first layout of the fetch unit ``mdp_fetch``
 was stopped in detailed routing before it finished.

@@ -339,7 +339,8 @@ each of them has a row below.
      - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
        routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and
        repair, but its detailed routing grew to 22.3 GB, the machine's memory, at 80 % of the first pass
-       and was stopped. The twelve 256 x 256 macros need a smaller die per run.
+       and was stopped. The layout configuration therefore builds half of the buffer (six macros), whose
+       run has not been completed yet.
      - No routed figure. Placed, clock tree and global routing in 126,080 um\ :sup:`2` at 31 %
        utilization; 40,249 cells, worst setup slack +348 ps in synthesis (``make pnr TOP=mdp_pbuf``,
        ``ABC_AREA=1 make synth``)

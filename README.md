@@ -190,7 +190,7 @@ slew limit, and `mdp_fetch`, on the RTL before rotation, with one setup endpoint
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_vp` | Routed and finished on the present RTL with every endpoint met at both corners, but one net is 10 ps over the slew limit: the pixel input `i_beat[29]`, after its input buffer, runs to the write data of both line buffers, and the repair steps left 330 ps at the buffer in front of the first line buffer's macro, against the limit of 320 ps. A buffer near the input pin, or a lower slew margin for that net, has not been tried. | 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 and +38.9 ps (`make pnr TOP=mdp_vp`) |
-| Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The twelve 256x256 macros need a smaller die per run, for example the buffer split into halves. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
+| Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The layout configuration therefore builds half of the buffer (`WORDS` 1,536, six macros, a parameter that only it sets; the shipped build keeps 3,072 words). A run of that half was started and stopped in placement, to keep memory for another layout and the tests, and has no figure yet. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_fetch` | The one layout that finished predates rotation. Its setup miss at WC, 1.8 ps on a path from the input `i_layer_start` to the output `o_issue_beats` with no register, is gone from the RTL, since the reservation to the buffer now leaves from a register and no input reaches an output without one but the two gates of the implementation guide, section Timing constraints. The unit has not been laid out again since its strip walk was added. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations, on the RTL before rotation (`make pnr TOP=mdp_fetch`) |
 | Layout of `mdp_regs` | Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow handles in one run, so it is laid out by its parts. The APB decoder, the status block and the gamma and scaler-coefficient staging tables are routed with no violation. The CLUT staging table did not route in two runs: its macro did not fit the die from utilization (IFP-0002), and on a die sized for it the clock-tree step stopped at the repair step's buffer limit (RSZ-0060) repairing hold into the macro's data pins; a zero hold margin, as for `mdp_wb_axi`, was not tried. The banks `mdp_regs_bank` (53,207 cells) and the checker `mdp_regs_check` (50,961 cells, of which `mdp_regs_check_layer` has 30,163) have not been laid out. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`); parts routed with +403.8 to +1,145.3 ps setup and +31.5 to +38.5 ps hold (`make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `TOP=mdp_regs_scoef`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`); CLUT table no routed figure (`MDP_VARIANT=clut make pnr TOP=mdp_regs_table`) |
 | Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,197.2 ps setup and +44.1 ps hold (vertical) and +971.1 ps and +41.6 ps (horizontal) (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` routed with +9.6 ps setup and +24.9 ps hold (`make pnr TOP=mdp_csc_upsample`); one matrix lane routed with +34.0 ps setup and +36.0 ps hold (`MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`) |
