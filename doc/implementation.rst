@@ -466,7 +466,8 @@ Results
 
 Six units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
 TOP=mdp_layer``, the port unit, with ``make pnr TOP=mdp_vp``, one blender stage, with ``make pnr
-TOP=mdp_blend_stage``, and the fetch unit, with ``make pnr TOP=mdp_fetch``, which the table gives, and the
+TOP=mdp_blend_stage``, and the fetch unit, with ``make pnr TOP=mdp_fetch`` (its third layout, on the RTL
+with rotation), which the table gives, and the
 monitor and the starvation counter, described below it. The monitor's figures are those of its second
 layout, with its port-side inputs timed against the port clock. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
 15.3 ps on 48 endpoints, into the data pins of the CLUT macro (whose hold time is 50 ps), because the wires
@@ -488,7 +489,7 @@ finished layout, with the parasitics extracted from it.
      - 24,256
      - 35,990
      - 9,185
-     - 39,665
+     - 57,067
    * - Macros
      - 2 (``fakeram7_256x32``, the CLUT)
      - 4 (``fakeram7_2048x39``, the line buffers)
@@ -498,17 +499,17 @@ finished layout, with the parasitics extracted from it.
      - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 41.7 %
      - 215.2 x 214.9 um (46,249 um\ :sup:`2`), 40.7 %
      - 52.2 x 52.1 um (2,721 um\ :sup:`2`), 42.5 %
-     - 113.5 x 113.4 um (12,872 um\ :sup:`2`), 42.4 %
+     - 134.8 x 134.7 um (18,167 um\ :sup:`2`), 42.2 %
    * - Setup at WC, ``core_clk``
      - WNS +239.3 ps, TNS 0, no failing endpoint
      - WNS +505.4 ps, TNS 0, no failing endpoint
      - WNS +133.9 ps, TNS 0, no failing endpoint
-     - WNS -1.8 ps, TNS -1.8 ps, 1 failing endpoint
+     - WNS +73.8 ps, TNS 0, no failing endpoint
    * - Hold at BC, ``core_clk``
      - WNS +18.8 ps, TNS 0, no failing endpoint
      - WNS +35.4 ps, TNS 0, no failing endpoint
      - WNS +33.9 ps, TNS 0, no failing endpoint
-     - WNS +33.2 ps, TNS 0, no failing endpoint
+     - WNS +34.2 ps, TNS 0, no failing endpoint
    * - Setup at WC, ``vp_clk0``
      - no port clock
      - WNS +1,331.2 ps, TNS 0, no failing endpoint
@@ -539,8 +540,9 @@ finished layout, with the parasitics extracted from it.
      - synthesis 1.7 min, floorplan 1.5 min, placement 3.7 min, clock tree 1.3 min, routing 35 min, finish
        1.7 min, 45 minutes in all on a machine that also ran two other layouts and the tests, peak 3.4 GB
        (routing)
-     - synthesis 2.4 min, floorplan 1.3 min, placement 12.2 min, clock tree 7.9 min, routing 89 min, finish
-       4.4 min, 117 minutes in all on a machine that also ran a second layout and the tests, peak 11.5 GB
+     - synthesis 4.2 min, floorplan 1.7 min, placement 21.2 min, clock tree 7.0 min, routing 68.4 min,
+       finish 8.2 min, 111 minutes in all on a machine that also ran the tests on two processors, peak
+       16.2 GB
        (routing)
 
 The cell counts of the table are taken from the finished layout, after the finish step, so they are not
@@ -602,9 +604,17 @@ setup at WC by 1.8 ps on one endpoint. The clock-tree step inserted 1,953 hold b
 global-routing step 18 more. The failing path runs through the unit without a register, from the input
 ``i_layer_start`` through the issue logic to the output ``o_issue_beats``, and the unit's constraints give
 each end of such a path 30 % of the core period as external delay, which leaves 889 ps for the logic
-between the pins. The fix is a register on that path in ``mdp_fetch`` (at the output ``o_issue_beats`` or
-behind ``i_layer_start``), which changes the cycle in which the buffer sees the reserved beats and needs
-the top-level suite again, so it has not been made.
+between the pins.
+
+The reservation to the buffer has since been moved behind a register, the strip walk of rotation has
+been added, and the ring counts the reservation on its way. The third layout of ``mdp_fetch``, on that
+RTL, routed and finished with no violation and no failing endpoint: 57,067 cells in 134.8 x 134.7 um
+(18,167 um\ :sup:`2`) at 42.2 %, setup at WC +73.8 ps and hold at BC +34.2 ps, and 0 DRC, slew,
+capacitance and fanout violations. The clock-tree step found 1,548 endpoints below the 40 ps hold margin
+and inserted 3,159 hold buffers, and the repair after global routing 20 more. The run took 111 minutes
+(synthesis 4.2 min, floorplan 1.7 min, placement 21.2 min, clock tree 7.0 min, routing 68.4 min, finish
+8.2 min) on a machine that also ran the test suite on two processors, at a peak of 16.2 GB (routing). The
+unit is above the 40,000 cells at which the others are cut, and it routed whole.
 
 The other units have not been laid out whole, so their best figures are the slacks of the
 area-mapped synthesis of the whole design (see Results above). ``mdp_regs`` (92,870 cells), the video

@@ -69,8 +69,7 @@ channels. The table gives each unit as far as it has been built, tested, proved 
        layer, the strip walk of rotated planes
      - Built, with unit and top-level tests. The address generator with its strip walk and the read
        return tracker are proved at reduced sizes, and the generator's walk of a luma plane also at full
-       widths. Its one finished layout, at 450 MHz, predates rotation and misses setup at WC by 1.8 ps on
-       one endpoint, a path that the registered reservation has since removed.
+       widths. It is laid out at 450 MHz, routed and finished with no violation.
    * - ``mdp_pbuf``
      - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
        per layer, passes over the strips of rotated planes
@@ -312,7 +311,7 @@ of constraints. ``mdp_layer`` (G0) and one blender stage (``mdp_blend_stage``) a
 with no violation, and so are the monitor (``mdp_mon``), the starvation counter (``mdp_mon_starve``), one
 lane of each color matrix, post's gamma stage, write-back's downsampler, packer and AXI master, and four
 parts of the register file. ``mdp_vp`` is routed and finished with every endpoint met and one net 10 ps over the slew limit, and
-``mdp_fetch``, on the RTL before rotation, with one setup endpoint 1.8 ps short at WC.
+``mdp_fetch`` with no violation.
 The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
 each of them has a row below.
 
@@ -344,14 +343,6 @@ each of them has a row below.
      - No routed figure. Placed, clock tree and global routing in 126,080 um\ :sup:`2` at 31 %
        utilization; 40,249 cells, worst setup slack +348 ps in synthesis (``make pnr TOP=mdp_pbuf``,
        ``ABC_AREA=1 make synth``)
-   * - Layout of ``mdp_fetch``
-     - The one layout that finished predates rotation. Its setup miss at WC, on a path from the input
-       ``i_layer_start`` to the output ``o_issue_beats`` with no register, is gone from the RTL, since
-       the reservation to the buffer now leaves from a register and no input reaches an output without
-       one but the two gates of the implementation guide, section Timing constraints. The unit has not
-       been laid out again since its strip walk was added.
-     - Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and
-       fanout violations, on the RTL before rotation (``make pnr TOP=mdp_fetch``)
    * - Layout of ``mdp_regs``
      - Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow
        handles in one run, so it is laid out by its parts. The APB decoder, the status block and the

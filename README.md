@@ -44,7 +44,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the passes of a rotated plane, the fetch address generator with its strip walk and the read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 55 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch`, `mdp_mon`, `mdp_mon_starve`, one filter lane of each side of the scaler, `mdp_csc_upsample`, one lane of each color matrix, `mdp_post_gamma`, write-back's `mdp_wb_down`, `mdp_wb_pack` and `mdp_wb_axi`, and four parts of `mdp_regs` have been taken through routing (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch` (again with rotation), `mdp_mon`, `mdp_mon_starve`, one filter lane of each side of the scaler, `mdp_csc_upsample`, one lane of each color matrix, `mdp_post_gamma`, write-back's `mdp_wb_down`, `mdp_wb_pack` and `mdp_wb_axi`, and four parts of `mdp_regs` have been taken through routing (see Known issues) |
 
 ## Layout
 
@@ -130,7 +130,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished, with the hold repair asked for 40 ps of slack | 24,256 cells and 2 macros in 9,739 um2 at 41.7% utilization; setup at WC +239.3 ps; hold at BC +18.8 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 272 minutes on a machine shared with other layout and simulation work, 8.5 GB | `make pnr TOP=mdp_layer` |
 | Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished, on the present RTL with the port writer's fix for long stalls (DR-29), its taps to the monitor timed against its own port registers | 35,990 cells and 4 macros in 46,249 um2 at 40.7% utilization; setup at WC +505.4 ps (core) and +1,331.2 ps (port); hold at BC +35.4 ps (core) and +38.9 ps (port), no failing endpoint; 0 DRC violations; 1 slew violation (330 ps against a limit of 320 ps, see Known issues), 0 capacitance and fanout violations; 125 minutes on a machine shared with the gate-level run and other agents' work, 15.0 GB | `make pnr TOP=mdp_vp` |
 | Layout of one blender stage `mdp_blend_stage` (one z-order slot of `mdp_blend`, 2 pixels per clock) at 450 MHz, routed and finished | 9,185 cells, no macro, in 2,721 um2 at 42.5% utilization; setup at WC +133.9 ps; hold at BC +33.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 45 minutes on a machine shared with two other layouts and the tests, 3.4 GB | `make pnr TOP=mdp_blend_stage` |
-| Layout of the fetch unit `mdp_fetch` (six address generators, the read return tracker) at 450 MHz, routed and finished | 39,665 cells, no macro, in 12,872 um2 at 42.4% utilization; setup at WC -1.8 ps on 1 endpoint (TNS -1.8 ps, see Known issues); hold at BC +33.2 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 117 minutes on a machine shared with a second layout and the tests, 11.5 GB | `make pnr TOP=mdp_fetch` |
+| Layout of the fetch unit `mdp_fetch` (six address generators with the strip walk, the read return tracker, the reservation to the buffer from a register) at 450 MHz, routed and finished | 57,067 cells, no macro, in 18,167 um2 at 42.2% utilization; setup at WC +73.8 ps; hold at BC +34.2 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 111 minutes on a machine that also ran CI on two processors, 16.2 GB | `make pnr TOP=mdp_fetch` |
 | Layout of the starvation counter `mdp_mon_starve` at 450 MHz, routed and finished, on a die sized for its 3,808 pins | 898 cells, no macro, in 9,166 um2 at 1.4% utilization; setup at WC +1,130.4 ps; hold at BC +41.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 11 minutes, 2.4 GB | `make pnr TOP=mdp_mon_starve` |
 | Layout of one filter lane of the scaler's vertical side (`mdp_scale_fir` with 4 taps of 12-bit samples, one of the 32 lanes of `mdp_scale_vert`) at 450 MHz, routed and finished | 3,778 cells, no macro, in 1,161 um2 at 43.0% utilization; setup at WC +1,197.2 ps; hold at BC +44.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 4 minutes on a shared machine, 2.2 GB | `MDP_VARIANT=vert make pnr TOP=mdp_scale_fir` |
 | Layout of one filter lane of the scaler's horizontal side (`mdp_scale_fir` with 6 taps of 16-bit samples, one of the 8 lanes of `mdp_scale_horiz`) at 450 MHz, routed and finished | 7,094 cells, no macro, in 2,167 um2 at 43.3% utilization; setup at WC +971.1 ps; hold at BC +41.6 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 12 minutes on a shared machine, 2.7 GB | `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir` |
@@ -182,16 +182,15 @@ suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it, 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
 of constraints. `mdp_layer` (G0) and one blender stage (`mdp_blend_stage`) are routed and finished with
 no violation (see Measured results), and so are the monitor (`mdp_mon`) and the starvation counter
-(`mdp_mon_starve`), one lane of each color matrix, post's gamma stage, write-back's downsampler, packer and
+(`mdp_mon_starve`), the fetch unit (`mdp_fetch`), one lane of each color matrix, post's gamma stage, write-back's downsampler, packer and
 AXI master, and four parts of the register file. `mdp_vp` is routed and finished with every endpoint met and one net 10 ps over the
-slew limit, and `mdp_fetch`, on the RTL before rotation, with one setup endpoint 1.8 ps short at WC. Every other block has a row below, and the implementation guide, section Layout, gives the details.
+slew limit. Every other block has a row below, and the implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_vp` | Routed and finished on the present RTL with every endpoint met at both corners, but one net is 10 ps over the slew limit: the pixel input `i_beat[29]`, after its input buffer, runs to the write data of both line buffers, and the repair steps left 330 ps at the buffer in front of the first line buffer's macro, against the limit of 320 ps. A buffer near the input pin, or a lower slew margin for that net, has not been tried. | 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 and +38.9 ps (`make pnr TOP=mdp_vp`) |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The layout configuration therefore builds half of the buffer (`WORDS` 1,536, six macros, a parameter that only it sets; the shipped build keeps 3,072 words). A run of that half was started and stopped in placement, to keep memory for another layout and the tests, and has no figure yet. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
-| Layout of `mdp_fetch` | The one layout that finished predates rotation. Its setup miss at WC, 1.8 ps on a path from the input `i_layer_start` to the output `o_issue_beats` with no register, is gone from the RTL, since the reservation to the buffer now leaves from a register and no input reaches an output without one but the two gates of the implementation guide, section Timing constraints. The unit has not been laid out again since its strip walk was added. | Setup at WC -1.8 ps (TNS -1.8 ps, 1 endpoint), hold at BC +33.2 ps, 0 DRC, slew, capacitance and fanout violations, on the RTL before rotation (`make pnr TOP=mdp_fetch`) |
 | Layout of `mdp_regs` | Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow handles in one run, so it is laid out by its parts. The APB decoder, the status block and the gamma and scaler-coefficient staging tables are routed with no violation. The CLUT staging table did not route in two runs: its macro did not fit the die from utilization (IFP-0002), and on a die sized for it the clock-tree step stopped at the repair step's buffer limit (RSZ-0060) repairing hold into the macro's data pins; a zero hold margin, as for `mdp_wb_axi`, was not tried. The banks `mdp_regs_bank` (53,207 cells) and the checker `mdp_regs_check` (50,961 cells, of which `mdp_regs_check_layer` has 30,163) have not been laid out. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`); parts routed with +403.8 to +1,145.3 ps setup and +31.5 to +38.5 ps hold (`make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `TOP=mdp_regs_scoef`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`); CLUT table no routed figure (`MDP_VARIANT=clut make pnr TOP=mdp_regs_table`) |
 | Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,197.2 ps setup and +44.1 ps hold (vertical) and +971.1 ps and +41.6 ps (horizontal) (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` routed with +9.6 ps setup and +24.9 ps hold (`make pnr TOP=mdp_csc_upsample`); one matrix lane routed with +34.0 ps setup and +36.0 ps hold (`MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
