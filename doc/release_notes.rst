@@ -143,12 +143,12 @@ this release with the target that measured it. Three of them are copied here.
      - 0 underflow pixels, 4 frames of port 0 and 2 of port 1 bit-exact, every read a whole tile of its
        window
      - ``make test TESTS=top_rot_uc1``
-   * - RTL coverage over the whole suite, with 12 exclusions of 154 points (target 90% of lines and of
+   * - RTL coverage over the whole suite, with 11 exclusions of 136 points (target 90% of lines and of
        branches)
-     - 99.9% of lines (4,168 of 4,174), 99.8% of branches (1,306 of 1,308), 90 of 90 cover points hit
+     - 100.0% of lines (4,148 of 4,148), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points hit
      - ``make ci`` (coverage builds of ``make test``, then ``make coverage``)
    * - Test suite
-     - 545 entries, two listed as known failures (``uc3_ffmpeg_argb4444``, ``vp_restart_start``)
+     - 558 entries, two listed as known failures (``memory_starve_delivered``, ``uc3_ffmpeg_argb4444``)
      - ``make test``
 
 Rules for driver writers
@@ -391,8 +391,8 @@ each of them has a row below.
    * - CI time
      - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
        two processors CI misses the aim.
-     - 60.8 minutes on two processors of a shared machine (``taskset -c 6,7 bash .ci/run``), 26.7
-       minutes on six (``taskset -c 0-5 bash .ci/run``)
+     - 78.6 minutes on two processors of a machine whose other six ran a layout (``taskset -c 6,7 bash
+       .ci/run``)
    * - Use case 2
      - A few cases are kept out of the error seeds because the harness cannot place them (see the test
        plan, section Cases not reached yet). About half of the first frames after a commit break the lead
@@ -441,13 +441,8 @@ each of them has a row below.
      - Every task proved (``make formal``)
    * - Coverage
      - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
-       assignments, expressions, toggles and state machines are not measured. A line and a branch of
-       ``mdp_vp_output`` (line 134) have not been reached by any test since the port writer's fix for
-       long stalls. They can be reached only by a frame start held past a port reset that comes just
-       before the restarted port's first event reaches the core, and the unit scenario that places such
-       starts fails: the port shows the held frame's first line as line 0 (see the test plan, section
-       Coverage).
-     - 100.0% of lines (3,694 of 3,695), 99.9% of branches (1,157 of 1,158), 66 of 66 cover points
+       assignments, expressions, toggles and state machines are not measured.
+     - 100.0% of lines (4,148 of 4,148), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points
        (``make ci``)
    * - Commit point of a disabled output
      - While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span

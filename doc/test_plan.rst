@@ -23,9 +23,10 @@ Running the suite
 
 ``make test`` runs every entry of the test list in parallel, and ``make ci`` runs them once on coverage
 builds and then ``make coverage``. The README, section Measured results, gives the time of ``make ci``. In
-the last two-processor run (60.8 minutes of wall time), the 141 top-level entries took 39.3 minutes of
-CPU, the 35 mutant entries 22.8, since each mutant builds its own testbench, the 54 proof entries 17.4,
-the other 315 entries 27.3 and the build of the top-level testbench 4.3. The background test writes only
+the last two-processor run (78.6 minutes of wall time, while a layout routed on the machine's other six
+processors), the 142 top-level entries took 63.6 minutes of CPU, the 35 mutant entries 26.6, since each
+mutant builds its own testbench, the 55 proof entries 21.3, the other 326 entries 35.6 and the build of
+the top-level testbench 5.4. The background test writes only
 the gamma entries that the background looks up, the random test counts each program's frames on both
 ports from the same cycle, and the ten settled error seeds run only in their own entries. To keep the time
 down, each random seed runs 4 programs and each error seed 8 rounds, where 6 and 12 ran before the video
@@ -1757,10 +1758,9 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` after ``make test`` on coverage builds (``make ci``)
-of the suite of 545 entries, with the twelve exclusions that the list held then (154 points), and are the
-per-file table of that report summed by unit. The mutants run on mutated copies of the design and write no
-coverage. The changes given after the table came later, and the whole suite has not been measured again
-since.
+of the suite of 558 entries, with the eleven exclusions of the list (136 points), and are the per-file
+table of that report summed by unit. The mutants run on mutated copies of the design and write no
+coverage. Every counted line and branch is reached.
 
 .. list-table::
    :header-rows: 1
@@ -1769,13 +1769,13 @@ since.
      - Lines hit
      - Branches hit
    * - Register file
-     - 928 of 928
-     - 304 of 304
+     - 908 of 908
+     - 306 of 306
    * - Fetch and pixel buffer
-     - 829 of 834
-     - 290 of 290
+     - 804 of 804
+     - 278 of 278
    * - Unpacker and chroma upsampling
-     - 413 of 413
+     - 409 of 409
      - 84 of 84
    * - Layers, scaler and layer matrix
      - 521 of 521
@@ -1787,24 +1787,24 @@ since.
      - 111 of 111
      - 20 of 20
    * - Video ports
-     - 335 of 336
-     - 100 of 101
+     - 342 of 342
+     - 105 of 105
    * - Write-back
-     - 509 of 509
-     - 193 of 194
+     - 513 of 513
+     - 194 of 194
    * - Monitor and starvation counter
      - 143 of 143
      - 58 of 58
    * - Synchronizers, FIFOs, RAM wrappers and top level
-     - 191 of 191
-     - 83 of 83
+     - 209 of 209
+     - 93 of 93
    * - Total
-     - 4,168 of 4,174 (99.9%)
-     - 1,306 of 1,308 (99.8%)
+     - 4,148 of 4,148 (100.0%)
+     - 1,312 of 1,312 (100.0%)
 
-That run left eight points unreached. The line and the branch of ``mdp_vp_output`` at line 134 are
-gone since the fix of the port restart after a held frame start (below), which was made after that run.
-The figures of the whole suite have not been measured again since, so the table still counts them. The other six are reachable, and each is now reached by a test of the list:
+The run of the suite of 545 entries before these figures left eight points unreached. The line and the
+branch of ``mdp_vp_output`` at line 134 were removed with the fix of the port restart after a held frame
+start (below). The other six were reachable, and each is now reached by a test of the list:
 
 .. list-table::
    :header-rows: 1
