@@ -205,6 +205,16 @@ void derive_walks(LayerCfg& c) {
   }
 }
 
+// Show the whole rotated crop and derive the walks
+void show_whole_rotated(LayerCfg& c) {
+  Rotated r(c);
+  c.src_x = r.vcrop_x;
+  c.src_w = c.crop_h;
+  c.src_y = r.vcrop_y;
+  c.src_h = c.crop_w;
+  derive_walks(c);
+}
+
 // Byte of a surface whose 32-bit words are hashes of their addresses
 uint8_t surface_byte(uint64_t addr) {
   uint32_t word = hash32(((addr >> 5) << 3) | ((addr >> 2) & 7));
@@ -2054,14 +2064,9 @@ int main(int argc, char** argv) {
       c.crop_w = rng.range(2, 12);
       c.crop_y = t_rows * rng.range(0, 2);
       c.crop_h = 8 * t_rows;
-      Rotated r(c);
-      c.src_x = r.vcrop_x;
-      c.src_w = c.crop_h;
-      c.src_y = r.vcrop_y;
-      c.src_h = c.crop_w;
       c.pitch[0] = uint32_t((c.crop_x + c.crop_w - 1) / 2 + 1);
       c.base[0] = 0x100000u;
-      derive_walks(c);
+      show_whole_rotated(c);
       c.ring[0] = Ring{0, 1, 4, 4, 2};
       CHECK(c.walk[0].tiles == 8, "walk of %d tiles, not 8", c.walk[0].tiles);
       tb.write_cfg(0, c);
@@ -2144,14 +2149,9 @@ int main(int argc, char** argv) {
         c.rotation = l % 2 ? ROT_270 : ROT_90;
         c.crop_w = 160;
         c.crop_h = 256;
-        Rotated r(c);
-        c.src_x = r.vcrop_x;
-        c.src_w = c.crop_h;
-        c.src_y = r.vcrop_y;
-        c.src_h = c.crop_w;
         c.pitch[0] = 80u;
         c.base[0] = 0x1000000u * uint32_t(l + 1);
-        derive_walks(c);
+        show_whole_rotated(c);
         c.ring[0] = Ring{12 * l, 12, 48, 48, 4};
         tb.write_cfg(l, c);
       }
@@ -2222,13 +2222,8 @@ int main(int argc, char** argv) {
         g0.crop_w = rng.range(1, 4);
         g0.crop_y = t_rows * rng.range(0, 2);
         g0.crop_h = t_rows * rng.range(1, 3);
-        Rotated r(g0);
-        g0.src_x = r.vcrop_x;
-        g0.src_w = g0.crop_h;
-        g0.src_y = r.vcrop_y;
-        g0.src_h = g0.crop_w;
         g0.pitch[0] = uint32_t((g0.crop_x + g0.crop_w - 1) / 2 + 1);
-        derive_walks(g0);
+        show_whole_rotated(g0);
       } else {
         // Up to four rows of up to 316 bytes
         g0.crop_x = g0.src_x = rng.range(0, 15);
@@ -2333,13 +2328,8 @@ int main(int argc, char** argv) {
         g0.rotation = kind == 1 ? ROT_90 : ROT_270;
         g0.crop_w = 2 * rng.range(4, 12);
         g0.crop_h = 16 * rng.range(4, 8);
-        Rotated r(g0);
-        g0.src_x = r.vcrop_x;
-        g0.src_w = g0.crop_h;
-        g0.src_y = r.vcrop_y;
-        g0.src_h = g0.crop_w;
         g0.pitch[0] = 16u;
-        derive_walks(g0);
+        show_whole_rotated(g0);
         g0.ring[0] = Ring{0, 2, 2, 8, 2};
       } else {
         g0.crop_x = g0.src_x = rng.range(0, 15);
@@ -2444,14 +2434,9 @@ int main(int argc, char** argv) {
       c.rotation = round % 2 ? ROT_270 : ROT_90;
       c.crop_w = 24;
       c.crop_h = 256;
-      Rotated r(c);
-      c.src_x = r.vcrop_x;
-      c.src_w = c.crop_h;
-      c.src_y = r.vcrop_y;
-      c.src_h = c.crop_w;
       c.pitch[0] = 16u;
       c.base[0] = 0x100000u;
-      derive_walks(c);
+      show_whole_rotated(c);
       c.ring[0] = Ring{0, 2, 8, 8, 4};
       tb.write_cfg(0, c);
       tb.apply_cfg();
