@@ -1594,9 +1594,12 @@ signed with 8 fraction bits (256 is unity); the taps of each phase are applied a
 normalization. Output row j of the visible window has position P = ``src_vphase`` + (j - 0) x ``VSTEP``
 counted from the visible window's first row, n = floor(P / 2^16) and phase = (P >> 10) & 63. Its taps
 are source rows n - 1 to n + 2 with vertical coefficients 0 to 3 of that phase, each row index clamped to
-0 to ``src_h`` - 1. The vertical result keeps four fraction bits:
+0 to ``src_h`` - 1. The vertical result keeps four fraction bits and is not clamped:
 
-  V = clamp(floor((sum_t c_t x row_t + 8) / 16), 0, 65535)
+  V = floor((sum_t c_t x row_t + 8) / 16)
+
+V is signed. With 12-bit rows and any four 10-bit coefficients it lies in -524,160 to 523,136, so it
+fits 21 bits, and the overshoot of a filter with negative lobes reaches the horizontal filter intact.
 
 Output column i has position P = ``src_hphase`` + i x ``HSTEP``, n and phase as above, taps at source
 columns n - 2 to n + 3 (clamped to 0 to ``src_w`` - 1) with horizontal coefficients 0 to 5:
