@@ -370,7 +370,7 @@ Image scale_image(const Image& in, int out_w, int out_h, int64_t hphase, int64_t
     return n == 0 ? p.a : (n == 1 ? p.c0 : (n == 2 ? p.c1 : p.c2));
   };
   for (int j = 0; j < out_h; ++j) {
-    // Filter vertically, keeping two fraction bits
+    // Filter vertically, keeping four fraction bits and the sign
     const int64_t pv = vphase + int64_t(j) * vstep;
     const int64_t nv = pv >> 16;
     const int phase_v = int((pv >> 10) & 63);
@@ -381,7 +381,7 @@ Image scale_image(const Image& in, int out_w, int out_h, int64_t hphase, int64_t
           const int64_t src_row = std::clamp<int64_t>(nv - 1 + t, 0, in.height - 1);
           sum += int64_t(table.v[phase_v][t]) * component(in.at(x, int(src_row)), n);
         }
-        row[size_t(x) * 4 + n] = std::clamp<int64_t>((sum + 8) >> 4, 0, 65535);
+        row[size_t(x) * 4 + n] = (sum + 8) >> 4;
       }
     }
 
