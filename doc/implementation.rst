@@ -450,13 +450,15 @@ Two settings of the constraint file apply only to layout, and ``syn/pnr.sh`` set
   although at the top both ends hang on the same clock tree. The chip pins of a port keep the reference
   of the clock port, since the chip's pads are outside every tree.
 
-Setup is checked at the slow corner (WC) and hold at the fast corner (BC), with the flow's repair steps
-working on both. After the finish step, ``syn/pnr_timing.tcl`` reads the final database and its extracted
-parasitics and writes ``pnr_timing.rpt``: cells and macros, core and cell area, the worst slack, the total
-negative slack and the failing endpoints of each clock for setup at WC and hold at BC, and the slew,
-capacitance and fanout violations. ``syn/pnr_report.py`` then prints, per unit, these figures with the
-remaining detailed-route DRC violations of the flow's metrics and the run time. It stops with an error
-when a report or a section of one is missing or a line cannot be read. You can run it on its own::
+Setup and hold are both checked at the slow corner (WC) and at the fast corner (BC), and the flow's repair
+steps work on both corners. After the finish step, ``syn/pnr_timing.tcl`` reads the final database and its
+extracted parasitics and writes ``pnr_timing.rpt``: cells and macros, core and cell area, the worst slack,
+the total negative slack and the failing endpoints of each clock for setup and hold at each corner, and the
+slew, capacitance and fanout violations. ``syn/pnr_report.py`` then prints, per unit, these figures with
+the remaining detailed-route DRC violations of the flow's metrics and the run time, and a sign-off line
+that reads ``met`` only when no endpoint fails setup or hold at either corner and there is no DRC, slew,
+capacitance or fanout violation. It exits with an error on a missed sign-off, and when a report or a section
+of one is missing or a line cannot be read. You can run it on its own::
 
    python3 syn/pnr_report.py                      # every unit in build/pnr
    python3 syn/pnr_report.py build/pnr/mdp_layer

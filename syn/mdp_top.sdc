@@ -234,20 +234,22 @@ dict for {others cells} $gray_stages {
 }
 
 # Storage of mdp_afifo, read through the read pointer
-# A word is written at least two read-clock cycles before the write pointer
-# that exposes it has passed the synchronizer, and it is not written again
-# until the read pointer has come back. The read path is therefore not timed
-# against the write clock.
+# A word is written in the same write-clock edge that advances the write
+# pointer, and the read side uses it only after that pointer has passed
+# three read-clock stages, so the word has at least two read-clock cycles to
+# settle. The path is bounded by the core period, the shorter of the two
+# periods, as for the Gray stages, so that every layout times it.
 dict for {others cells} $fifo_words {
-  set_false_path -from $cells -to [get_clocks $others]
+  set_max_delay $core_period -from $cells -to [get_clocks $others]
 }
 
 # Held word of mdp_word_sync (port settings, line events, the underflow count
 # and the monitor's frame result)
-# The word is loaded only while the crossing is idle and keeps its value until
-# the request has been acknowledged. The other side captures it only after the
-# request has passed its synchronizer, so the path is not timed against the
-# capturing clock.
+# The word is loaded in the edge that sends the request and keeps its value
+# until the request has been acknowledged. The other side captures it only
+# after the request has passed its two-stage synchronizer, so the word has at
+# least two cycles of the capturing clock to settle. The path is bounded by
+# the core period, as above.
 dict for {others cells} $word_data {
-  set_false_path -from $cells -to [get_clocks $others]
+  set_max_delay $core_period -from $cells -to [get_clocks $others]
 }

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize layout runs: cells, area, timing at both corners and violations.
+"""Summarize layout runs: cells, area, setup and hold at both corners and violations.
 
 Reads, in each build folder made by `make pnr`, the run's step times
 (run.rpt), the timing script's pnr_timing.rpt and the flow's detailed-route
@@ -14,7 +14,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 STEPS = ["synth", "floorplan", "place", "cts", "route", "finish"]
-CHECKS = [("WC", "setup"), ("BC", "hold")]
+CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
 DRV = ["max_slew", "max_capacitance", "max_fanout"]
 
 
@@ -125,6 +125,15 @@ def report(build):
           f" max fanout {drv['max_fanout']}")
     print(f"  run time {seconds / 60:.0f} min, peak memory {peak:.1f} GB")
 
+    # Judge the layout: every net routed without DRC, no negative slack at either corner
+    misses = [f"{check} at {corner}" for corner, check in CHECKS
+              if timing[(corner, check, "(all)")][2] > 0]
+    if drc > 0:
+        misses.append(f"{drc} DRC violations")
+    misses += [f"{count} {name.replace('_', ' ')} violations" for name, count in drv.items() if count > 0]
+    print(f"  sign-off: {'met' if not misses else 'missed (' + ', '.join(misses) + ')'}")
+    return not misses
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
@@ -137,7 +146,8 @@ def main():
     status = 0
     for build in builds:
         try:
-            report(build)
+            if not report(build):
+                status = 1
         except ReportError as error:
             print(f"pnr_report: {build.name}: {error}")
             status = 1

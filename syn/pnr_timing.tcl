@@ -69,9 +69,9 @@ puts $out [format "core_area_um2 %.1f" $core_area]
 puts $out [format "core_size_um %.2f %.2f" [expr {double([$core dx]) / $microns}] \
   [expr {double([$core dy]) / $microns}]]
 
-# Setup at the slow corner, hold at the fast corner
+# Setup and hold at both corners
 puts $out "# corner check clock wns_ps tns_ps failing_endpoints"
-foreach {corner delay check} {WC max setup BC min hold} {
+foreach {corner delay check} {WC max setup WC min hold BC max setup BC min hold} {
   puts "pnr_timing: $check at $corner"
   foreach clock [all_clocks] {
     set name [get_name $clock]

@@ -69,7 +69,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make probes` | every deliberate test bug of the probe table against its test, which must fail with the message of the check the probe was written for (outside CI, see Known issues) |
 | `make harness` | builds the top-level testbench on every core (`make test` starts this build as its first job when it runs a top-level test) |
 | `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
-| `make pnr TOP=mdp_layer` | placement, clock tree, routing and finish of one unit from the same configuration and constraints, then setup at WC and hold at BC per clock (outside CI, see the implementation guide, section Layout) |
+| `make pnr TOP=mdp_layer` | placement, clock tree, routing and finish of one unit from the same configuration and constraints, then setup and hold at both corners (WC and BC) per clock (outside CI, see the implementation guide, section Layout) |
 | `make gls` | the synthesized netlist of `mdp_vp` on its unit tests with the ASAP7 cell models, and a reset check from unknown state in Icarus (outside CI) |
 | `make test TESTS=vp_` | only the tests whose name contains `vp_` |
 | `make coverage` | line, branch and cover-point figures of the RTL from the last run on coverage builds (`MDP_COVERAGE=1 make test`), failing below 90% of lines or branches or when a cover point of the test plan was never hit; `HOLES=1` lists the points not reached |
