@@ -83,12 +83,12 @@ ifeq ($(MDP_TOP),mdp_pbuf)
   export VERILOG_TOP_PARAMS = WORDS 1536
 endif
 
-# The starvation counter has under a thousand cells but 3,808 pins, more than the edge of
+# The starvation counter has under a thousand cells but 4,816 pins, more than the edge of
 # a die sized by utilization can place, so its die is sized for the pins.
 ifeq ($(MDP_TOP),mdp_mon_starve)
   export CORE_UTILIZATION =
-  export DIE_AREA  = 0 0 100 100
-  export CORE_AREA = 2 2 98 98
+  export DIE_AREA  = 0 0 124 124
+  export CORE_AREA = 2 2 122 122
 endif
 
 # One filter lane of each side of the scaler (mdp_scale_fir), as the sample
