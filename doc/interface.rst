@@ -267,9 +267,10 @@ read-only register also completes with ``PSLVERR`` and has no effect. ``PSTRB`` 
 only strobed bytes are written. A write to a table entry with ``PSTRB`` other than 4'b1111 completes with
 ``PSLVERR`` and writes nothing.
 
-Register accesses complete in the first access cycle (``PREADY`` high). A table read takes one wait
-state. Any access to a staging table whose copy is running is held with ``PREADY`` low until the copy
-ends, and then completes normally. ``PREADY`` is low while the core is in reset.
+Register accesses complete in the first access cycle (``PREADY`` high). A register read returns the
+value of its setup cycle. A table read takes one wait state. Any access to a staging table whose copy is
+running is held with ``PREADY`` low until the copy ends, and then completes normally. ``PREADY`` is low
+while the core is in reset.
 
 Banks
 -----
