@@ -874,7 +874,8 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
        its plane (see Strip walk).
 
 A layer whose shadow ``OWNER`` is none is not checked. A layer with an undefined ``FMT`` uses no plane, so it
-fails rule 2 only, and also rule 12 when its ``ROTATION`` is 2. A layer with ``ROTATION`` 2 fails rule 12 and is otherwise checked as an unrotated
+passes the rules on planes and budgets (4 to 7, 10, 11 and 13) and fails rule 2. The other rules apply as
+usual. A layer with ``ROTATION`` 2 fails rule 12 and is otherwise checked as an unrotated
 layer. A rotated layer that is not visible, or whose format cannot be rotated, has no strips, so it passes
 rules 6, 7 and 13.
 Write-back's own rules (source, format, size,
