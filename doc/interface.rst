@@ -1467,9 +1467,9 @@ All bursts of a layer carry ``ARID`` = layer index, so the interconnect returns 
 request, urgent planes first, and issues at most one AR per cycle.
 
 The fetched bytes per output line used by the fetch-budget rule are 32 x (W0 x R0 + W1 x R1), where Wn
-is the number of beats of a row of plane n (its largest over the source rows) and Rn is the number of
-source rows per output line: 1 without scaling, ceil(``VSTEP`` / 2^16) with it, and for a 4:2:0 chroma
-plane ceil(R0 / 2).
+is the number of beats of a row of plane n, counted from the byte offsets within the row (Byte ranges of a
+row) whatever the base and pitch, and Rn is the number of source rows per output line: 1 without scaling,
+ceil(``VSTEP`` / 2^16) with it, and for a 4:2:0 chroma plane ceil(R0 / 2).
 
 Pixel buffer and rings
 ----------------------
