@@ -190,7 +190,8 @@ Clocks and resets
 =================
 
 There are three clock domains: the core (``i_clk``, ``i_rst_n``) and the two ports. Every domain can be
-reset alone, for any number of cycles, including a single cycle.
+reset alone, for any number of cycles, including a single cycle. The clock of a port whose output is never
+enabled may stand still.
 
 A reset that crosses into another domain is latched in its own domain and held there until the other
 domain has acknowledged it. The crossing logic on both sides (handshakes, FIFO pointers) is held in
