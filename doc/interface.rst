@@ -1015,8 +1015,10 @@ the block is built into:
   first burst has arrived.
 
 A stall of the memory that can fall within the lead adds its length to L_mem. Where the rule fails only
-because of T_copy, the frames after the one that the commit starts still meet it, since they have no copy
-to wait for.
+because of T_copy, the frames after the one that the commit starts have no copy to wait for and meet it,
+except that the first of them adds L_mem to T_mem when the frame start that waited for the copies came
+less than L_mem before the next commit-line event, since that frame's first bursts are then still
+outstanding.
 
 Timing
 ======
