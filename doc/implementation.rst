@@ -62,7 +62,8 @@ port-domain pins are named in the constraint file by their base names, in two li
 port's reset, and the sync pins and pixel bus of ``mdp_vp``) and the taps between ``mdp_vp`` and
 ``mdp_mon`` (``mdp_vp``'s settings, frame pulse, active flag, line and pair outputs, and ``mdp_mon``'s
 inputs of these and of the field and pixels). Only ``mdp_vp`` and ``mdp_mon`` have a port clock. No clock
-has uncertainty added before the clock tree exists.
+has uncertainty added at any step, so every slack in this guide and in the README allows nothing for
+jitter. Synthesis slacks are against ideal clocks and layout slacks against the propagated clock tree.
 
 Before placement, the reset inputs are not timed. Each one reaches every register of its domain through a
 net that has no buffers until the layout's repair step, so its delay only means something after
