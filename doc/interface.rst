@@ -190,7 +190,8 @@ Clocks and resets
 =================
 
 There are three clock domains: the core (``i_clk``, ``i_rst_n``) and the two ports. Every domain can be
-reset alone, for any number of cycles, including a single cycle.
+reset alone, for any number of cycles, including a single cycle. The clock of a port whose output is never
+enabled may stand still.
 
 A reset that crosses into another domain is latched in its own domain and held there until the other
 domain has acknowledged it. The crossing logic on both sides (handshakes, FIFO pointers) is held in
@@ -267,9 +268,10 @@ read-only register also completes with ``PSLVERR`` and has no effect. ``PSTRB`` 
 only strobed bytes are written. A write to a table entry with ``PSTRB`` other than 4'b1111 completes with
 ``PSLVERR`` and writes nothing.
 
-Register accesses complete in the first access cycle (``PREADY`` high). A table read takes one wait
-state. Any access to a staging table whose copy is running is held with ``PREADY`` low until the copy
-ends, and then completes normally. ``PREADY`` is low while the core is in reset.
+Register accesses complete in the first access cycle (``PREADY`` high). A register read returns the
+value of its setup cycle. A table read takes one wait state. Any access to a staging table whose copy is
+running is held with ``PREADY`` low until the copy ends, and then completes normally. ``PREADY`` is low
+while the core is in reset.
 
 Banks
 -----
@@ -873,7 +875,8 @@ format has that plane. An invisible layer fetches no bytes and has no line work,
        its plane (see Strip walk).
 
 A layer whose shadow ``OWNER`` is none is not checked. A layer with an undefined ``FMT`` uses no plane, so it
-fails rule 2 only, and also rule 12 when its ``ROTATION`` is 2. A layer with ``ROTATION`` 2 fails rule 12 and is otherwise checked as an unrotated
+passes the rules on planes and budgets (4 to 7, 10, 11 and 13) and fails rule 2. The other rules apply as
+usual. A layer with ``ROTATION`` 2 fails rule 12 and is otherwise checked as an unrotated
 layer. A rotated layer that is not visible, or whose format cannot be rotated, has no strips, so it passes
 rules 6, 7 and 13.
 Write-back's own rules (source, format, size,
@@ -1012,8 +1015,10 @@ the block is built into:
   first burst has arrived.
 
 A stall of the memory that can fall within the lead adds its length to L_mem. Where the rule fails only
-because of T_copy, the frames after the one that the commit starts still meet it, since they have no copy
-to wait for.
+because of T_copy, the frames after the one that the commit starts have no copy to wait for and meet it,
+except that the first of them adds L_mem to T_mem when the frame start that waited for the copies came
+less than L_mem before the next commit-line event, since that frame's first bursts are then still
+outstanding.
 
 Timing
 ======
@@ -1465,9 +1470,9 @@ All bursts of a layer carry ``ARID`` = layer index, so the interconnect returns 
 request, urgent planes first, and issues at most one AR per cycle.
 
 The fetched bytes per output line used by the fetch-budget rule are 32 x (W0 x R0 + W1 x R1), where Wn
-is the number of beats of a row of plane n (its largest over the source rows) and Rn is the number of
-source rows per output line: 1 without scaling, ceil(``VSTEP`` / 2^16) with it, and for a 4:2:0 chroma
-plane ceil(R0 / 2).
+is the number of beats of a row of plane n, counted from the byte offsets within the row (Byte ranges of a
+row) whatever the base and pitch, and Rn is the number of source rows per output line: 1 without scaling,
+ceil(``VSTEP`` / 2^16) with it, and for a 4:2:0 chroma plane ceil(R0 / 2).
 
 Pixel buffer and rings
 ----------------------
