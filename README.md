@@ -109,7 +109,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | `make test TESTS=uc3_ffmpeg` |
 | Use case 3, unpacking of the four ARGB8888 orders, RGB888, RGB565, ARGB1555, ARGB2101010 and the indexed format against ffmpeg, on V0 and on G0 (target 2 LSB at 8 bits) | 1 LSB for every format; ARGB4444 misses (see Known issues) | `make test TESTS=uc3_ffmpeg_rgb` |
 | Monitor CRC against an independent CRC-32 of the captured port data | 99 frame results of port 0 and 121 field results of port 1 equal, over 11 regions each | `make test TESTS=top_mon_crc` |
-| Pixel buffer rate at full AXI rate with interleaved IDs (four ARGB8888 layers 1920 wide on rings of 12 segments, 20 cycles of latency, each beat's ID drawn at random from the IDs that have a burst ready), with the reservation in flight counted by the ring | 31.7 bytes per clock in and 31.6 out (target 32, see Known issues). With two ARGB8888 layers, one NV12 and one ABGR8888 at 30 to 60 cycles of latency, 31.3 to 31.5 in, in a measurement outside the test list | `make test TESTS=memory_dr11_rate` |
+| Pixel buffer rate at full AXI rate with interleaved IDs (four ARGB8888 layers 1920 wide on rings of 12 segments, 20 cycles of latency, each beat's ID drawn at random from the IDs that have a burst ready), with the reservation in flight counted by the ring | 31.7 bytes per clock in and 31.6 out (target 32, see Known issues). The rate depends on the mix of formats and on the memory's latency, and other mixes can give less | `make test TESTS=memory_dr11_rate` |
 | Urgency after a plane's frame is fully delivered (DR-40), linear and rotated planes, the ring still holding the frame's words below `URGENT` | `o_urgent` falls 4 core cycles after the beat that completes the frame (the interface specification allows 8) and stays low while the layer reads the rest, and the next request, of a plane that is not urgent, carries `QOS.NORMAL` | `make test TESTS=memory_urgent_delivered` (also `top_urgent_delivered_`) |
 | Port restart after a frame start held for table copies (DR-39), the restarted port's first commit-line event placed from before the held start to well after it | 60 of 60 seeds of the port's scenario show no line of one frame as a line of another; at the top level, 125 frames over 24 restarts are each composed from one committed set from line 0 | `dv/unit/vp/run.sh restart_start --seed N` for N from 1 to 60 (the test list runs seeds 31 and 34), `make test TESTS=top_restart_held_start` |
 | Write-back storing a layer that it owns, in INDEX8, RGB565, RGB888 and NV12 (ARGB8888 in `top_wb_formats`), from the origin, at an odd crop and scaled | every byte equal to the model, every read request inside the surface window and on the model's walk | `make test TESTS=top_wb_layer_` |
