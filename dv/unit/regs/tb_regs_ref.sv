@@ -595,12 +595,13 @@ package tb_regs_ref;
       if (fetch > longint'(r[16])) cause |= 1 << R_FETCH;
 
       // Work per output line, a pass of a rotated layer reading whole tiles
+      // An undefined format has no line work, not even the visible pairs of a video layer
       src_w_work = d.src_w;
       if (rotated) begin
         tile_shape(fmt, 0, e, t);
         src_w_work = d.walk[0].tiles * t;
       end
-      if (k != WB) begin
+      if (k != WB && np > 0) begin
         if (video)
           work = max2(
               ceil_div(src_w_work, (fmt <= 4 || fmt == 8) ? 4 : 8) * rows0, ceil_div(vx1 - vx0, 2)
