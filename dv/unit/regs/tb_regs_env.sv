@@ -544,6 +544,7 @@ package tb_regs_env_pkg;
         "apb": test_apb();
         "status": test_status();
         "rules": test_rules();
+        "undefined_fmt": test_undefined_fmt();
         "wb_rules": test_wb_rules();
         "wb_commit_wait": test_wb_commit_wait();
         "derived": test_derived();

@@ -734,6 +734,297 @@ task test_rules();
   vif.port_running[0] = 0;
 endtask
 
+// Rule case of output 0 with the cause and layers that the specification gives
+task exact_rule_case(string name, int unsigned want, int unsigned want_layers);
+  verdict_t v;
+  logic [31:0] cause;
+  logic [31:0] irq_bits;
+  logic [31:0] status;
+  wr(A_GO, 1);
+  wait_cycles(CHECK_LATENCY + 4);
+  v = ref_check();
+  expect_eq({name, ": reference cause"}, v.cause[0], want);
+  expect_eq({name, ": reference layers"}, v.layers[0], want_layers);
+  rd(A_COMMIT_STATUS, status);
+  expect_eq({name, ": verdict ready"}, status[0], 1);
+  expect_eq({name, ": verdict good"}, status[4], want == 0);
+
+  // Reject at the next commit-line event
+  pulse_commit(0, vif.cyc + 2);
+  wait_cycles(2);
+  go_m[0] = 0;
+  rd(a_reject(0), cause);
+  expect_eq({name, ": REJECT_CAUSE"}, cause, (want_layers << 16) | want);
+  rd(A_IRQ_STATUS, irq_bits);
+  expect_eq({name, ": REJECT interrupt"}, irq_bits[3], 1);
+  wr(A_IRQ_STATUS, irq_bits);
+  rd_check(A_GO, {29'h0, go_m[2], go_m[1], go_m[0]}, {name, ": GO cleared"});
+  $display("undefined_fmt: %-52s cause 0x%04h layers 0x%0h, expected 0x%04h layers 0x%0h", name,
+           cause[15:0], cause[19:16], want, want_layers);
+endtask
+
+// An undefined format uses no plane: rule 2 always, never 4 to 7, 10, 11 or 13,
+// and 3, 8, 9 and 12 as usual. Each case follows a control with a defined format
+// that the same program makes fail the plane or budget rule.
+task test_undefined_fmt();
+  bit all_owners[3] = '{1, 1, 1};
+  int unsigned fmt_bit;
+  int g0;
+  int v0;
+  fmt_bit = 1 << R_FORMAT;
+  g0 = 1 << 0;
+  v0 = 1 << 2;
+
+  base_rules_program();
+  wr(A_GO, 1);
+  settle_and_check("undefined_fmt: base program committed", all_owners);
+  vif.port_running[0] = 1;
+
+  $display("undefined_fmt: full-screen graphics layer G0");
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15", fmt_bit, g0);
+  wr(a_layer(0, L_FORMAT), 31);
+  exact_rule_case("G0 format 31", fmt_bit, g0);
+
+  // Pitch too small
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd7648});
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, pitch 7648", R_PITCH);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, pitch 7648", fmt_bit, g0);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd0});
+  exact_rule_case("G0 format 15, pitch 0", fmt_bit, g0);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd7680});
+
+  // Base and pitch off the grid
+  wr(a_layer(0, L_BASE0), 32'h0010_0008);
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, base 8 off 32", R_ALIGN);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, base 8 off 32", fmt_bit, g0);
+  wr(a_layer(0, L_BASE0), 32'h0010_0000);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd7688});
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, pitch 7688", R_ALIGN);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, pitch 7688", fmt_bit, g0);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd7680});
+
+  // Fetch budget
+  wr(a_layer(0, L_BUDGET), 7679);
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, fetch budget 7679", R_FETCH);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, fetch budget 7679", fmt_bit, g0);
+  wr(a_layer(0, L_BUDGET), 0);
+  exact_rule_case("G0 format 15, fetch budget 0", fmt_bit, g0);
+  wr(a_layer(0, L_BUDGET), 32'hF_FFFF);
+
+  // Line work: the output's own budget below HACT / 2 also fails rule 0
+  wr(a_out(0, 7), 959);
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, LINE_BUDGET 959", R_WORK);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, LINE_BUDGET 959", (1 << R_TIMING) | fmt_bit, g0);
+  set_1080p(0);
+
+  // Rings and thresholds
+  wr(a_layer(0, L_RING0), {18'h0, 6'd0, 2'h0, 6'd0});
+  wr(a_layer(0, L_THRESH0), 0);
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, ring size 0", R_RINGS);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, ring size 0", fmt_bit, g0);
+  wr(a_layer(0, L_RING0), {18'h0, 6'd8, 2'h0, 6'd41});
+  wr(a_layer(0, L_THRESH0), 32'h0008_1008);
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, ring past segment 48", R_RINGS);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, ring past segment 48", fmt_bit, g0);
+  wr(a_layer(0, L_RING0), {18'h0, 6'd8, 2'h0, 6'd0});
+  wr(a_layer(0, L_THRESH0), 32'h0021_2121);
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, HIGH = 4 x SIZE + 1", R_THRESH);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, HIGH = 4 x SIZE + 1", fmt_bit, g0);
+  wr(a_layer(0, L_THRESH0), 32'h0011_1010);
+  exact_rule_case("G0 format 15, URGENT > LOW", fmt_bit, g0);
+  wr(a_layer(0, L_THRESH0), 32'h0008_1008);
+
+  // A ring that no plane uses overlaps nothing
+  set_gfx_full(1, 0, 1, 4);
+  wr(a_layer(0, L_FORMAT), 0);
+  rule_case("G0 ARGB8888, G1 ring overlapping", R_RINGS);
+  wr(a_layer(0, L_FORMAT), 15);
+  exact_rule_case("G0 format 15, G1 ring overlapping", fmt_bit, g0);
+
+  // Ownership as usual
+  wr(a_layer(1, L_CTRL), 32'h00FF_0000);
+  wr(a_layer(1, L_RING0), {18'h0, 6'd8, 2'h0, 6'd8});
+  exact_rule_case("G0 format 15, G1 on the same ZORDER", fmt_bit | (1 << R_OWNER), g0 | (1 << 1));
+  wr(a_layer(1, L_CTRL), 32'h00FF_0007);
+
+  // Scale and window as usual
+  wr(a_layer(0, L_WIN_SIZE), {16'd1080, 16'd1919});
+  exact_rule_case("G0 format 15, window differs from crop", fmt_bit | (1 << R_SCALE), g0);
+  wr(a_layer(0, L_CROP_SIZE), {16'd1080, 16'd0});
+  wr(a_layer(0, L_WIN_SIZE), {16'd1080, 16'd0});
+  exact_rule_case("G0 format 15, crop width 0", fmt_bit | (1 << R_WINDOW), g0);
+  wr(a_layer(0, L_CROP_SIZE), {16'd1080, 16'd3841});
+  wr(a_layer(0, L_WIN_SIZE), {16'd1080, 16'd3841});
+  exact_rule_case("G0 format 15, crop width 3841", fmt_bit | (1 << R_WINDOW), g0);
+  wr(a_layer(0, L_CROP_SIZE), {16'd1080, 16'd1920});
+  wr(a_layer(0, L_WIN_SIZE), {16'd1080, 16'd1920});
+
+  // Rotation as usual
+  wr(a_layer(0, L_FORMAT), 32'h200F);
+  exact_rule_case("G0 format 15, ROTATION 2", fmt_bit | (1 << R_ROTATION), g0);
+
+  $display("undefined_fmt: graphics layer G0 rotated 90");
+  set_layer(0, 0, 0, 0, 0, 0, 64, 1024, 0, 0, 1024, 64, 32, 0, 8, 0, 'h10000, 'h10000, 0, 0, 1);
+  set_rings(0, 0, 7);
+  wr(a_layer(0, L_PITCH), {16'd0, 16'd31});
+  wr(a_layer(0, L_BASE0), sh.layer_r[0][L_BASE0] + 64);
+  wr(a_layer(0, L_BUDGET), 0);
+  rule_case("G0 ARGB8888 90, pitch, base, fetch budget and strips", R_STRIPS);
+  wr(a_layer(0, L_FORMAT), 32'h100F);
+  exact_rule_case("G0 format 15 90, pitch, base, fetch budget and strips", fmt_bit, g0);
+  set_gfx_full(0, 0, 0, 0);
+
+  $display("undefined_fmt: video layer V0 scaled down 1/4 from 3840 x 2160");
+  set_layer(2, 0, 1, 0, 0, 0, 3840, 2160, 0, 0, 960, 540, 15360, 16, 8, 1, 'h40000, 'h40000);
+  wr(a_out(0, 7), 3840);
+  rule_case("V0 ARGB8888 at LINE_BUDGET 3840", -1);
+  wr(a_out(0, 7), 3839);
+  rule_case("V0 ARGB8888 at LINE_BUDGET 3839", R_WORK);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  exact_rule_case("V0 format 15 at LINE_BUDGET 3839", fmt_bit, v0);
+  wr(a_out(0, 7), 960);
+  wr(a_layer(2, L_FORMAT), 32'h405);
+  rule_case("V0 RGB565 at LINE_BUDGET 960", R_WORK);
+  for (int f = 15; f <= 31; f += 8) begin
+    wr(a_layer(2, L_FORMAT), 32'h400 | 32'(f));
+    exact_rule_case($sformatf("V0 format %0d at LINE_BUDGET 960", f), fmt_bit, v0);
+  end
+  wr(a_out(0, 7), 3840);
+
+  // Fetch budget: 15360 bytes in each of four rows
+  wr(a_layer(2, L_BUDGET), 61440);
+  wr(a_layer(2, L_FORMAT), 32'h400);
+  rule_case("V0 ARGB8888 at fetch budget 61440", -1);
+  wr(a_layer(2, L_BUDGET), 61439);
+  rule_case("V0 ARGB8888 at fetch budget 61439", R_FETCH);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  exact_rule_case("V0 format 15 at fetch budget 61439", fmt_bit, v0);
+  wr(a_layer(2, L_BUDGET), 0);
+  exact_rule_case("V0 format 15 at fetch budget 0", fmt_bit, v0);
+  wr(a_layer(2, L_BUDGET), 32'hF_FFFF);
+
+  // Pitch too small, on either plane
+  wr(a_layer(2, L_PITCH), {16'd15360, 16'd15328});
+  wr(a_layer(2, L_FORMAT), 32'h400);
+  rule_case("V0 ARGB8888, pitch 15328", R_PITCH);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  exact_rule_case("V0 format 15, pitch 15328", fmt_bit, v0);
+  wr(a_layer(2, L_PITCH), {16'd32, 16'd3840});
+  wr(a_layer(2, L_FORMAT), 32'h40C);
+  rule_case("V0 NV12, chroma pitch 32", R_PITCH);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  exact_rule_case("V0 format 15, chroma pitch 32", fmt_bit, v0);
+  wr(a_layer(2, L_PITCH), {16'd15360, 16'd15360});
+
+  // Bases off the grid
+  wr(a_layer(2, L_BASE0), sh.layer_r[2][L_BASE0] + 8);
+  wr(a_layer(2, L_FORMAT), 32'h400);
+  rule_case("V0 ARGB8888, base 8 off 32", R_ALIGN);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  exact_rule_case("V0 format 15, base 8 off 32", fmt_bit, v0);
+  wr(a_layer(2, L_BASE0), sh.layer_r[2][L_BASE0] - 8);
+  wr(a_layer(2, L_BASE1), sh.layer_r[2][L_BASE1] + 16);
+  wr(a_layer(2, L_FORMAT), 32'h40C);
+  rule_case("V0 NV12, chroma base 16 off 32", R_ALIGN);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  exact_rule_case("V0 format 15, chroma base 16 off 32", fmt_bit, v0);
+  wr(a_layer(2, L_BASE1), sh.layer_r[2][L_BASE1] - 16);
+
+  // Chroma ring and thresholds
+  wr(a_layer(2, L_RING1), {18'h0, 6'd0, 2'h0, 6'd24});
+  wr(a_layer(2, L_THRESH1), 0);
+  wr(a_layer(2, L_FORMAT), 32'h40C);
+  rule_case("V0 NV12, chroma ring size 0", R_RINGS);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  exact_rule_case("V0 format 15, chroma ring size 0", fmt_bit, v0);
+  wr(a_layer(2, L_RING1), {18'h0, 6'd4, 2'h0, 6'd24});
+  wr(a_layer(2, L_THRESH1), 32'h0005_0404);
+  wr(a_layer(2, L_FORMAT), 32'h40C);
+  rule_case("V0 NV12, chroma URGENT > LOW", R_THRESH);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  exact_rule_case("V0 format 15, chroma URGENT > LOW", fmt_bit, v0);
+  wr(a_layer(2, L_THRESH1), 32'h0004_0804);
+
+  // Everything a plane would break at once
+  wr(a_out(0, 7), 960);
+  wr(a_layer(2, L_BUDGET), 0);
+  wr(a_layer(2, L_PITCH), {16'd8, 16'd8});
+  wr(a_layer(2, L_BASE0), sh.layer_r[2][L_BASE0] + 4);
+  wr(a_layer(2, L_BASE1), sh.layer_r[2][L_BASE1] + 4);
+  wr(a_layer(2, L_RING0), {18'h0, 6'd0, 2'h0, 6'd47});
+  wr(a_layer(2, L_RING1), {18'h0, 6'd8, 2'h0, 6'd45});
+  wr(a_layer(2, L_THRESH0), 32'hFFFF_FFFF);
+  wr(a_layer(2, L_THRESH1), 32'hFFFF_FFFF);
+  exact_rule_case("V0 format 15, every plane and budget rule broken", fmt_bit, v0);
+  wr(a_layer(2, L_FORMAT), 32'h40C);
+  rule_case("V0 NV12, every plane and budget rule broken", R_WORK);
+
+  // Scale and window as usual
+  set_1080p(0);
+  set_layer(2, 0, 1, 15, 0, 0, 3840, 2160, 0, 0, 960, 540, 15360, 16, 8, 1, 'h40000, 'h40000);
+  exact_rule_case("V0 format 15, quarter scale, program otherwise good", fmt_bit, v0);
+  wr(a_layer(2, L_HSTEP), 32'hFFF);
+  exact_rule_case("V0 format 15, HSTEP 0xFFF", fmt_bit | (1 << R_SCALE), v0);
+  wr(a_layer(2, L_HSTEP), 32'h40000);
+  wr(a_layer(2, L_CTRL), 32'h00FF_0014);
+  exact_rule_case("V0 format 15, FIELD_FETCH with SCALE_EN", fmt_bit | (1 << R_SCALE), v0);
+  wr(a_layer(2, L_CTRL), 32'h00FF_0004);
+  wr(a_layer(2, L_FORMAT), 15);
+  exact_rule_case("V0 format 15, window differs from crop", fmt_bit | (1 << R_SCALE), v0);
+  wr(a_layer(2, L_FORMAT), 32'h40F);
+  wr(a_layer(2, L_CROP_SIZE), {16'd0, 16'd3840});
+  exact_rule_case("V0 format 15, crop height 0", fmt_bit | (1 << R_WINDOW), v0);
+  wr(a_layer(2, L_CROP_SIZE), {16'd2160, 16'd3840});
+  wr(a_layer(2, L_WIN_POS), {16'd0, 16'd31808});
+  exact_rule_case("V0 format 15, WIN_X + WIN_W = 32768", fmt_bit | (1 << R_WINDOW), v0);
+  wr(a_layer(2, L_WIN_POS), 0);
+
+  // Line work of the visible width: full screen, unscaled, budget below HACT / 2
+  wr(a_layer(0, L_CTRL), 32'h00FF_0003);
+  set_layer(2, 0, 1, 0, 0, 0, 1920, 1080, 0, 0, 1920, 1080, 7680, 16, 8);
+  wr(a_out(0, 7), 959);
+  rule_case("V0 ARGB8888 full screen, LINE_BUDGET 959", R_WORK);
+  wr(a_layer(2, L_FORMAT), 15);
+  exact_rule_case("V0 format 15 full screen, LINE_BUDGET 959", (1 << R_TIMING) | fmt_bit, v0);
+  set_1080p(0);
+  wr(a_layer(0, L_CTRL), 32'h00FF_0000);
+
+  $display("undefined_fmt: video layer V0 rotated 90 and scaled down 1/4");
+  set_layer(2, 0, 1, 0, 0, 0, 2160, 3840, 0, 0, 960, 540, 1080, 16, 8, 1, 'h40000, 'h40000, 0, 0,
+            1);
+  wr(a_out(0, 7), 960);
+  rule_case("V0 ARGB8888 90, LINE_BUDGET 960", R_WORK);
+  rule_case("V0 ARGB8888 90, ring of 8 segments", R_STRIPS);
+  wr(a_layer(2, L_FORMAT), 32'h140F);
+  exact_rule_case("V0 format 15 90, LINE_BUDGET 960, ring of 8 segments", fmt_bit, v0);
+  wr(a_layer(2, L_BUDGET), 0);
+  wr(a_layer(2, L_PITCH), {16'd0, 16'd0});
+  wr(a_layer(2, L_BASE0), sh.layer_r[2][L_BASE0] + 32);
+  exact_rule_case("V0 format 15 90, fetch budget 0, pitch 0, base 32 off 128", fmt_bit, v0);
+
+  // Back to the base program
+  set_1080p(0);
+  set_layer(2, NONE, 1, 0, 0, 0, 960, 540, 0, 0, 960, 540, 3840, 16, 8);
+  vif.port_running[0] = 0;
+endtask
+
 // Write-back's own rules
 task test_wb_rules();
   bit all_owners[3] = '{1, 1, 1};
