@@ -171,7 +171,7 @@ module mdp_regs_check_fetch
       first_beat1_r <= start1_r >>> 5;
       last_beat0_r <= (end0_r - BYTE_ONE) >>> 5;
       last_beat1_r <= (end1_r - BYTE_ONE) >>> 5;
-      fail_work_r <= !i_owner_wb && i_vis && (work_r > BYTE_W'(i_line_budget));
+      fail_work_r <= !i_owner_wb && i_vis && i_used0 && (work_r > BYTE_W'(i_line_budget));
     end
     if (i_step == CHK_BEAT1) begin
       span0_r <= BEATS_W'(last_beat0_r - first_beat0_r);
