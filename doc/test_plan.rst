@@ -327,8 +327,10 @@ carries the marks into the active copies at each commit. A frame or write-back r
 unwritten entry (a CLUT index in a layer's source rectangle, a scaler phase in use, a gamma entry) is
 reported by the harness as an error of the test, so every test writes the tables it uses. The model
 counts every CLUT index of a layer's source rectangle and every scaler phase of its window as used, even
-where a key, a zero alpha or a fill hides the pixel, so tests write whole tables. A layer with an undefined format
-code is given no plane in the model, so it passes rules 6 and 7 as well as the plane rules.
+where a key, a zero alpha or a fill hides the pixel, so tests write whole tables. As the interface
+specification, section Checker rules, gives, a layer with an undefined format code uses no plane in the
+model and in the register file testbench's reference, so it passes rules 4 to 7, 10, 11 and 13
+(``regs_undefined_fmt``).
 
 The harness is stricter than the specification in two bounds. It expects a commit-line event in the core
 within 64 cycles of its estimate, where the specification allows 16 port clocks plus 16 core clocks

@@ -215,4 +215,4 @@ slew limit. Every other block has a row below, and the implementation guide, sec
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. | Not measurable in RTL simulation |
 | Top-level harness | The harness is stricter than the specification in two bounds, and the check that a layer reads its first frame only after the port's first commit line has not been shown to fire (see the test plan, section Port starts and table contents). The end of a write-back frame captured from a layer is allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap, which holds while the layer's input keeps up, and 64 cycles more; a layer slowed by memory at that point is given no more, since the specification states no latency from read data to write-back's input. The top-level probes run outside CI, because each builds its own testbench. | Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores (`make probes`) |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from a random initial state, so the testbenches turn assertions on after the first reset. | Not run before the first reset |
-| Reference model | The model reports a frame as using an unwritten table entry even where the pixel is hidden, so tests write whole tables. A layer with an undefined format code is given no plane, so it passes rules 6 and 7 and the plane rules. | No figure, a rule of the model rather than a target |
+| Reference model | The model reports a frame as using an unwritten table entry even where the pixel is hidden, so tests write whole tables. | No figure, a rule of the model rather than a target |
