@@ -113,13 +113,18 @@ RAM macros
 do, an array of more than 4,096 bits is built from macros instead. The package ``syn/mdp_ram_macro_pkg.sv``
 lists the macro shapes and picks, for each array, the macro that gives the smallest total footprint
 (macro area with a 2 um halo, plus a fixed charge per macro). The array is then tiled by depth and width.
-The upper address bits select a row of macros, and the row read in the previous cycle drives the read
-data. Arrays of 4,096 bits or fewer stay in flops.
+The upper address bits enable one row of macros, and in the cycle after an access that row drives the
+read data. Arrays of 4,096 bits or fewer stay in flops.
 
 A single-port array uses the ``fakeram`` macros, which are single-port with no write mask, and a
-one-read-one-write array uses the ``fakeregfile`` macros with the write mask tied high. The tiling
-assumes that a macro keeps its read data while it is not enabled, as the array model does. The table
-gives every array of the design that is built from macros, 227 macros in all.
+one-read-one-write array uses the ``fakeregfile`` macros with the write mask tied high. A macro's read
+data is undefined after every clock on which the macro is not enabled for a read, and the platform's
+models drive it unknown. The wrapper therefore registers its read data in every cycle and gives that held
+word whenever no row was accessed in the previous cycle, so that it matches the array model cycle for
+cycle. This costs one flop and one 2:1 multiplexer per bit of the array's width, plus one flop, and adds
+the multiplexer to the read path. A write to a single-port macro returns the old word, as the array model
+does. The table gives every array of the design that is built from macros, 227 macros in all. Their held
+words add 15,644 flops.
 
 .. list-table::
    :header-rows: 1
@@ -207,8 +212,12 @@ gives every array of the design that is built from macros, 227 macros in all.
 The tests ``lib_ram_asap7_*`` build the wrappers with ``MDP_ASAP7`` and behavioural models of the macros
 written by ``syn/macro_models.py``, and check them against a reference array for every shape of the
 design (256 x 256, 1920 x 60, 1024 x 12, 640 x 10, 256 x 24, 256 x 96, 480 x 384, 240 x 512, 1920 x 26,
-256 x 289 and 256 x 29) and for 480 x 448 and 480 x 512. Each test builds both wrappers at its shape. ``make lint`` and
-``make elab`` check every top both ways.
+256 x 289 and 256 x 29) and for 480 x 448, 480 x 512, 300 x 100 and 96 x 50 (one row in both wrappers).
+Each test builds both wrappers at its shape. The models give read data as the platform's own do, except
+that under Verilator, which turns an explicit x into a constant, a macro that is not enabled drives a new
+random word on every clock. The access rate changes every 500 cycles between 95 % and 5 %, so that the
+read data must hold over long runs of deselected cycles, and the test requires at least 20,000 checks of
+a held word. ``make lint`` and ``make elab`` check every top both ways.
 
 Results
 =======

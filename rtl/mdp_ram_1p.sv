@@ -24,8 +24,7 @@ module mdp_ram_1p #(
     logic [WIDTH-1:0] rdata_r;
 
     // Access the array
-    // A write also returns the old word. The macro leaves read data undefined
-    // in a write cycle, so no user may rely on it.
+    // A write also returns the old word, as the platform's macro models do.
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         if (i_we) begin
@@ -51,9 +50,11 @@ module mdp_ram_1p #(
     logic [TILE_AW-1:0] tile_addr;
     logic [  ROW_W-1:0] row;
     logic [  ROW_W-1:0] row_r;
+    logic               read_r;
     logic [  PAD_W-1:0] wdata;
     logic [  PAD_W-1:0] row_rdata [ROWS];
     logic [  PAD_W-1:0] rdata;
+    logic [  WIDTH-1:0] held_r;
 
     // Split the address into macro row and word
     if (ROWS > 1) begin : g_rows
@@ -82,17 +83,17 @@ module mdp_ram_1p #(
       end
     end
 
-    // Select the row read in the previous cycle
-    // A macro keeps its read data while it is not enabled, as the array model
-    // does, so the selection only follows enabled accesses.
+    // Select the row accessed in the previous cycle, else the held word
+    // A macro's read data is undefined after a cycle in which it is not
+    // enabled, so the wrapper holds the last word itself.
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        row_r <= row;
-      end
+      read_r <= i_en;
+      row_r  <= row;
+      held_r <= o_rdata;
     end
 
     assign rdata   = row_rdata[row_r];
-    assign o_rdata = rdata[WIDTH-1:0];
+    assign o_rdata = read_r ? rdata[WIDTH-1:0] : held_r;
 
     if (PAD_W > WIDTH) begin : g_pad
       logic unused_pad;

@@ -56,9 +56,11 @@ module mdp_ram_1r1w #(
     logic [  ROW_W-1:0] write_row;
     logic [  ROW_W-1:0] read_row;
     logic [  ROW_W-1:0] read_row_r;
+    logic               read_r;
     logic [  PAD_W-1:0] wdata;
     logic [  PAD_W-1:0] row_rdata  [ROWS];
     logic [  PAD_W-1:0] rdata;
+    logic [  WIDTH-1:0] held_r;
 
     // Split each address into macro row and word
     if (ROWS > 1) begin : g_rows
@@ -92,15 +94,17 @@ module mdp_ram_1r1w #(
       end
     end
 
-    // Select the row read in the previous cycle
+    // Select the row read in the previous cycle, else the held word
+    // A macro's read data is undefined after a cycle without a read, so the
+    // wrapper holds the last word itself.
     always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        read_row_r <= read_row;
-      end
+      read_r     <= i_re;
+      read_row_r <= read_row;
+      held_r     <= o_rdata;
     end
 
     assign rdata   = row_rdata[read_row_r];
-    assign o_rdata = rdata[WIDTH-1:0];
+    assign o_rdata = read_r ? rdata[WIDTH-1:0] : held_r;
 
     if (PAD_W > WIDTH) begin : g_pad
       logic unused_pad;
