@@ -3,10 +3,13 @@
 
 The macros the RAM wrappers use are read from syn/mdp_ram_macro_1p.sv and
 syn/mdp_ram_macro_1r1w.sv, and each shape is taken from the macro's name. The
-models follow the behaviour the wrappers assume of a macro: read data is held
-while the macro is not enabled, and a read in the cycle of a write to the same
-word returns the old word. They are never read by the synthesis flow, which
-takes the macros from the platform's Liberty files.
+models behave like the platform's own models: read data is unknown after every
+clock with the read enable low, and a read in the cycle of a write to the same
+word returns the old word. Verilator turns an explicit x into a constant, so
+under Verilator a deselected macro drives a new random word on every clock
+instead, which a test can tell from held data. A write stores the new word,
+where the platform's models OR it into the old one. The models are never read
+by the synthesis flow, which takes the macros from the platform's Liberty files.
 """
 
 import pathlib
@@ -27,6 +30,8 @@ SINGLE_PORT = """module {name} (
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;
       rd_out <= mem[addr_in];
+    end else begin
+{unknown_rd_out}
     end
   end
 endmodule
@@ -47,10 +52,24 @@ REGISTER_FILE = """module {name} (
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
   end
   always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end else begin
+{unknown_rdata_out}
+    end
   end
 endmodule
 """
+UNKNOWN = """`ifdef VERILATOR
+      {port} <= {bits}'({{{words}}});
+`else
+      {port} <= 'x;
+`endif"""
+
+
+def unknown(port, bits):
+    words = ", ".join(["$urandom"] * ((bits + 31) // 32))
+    return UNKNOWN.format(port=port, bits=bits, words=words)
 
 
 def macros(path):
@@ -71,7 +90,9 @@ def main():
                              (REGISTER_FILE, "mdp_ram_macro_1r1w.sv")):
         for name, words, bits in macros(ROOT / source):
             aw = max(1, (words - 1).bit_length())
-            parts.append(template.format(name=name, words=words, bits=bits, aw=aw))
+            parts.append(template.format(name=name, words=words, bits=bits, aw=aw,
+                                         unknown_rd_out=unknown("rd_out", bits),
+                                         unknown_rdata_out=unknown("rdata_out", bits)))
     pathlib.Path(sys.argv[1]).write_text("\n".join(parts))
     print(f"macro_models: wrote {sys.argv[1]}")
 

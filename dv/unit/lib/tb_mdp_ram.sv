@@ -6,9 +6,19 @@ module tb_mdp_ram #(
     localparam int unsigned ADDR_W = $clog2(WORDS)
 );
 
-  logic clk = 1'b0;
-  int   errors = 0;
-  int   reads = 0;
+  // Access rates of the phases
+  // The sparse phases leave both arrays deselected for many cycles between
+  // and after reads, as a stalled reader does.
+  localparam int unsigned PHASE_CYCLES = 500;
+  localparam int unsigned NUM_PHASES = 4;
+  localparam int unsigned ACCESS_PERCENT[NUM_PHASES] = '{70, 95, 25, 5};
+
+  logic        clk = 1'b0;
+  int          errors = 0;
+  int          reads = 0;
+  int          held_checks = 0;
+  int unsigned cycle = 0;
+  int unsigned access_percent;
 
   always #5 clk = !clk;
 
@@ -18,6 +28,10 @@ module tb_mdp_ram #(
       word[bit_index] = 1'($urandom);
     end
     return word;
+  endfunction
+
+  function automatic string when(input bit idle);
+    return idle ? " after a deselected cycle" : "";
   endfunction
 
   task automatic fail(input string what);
@@ -35,6 +49,7 @@ module tb_mdp_ram #(
   logic [ WIDTH-1:0] sp_expect;
   bit                sp_known        [WORDS];
   bit                sp_check = 1'b0;
+  bit                sp_idle = 1'b0;
 
   mdp_ram_1p #(
       .WORDS(WORDS),
@@ -55,10 +70,12 @@ module tb_mdp_ram #(
   logic              rf_re = 1'b0;
   logic [ADDR_W-1:0] rf_raddr = '0;
   logic [ WIDTH-1:0] rf_rdata;
-  logic [ WIDTH-1:0] rf_model        [WORDS];
+  logic [ WIDTH-1:0] rf_model           [WORDS];
   logic [ WIDTH-1:0] rf_expect;
-  bit                rf_known        [WORDS];
+  bit                rf_known           [WORDS];
   bit                rf_check = 1'b0;
+  bit                rf_idle = 1'b0;
+  logic [ADDR_W-1:0] rf_last_raddr = '0;
 
   mdp_ram_1r1w #(
       .WORDS(WORDS),
@@ -78,9 +95,16 @@ module tb_mdp_ram #(
   // write to the same word returns the old word.
   always @(posedge clk) begin
     logic [ADDR_W-1:0] next_waddr;
-    if (sp_check && sp_rdata !== sp_expect) begin
-      fail($sformatf("single-port read %h, expected %h", sp_rdata, sp_expect));
+    access_percent = ACCESS_PERCENT[(cycle/PHASE_CYCLES)%NUM_PHASES];
+    cycle++;
+
+    if (sp_check) begin
+      if (sp_idle) held_checks++;
+      if (sp_rdata !== sp_expect) begin
+        fail($sformatf("single-port read %h, expected %h%s", sp_rdata, sp_expect, when(sp_idle)));
+      end
     end
+    sp_idle <= !sp_en;
     if (sp_en) begin
       sp_check  <= sp_known[sp_addr];
       sp_expect <= sp_model[sp_addr];
@@ -90,26 +114,37 @@ module tb_mdp_ram #(
         sp_known[sp_addr] = 1'b1;
       end
     end
-    sp_en    <= ($urandom_range(99) < 70);
+    sp_en    <= ($urandom_range(99) < access_percent);
     sp_we    <= ($urandom_range(99) < 40);
     sp_addr  <= ADDR_W'($urandom_range(WORDS - 1));
     sp_wdata <= random_word();
 
-    if (rf_check && rf_rdata !== rf_expect) begin
-      fail($sformatf("register file read %h, expected %h", rf_rdata, rf_expect));
+    if (rf_check) begin
+      if (rf_idle) held_checks++;
+      if (rf_rdata !== rf_expect) begin
+        fail($sformatf("register file read %h, expected %h%s", rf_rdata, rf_expect, when(rf_idle)));
+      end
     end
+    rf_idle <= !rf_re;
     if (rf_re) begin
-      rf_check  <= rf_known[rf_raddr];
-      rf_expect <= rf_model[rf_raddr];
+      rf_check      <= rf_known[rf_raddr];
+      rf_expect     <= rf_model[rf_raddr];
+      rf_last_raddr <= rf_raddr;
       if (rf_known[rf_raddr]) reads++;
     end
     if (rf_we) begin
       rf_model[rf_waddr] = rf_wdata;
       rf_known[rf_waddr] = 1'b1;
     end
+
+    // Write the word last read now and then, while its read data must hold
     rf_we <= ($urandom_range(99) < 50);
-    rf_re <= ($urandom_range(99) < 60);
-    next_waddr = ADDR_W'($urandom_range(WORDS - 1));
+    rf_re <= ($urandom_range(99) < access_percent);
+    if ($urandom_range(99) < 20) begin
+      next_waddr = rf_re ? rf_raddr : rf_last_raddr;
+    end else begin
+      next_waddr = ADDR_W'($urandom_range(WORDS - 1));
+    end
     rf_waddr <= next_waddr;
     rf_raddr <= ($urandom_range(99) < 20) ? next_waddr : ADDR_W'($urandom_range(WORDS - 1));
     rf_wdata <= random_word();
@@ -117,9 +152,11 @@ module tb_mdp_ram #(
 
   initial begin
     $display("tb_mdp_ram: %0d words of %0d bits", WORDS, WIDTH);
-    repeat (20000) @(posedge clk);
-    $display("%0d reads checked", reads);
-    if (reads < 10000) fail("too few reads of written words");
+    repeat (40000) @(posedge clk);
+    $display("%0d reads checked, %0d checks of a word held over a deselected cycle", reads,
+             held_checks);
+    if (reads < 20000) fail("too few reads of written words");
+    if (held_checks < 20000) fail("too few checks of a held word");
     if (errors == 0) begin
       $display("PASS: tb_mdp_ram, %0d reads checked", reads);
       $finish;
