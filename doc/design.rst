@@ -216,7 +216,7 @@ restart it at any cycle, including in the middle of a row on either side.
    * - ``mdp_scale_horiz.sv``
      - row buffer banks, pair positions, word window, 8 horizontal filter lanes, output queue
    * - ``mdp_scale_fir.sv``
-     - one filter lane: multiply, adder tree, round and clamp
+     - one filter lane: multiply, adder tree, rounding and, on the horizontal side, the clamp
    * - ``mdp_scale_clamp.sv``
      - index clamp to the input rectangle
 
@@ -241,17 +241,20 @@ width. The last column's position is multiplied out by shift and add in the 18 c
 output row adds two cycles of sequencing.
 
 Each lane registers its four tap samples, multiplies them (12 bits by 10-bit signed coefficients), adds
-them in two stages and rounds and clamps in a fourth, so a word reaches the row buffer six cycles after its
-read. The vertical phase's coefficients are looked up once per row.
+them in two stages and rounds in a fourth, so a word reaches the row buffer six cycles after its read. The
+result is not clamped. A filter with negative lobes overshoots on high-contrast content, and the
+overshoot must reach the horizontal filter intact. The vertical phase's coefficients are looked up once
+per row.
 
 Row buffer
 ----------
 
-Vertical results (16 bits per component, four fraction bits) go to one of two banks of 480 words of
-512 bits, alternating by output row. A bank is full from its last write until the horizontal side has
-fetched the last word it needs. The vertical side starts a pass into a bank only when the bank is neither
-full nor still waiting for the last word of an earlier pass, so the horizontal side emits row j while the
-vertical side takes the input rows of row j + 1.
+Vertical results (20 bits per component, signed, with four fraction bits) go to one of two banks of 480
+words of 640 bits, alternating by output row. Twenty bits hold every result that four 12-bit samples and
+10-bit coefficients can give (``SCALE_VALUE_W`` in the package). A bank is full from its last write until
+the horizontal side has fetched the last word it needs. The vertical side starts a pass into a bank only
+when the bank is neither full nor still waiting for the last word of an earlier pass, so the horizontal
+side emits row j while the vertical side takes the input rows of row j + 1.
 
 The horizontal side does not wait for the full bank. It counts the words of each bank already in the RAM
 and fetches any word below the count, so an output row overlaps the pass that fills its bank, and the
@@ -271,7 +274,8 @@ window of the three row buffer words starting at the word of the pair's first ta
 moves at most eight columns per pair, one word per pair keeps the window current, and every tap of the
 pair lies at most 16 columns past the window start. The first pair of a row waits at the fetch stage for
 its first words, then spends two extra cycles loading the window. Taps are selected from the window by
-multiplexers, and each lane multiplies (16 by 10 bits), adds in three stages and rounds and clamps.
+multiplexers, and each lane multiplies (20-bit signed samples by 10-bit coefficients), adds in three
+stages, rounds and clamps to 0 to 4095. No component is clamped before this step.
 The two horizontal phases are looked up every cycle.
 
 A pair takes a credit from a 16-entry output queue at issue, so nothing after the fetch stage stalls and

@@ -119,7 +119,7 @@ data. Arrays of 4,096 bits or fewer stay in flops.
 A single-port array uses the ``fakeram`` macros, which are single-port with no write mask, and a
 one-read-one-write array uses the ``fakeregfile`` macros with the write mask tied high. The tiling
 assumes that a macro keeps its read data while it is not enabled, as the array model does. The table
-gives every array of the design that is built from macros, 227 macros in all.
+gives every array of the design that is built from macros, 263 macros in all.
 
 .. list-table::
    :header-rows: 1
@@ -173,12 +173,12 @@ gives every array of the design that is built from macros, 227 macros in all.
      - ``fakeram_256x128``
      - 2 x 3
      - 72
-   * - 240 x 512
+   * - 240 x 640
      - scaler row buffer (``mdp_scale_horiz``), two banks of two halves per scaler
      - 12
-     - ``fakeram7_256x256``
-     - 1 x 2
-     - 24
+     - ``fakeram_256x128``
+     - 1 x 5
+     - 60
    * - 1920 x 26
      - write-back chroma sums of an even row (``mdp_wb_down``)
      - 1
@@ -202,21 +202,22 @@ gives every array of the design that is built from macros, 227 macros in all.
      -
      -
      -
-     - 227
+     - 263
 
 The tests ``lib_ram_asap7_*`` build the wrappers with ``MDP_ASAP7`` and behavioural models of the macros
 written by ``syn/macro_models.py``, and check them against a reference array for every shape of the
-design (256 x 256, 1920 x 60, 1024 x 12, 640 x 10, 256 x 24, 256 x 96, 480 x 384, 240 x 512, 1920 x 26,
-256 x 289 and 256 x 29) and for 480 x 448 and 480 x 512. Each test builds both wrappers at its shape. ``make lint`` and
-``make elab`` check every top both ways.
+design (256 x 256, 1920 x 60, 1024 x 12, 640 x 10, 256 x 24, 256 x 96, 480 x 384, 240 x 640, 1920 x 26,
+256 x 289 and 256 x 29) and for 480 x 448, 480 x 512 and 240 x 512. Each test builds both wrappers at its
+shape. ``make lint`` and ``make elab`` check every top both ways.
 
 Results
 =======
 
 The table gives the figures of ``ABC_AREA=1 make synth`` on the whole design, with every unit instanced.
-The run used the present RTL, with the port writer's fix for long stalls, and took 50 minutes of
-synthesis with a peak of 10.4 GB and 4 minutes of timing. The netlist is
-timed at the slow corner (WC) before placement, with ideal clocks and no wire load, so layout will use up
+The run used the RTL with the port writer's fix for long stalls but before the scaler's vertical result
+was widened from 16 to 20 bits (8 row-buffer macros of 256 x 256 bits per scaler, 227 macros in all),
+and took 50 minutes of synthesis with a peak of 10.4 GB and 4 minutes of timing. The netlist is timed at
+the slow corner (WC) before placement, with ideal clocks and no wire load, so layout will use up
 part of this slack on wires and clock skew. Slack is the worst setup slack of the unit's endpoints, in ps,
 and a dash means the unit has no endpoint on that clock. The ``(ports)`` row holds the outputs of
 ``mdp_top``.
@@ -367,9 +368,9 @@ its own module, ABC maps each of the 120 filter lanes and each macro tile separa
 took 77 minutes of wall time on a shared machine, with a peak of 10.4 GB, and timing took 6 minutes. An
 earlier run of the same flow on the design before the scaler's row buffer was split into halves gave
 2,325,939 cells with the same slacks. The speed mapping of ``make synth`` was started on that design but
-mapped only 16 of about 490 modules in 50 minutes and was stopped. ``ABC_AREA=1 make synth TOP=mdp_scale``
-gives 398,315 cells and 32 macros with a worst slack of 753 ps, and ``mdp_scale_horiz`` alone 153,775
-cells and 8 macros with 821 ps.
+mapped only 16 of about 490 modules in 50 minutes and was stopped. With 16-bit vertical results,
+``ABC_AREA=1 make synth TOP=mdp_scale`` gave 398,315 cells and 32 macros (44 now) with a worst slack of
+753 ps, and ``mdp_scale_horiz`` alone 153,775 cells and 8 macros (20 now) with 821 ps.
 
 Gate-level simulation
 =====================
@@ -637,15 +638,18 @@ configuration sets, so that one of its two pixel lanes is laid out as the sample
      - Cells, macros
      - Slack
      - Cut
-   * - ``mdp_scale_fir``, vertical (``TAPS`` 4, ``SAMPLE_W`` 12, ``SHIFT`` 4, ``OUT_W`` 16)
+   * - ``mdp_scale_fir``, vertical (``TAPS`` 4, ``SAMPLE_W`` 12, ``SAMPLE_SIGNED`` 0, ``SHIFT`` 4,
+       ``OUT_W`` 20, ``CLAMP`` 0)
      - 5,730, none
      - +1,361 ps
      - one filter lane of ``mdp_scale_vert``, laid out as the sample of its 32 lanes; the rest of the
        vertical side (24 line-store macros, the clamps and the control) is not a module of its own
-   * - ``mdp_scale_fir``, horizontal (``TAPS`` 6, ``SAMPLE_W`` 16, ``SHIFT`` 12, ``OUT_W`` 12)
+   * - ``mdp_scale_fir``, horizontal (``TAPS`` 6, ``SAMPLE_W`` 20, ``SAMPLE_SIGNED`` 1, ``SHIFT`` 12,
+       ``OUT_W`` 12, ``CLAMP`` 1)
      - 11,936, none
      - +1,307 ps
-     - one filter lane of ``mdp_scale_horiz`` (153,775 cells and 8 macros), the sample of its 8 lanes
+     - one filter lane of ``mdp_scale_horiz`` (153,775 cells and 8 macros with 16-bit vertical results,
+       20 macros now), the sample of its 8 lanes
    * - ``mdp_csc``
      - 77,321, none
      - +735 ps
@@ -679,6 +683,12 @@ configuration sets, so that one of its two pixel lanes is laid out as the sample
      - +697 ps
      - whole, on a die of 40 x 40 um, since its 710 pins are more than the edge of a die sized by
        utilization places at ease
+
+The figures of the two filter lanes, in the table and below, were taken before the vertical result was
+widened to 20 signed bits, when the vertical lane clamped its result to 16 bits (105 pins, 109 now) and
+the horizontal lane took 16-bit unsigned samples (169 pins, 193 now). The horizontal lane now multiplies
+20 by 10 bits instead of 16 by 10 bits in the same pipeline stages. Neither lane has been synthesized or
+laid out again at the present widths.
 
 The vertical filter lane was laid out with ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` at the
 configuration's 40 % utilization, since it has no macro and 105 pins. Its speed-mapped synthesis gives

@@ -91,6 +91,11 @@ package mdp_pkg;
   localparam int unsigned ALPHA_REG_W = 8;
   localparam int unsigned KEY_W = 24;
 
+  // Vertical scaler result, signed with four fraction bits
+  // After rounding, four 12-bit samples times 10-bit taps lie in -524,160 to
+  // 523,136, so the rounding needs no extra bit.
+  localparam int unsigned SCALE_VALUE_W = COMP_W + SCALE_COEF_W + $clog2(SCALE_VTAPS) - 4;
+
   // Commit and checker
   localparam int unsigned CHECK_LATENCY = 256;
   localparam int unsigned COMMIT_LEAD_MIN = 4;

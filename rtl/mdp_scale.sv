@@ -30,7 +30,7 @@ module mdp_scale
   localparam int unsigned INDEX_W = POS_W - STEP_FRAC_W;
   localparam int unsigned WORD_AW = $clog2(MAX_LINE_PIXELS / VIDEO_PPC);
   localparam int unsigned COMPS = 4;
-  localparam int unsigned VALUE_W = COMP_W + 4;
+  localparam int unsigned VALUE_W = SCALE_VALUE_W;
   localparam int unsigned COPY_W = (COPIES > 1) ? $clog2(COPIES) : 1;
   localparam int unsigned SETUP_CYCLES = COORD_W + 2;
   localparam int unsigned SETUP_W = $clog2(SETUP_CYCLES + 1);

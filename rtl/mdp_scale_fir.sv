@@ -3,11 +3,13 @@
 module mdp_scale_fir
   import mdp_pkg::*;
 #(
-    parameter  int unsigned TAPS     = 4,
-    parameter  int unsigned SAMPLE_W = COMP_W,
-    parameter  int unsigned SHIFT    = 6,
-    parameter  int unsigned OUT_W    = 14,
-    localparam int unsigned LEVELS   = $clog2(TAPS)
+    parameter  int unsigned TAPS          = 4,
+    parameter  int unsigned SAMPLE_W      = COMP_W,
+    parameter  bit          SAMPLE_SIGNED = 1'b0,
+    parameter  int unsigned SHIFT         = 6,
+    parameter  int unsigned OUT_W         = 14,
+    parameter  bit          CLAMP         = 1'b1,
+    localparam int unsigned LEVELS        = $clog2(TAPS)
 ) (
     input  logic                                      i_clk,
     input  logic        [ TAPS-1:0][    SAMPLE_W-1:0] i_sample,
@@ -17,8 +19,10 @@ module mdp_scale_fir
 
   localparam int unsigned PRODUCT_W = SAMPLE_W + SCALE_COEF_W;
   localparam int unsigned SUM_W = PRODUCT_W + LEVELS;
-  localparam int unsigned SHIFTED_W = SUM_W - SHIFT + 1;
-  localparam logic signed [SHIFTED_W-1:0] SHIFTED_MAX = SHIFTED_W'((1 << OUT_W) - 1);
+
+  // Only a clamped result keeps a bit for the rounding carry. The unsigned
+  // samples of an unclamped lane keep its sum too far from full scale to carry.
+  localparam int unsigned SHIFTED_W = CLAMP ? SUM_W - SHIFT + 1 : OUT_W;
 
   logic [TAPS-1:0][SAMPLE_W-1:0] sample_r;
   logic signed [TAPS-1:0][SCALE_COEF_W-1:0] coef_r;
@@ -34,10 +38,16 @@ module mdp_scale_fir
     coef_r   <= i_coef;
   end
 
-  // Multiply, sample unsigned and coefficient signed
-  always_ff @(posedge i_clk) begin
-    for (int t = 0; t < TAPS; t++) begin
-      sum_r[0][t] <= SUM_W'($signed({1'b0, sample_r[t]}) * $signed(coef_r[t]));
+  // Multiply by the signed coefficients
+  for (genvar t = 0; t < TAPS; t++) begin : g_tap
+    if (SAMPLE_SIGNED) begin : g_signed
+      always_ff @(posedge i_clk) begin
+        sum_r[0][t] <= SUM_W'($signed(sample_r[t]) * $signed(coef_r[t]));
+      end
+    end else begin : g_unsigned
+      always_ff @(posedge i_clk) begin
+        sum_r[0][t] <= SUM_W'($signed({1'b0, sample_r[t]}) * $signed(coef_r[t]));
+      end
     end
   end
 
@@ -55,19 +65,35 @@ module mdp_scale_fir
     end
   end
 
-  // Round half up and clamp
+  // Round half up
   assign rounded = SHIFTED_W'(sum_r[LEVELS][0] >>> SHIFT) + SHIFTED_W'(sum_r[LEVELS][0][SHIFT-1]);
 
-  always_ff @(posedge i_clk) begin
-    if (rounded < 0) begin
-      result_r <= '0;
-    end else if (rounded > SHIFTED_MAX) begin
-      result_r <= '1;
-    end else begin
-      result_r <= OUT_W'(rounded);
+  // Clamp to 0 to 2^OUT_W - 1, or pass the signed result
+  if (CLAMP) begin : g_clamp
+    localparam logic signed [SHIFTED_W-1:0] SHIFTED_MAX = SHIFTED_W'((1 << OUT_W) - 1);
+
+    always_ff @(posedge i_clk) begin
+      if (rounded < 0) begin
+        result_r <= '0;
+      end else if (rounded > SHIFTED_MAX) begin
+        result_r <= '1;
+      end else begin
+        result_r <= OUT_W'(rounded);
+      end
+    end
+  end else begin : g_signed_result
+    always_ff @(posedge i_clk) begin
+      result_r <= rounded;
     end
   end
 
   assign o_result = result_r;
+
+  if (!CLAMP && (SAMPLE_SIGNED || OUT_W < SUM_W - SHIFT)) begin : g_width_check
+    $error(
+        "mdp_scale_fir: an unclamped lane needs unsigned samples and OUT_W of at least %0d",
+        SUM_W - SHIFT
+    );
+  end
 
 endmodule

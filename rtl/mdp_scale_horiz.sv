@@ -6,7 +6,7 @@ module mdp_scale_horiz
     localparam int unsigned POS_W   = PHASE_W + 5,
     localparam int unsigned WORD_AW = $clog2(MAX_LINE_PIXELS / VIDEO_PPC),
     localparam int unsigned COMPS   = 4,
-    localparam int unsigned VALUE_W = COMP_W + 4
+    localparam int unsigned VALUE_W = SCALE_VALUE_W
 ) (
     input  logic                                                           i_clk,
     input  logic                                                           i_rst_n,
@@ -437,10 +437,12 @@ module mdp_scale_horiz
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     mdp_scale_fir #(
-        .TAPS    (SCALE_HTAPS),
-        .SAMPLE_W(VALUE_W),
-        .SHIFT   (SHIFT),
-        .OUT_W   (COMP_W)
+        .TAPS         (SCALE_HTAPS),
+        .SAMPLE_W     (VALUE_W),
+        .SAMPLE_SIGNED(1'b1),
+        .SHIFT        (SHIFT),
+        .OUT_W        (COMP_W),
+        .CLAMP        (1'b1)
     ) u_fir (
         .i_clk   (i_clk),
         .i_sample(sample[lane]),

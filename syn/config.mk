@@ -94,14 +94,14 @@ endif
 # One filter lane of each side of the scaler (mdp_scale_fir), as the sample
 # of a filter whose whole is past what the flow handles in one run: the
 # vertical side (mdp_scale_vert) has 32 lanes of 4 taps and 24 line-store
-# macros, the horizontal side (mdp_scale_horiz, 153,775 cells) 8 lanes of 6
-# taps and 8 row-buffer macros, and their sizes come from the package. The
+# macros, the horizontal side (mdp_scale_horiz, over 150,000 cells) 8 lanes of
+# 6 taps and 20 row-buffer macros, and their sizes come from the package. The
 # variant picks the parameters with which each side instances the lane.
 ifeq ($(MDP_TOP),mdp_scale_fir)
   ifeq ($(MDP_VARIANT),vert)
-    export VERILOG_TOP_PARAMS = TAPS 4 SAMPLE_W 12 SHIFT 4 OUT_W 16
+    export VERILOG_TOP_PARAMS = TAPS 4 SAMPLE_W 12 SAMPLE_SIGNED 0 SHIFT 4 OUT_W 20 CLAMP 0
   else ifeq ($(MDP_VARIANT),horiz)
-    export VERILOG_TOP_PARAMS = TAPS 6 SAMPLE_W 16 SHIFT 12 OUT_W 12
+    export VERILOG_TOP_PARAMS = TAPS 6 SAMPLE_W 20 SAMPLE_SIGNED 1 SHIFT 12 OUT_W 12 CLAMP 1
   else
     $(error mdp_scale_fir is laid out with MDP_VARIANT=vert or MDP_VARIANT=horiz)
   endif
