@@ -28,8 +28,22 @@ constexpr uint64_t kFirstRowLatency = 24;
 constexpr uint64_t kRowOverhead = 8;
 constexpr uint64_t kSetupCycles = 32;
 
-enum TableKind { kTableRandom, kTableSinc, kTableLinear, kTableNormalized, kTableIdentity, kTableCubic, kTableKinds };
-const char *const kTableNames[kTableKinds] = {"random", "sinc", "linear", "normalized", "identity", "cubic"};
+enum TableKind {
+  kTableRandom,
+  kTableSinc,
+  kTableLinear,
+  kTableNormalized,
+  kTableIdentity,
+  kTableCubic,
+  kTableLanczos,
+  kTableGain,
+  kTableKinds
+};
+const char *const kTableNames[kTableKinds] = {"random", "sinc", "linear", "normalized",
+                                              "identity", "cubic", "lanczos", "gain"};
+
+// Kinds that frames draw at random; the others belong to the overshoot test
+constexpr int kTableDrawn = kTableLanczos;
 
 enum ImageKind { kImageNoise, kImageMid, kImageRamp, kImageExtremes, kImageKinds };
 
@@ -78,6 +92,7 @@ struct Knobs {
   bool edges = false;       // frames from the list of edge cases
   bool accuracy = false;    // the use-case-3 sweep of ratios and phases
   bool any_filter = false;  // the sweep with random normalized taps
+  bool overshoot = false;   // full-scale content through filters with negative lobes
   bool swap_copies = false; // write the other copy while a frame runs
   bool verbose = false;
 };
@@ -96,6 +111,8 @@ class Bench final : public tb_unit::UnitBench<Vtb_scale_top, OutBeat> {
   void random_job(Job &job);
   std::vector<Job> edge_jobs();
   std::vector<Job> accuracy_jobs();
+  std::vector<Job> overshoot_jobs();
+  void count_overshoot(const Job &job);
   void finish_job(Job &job);
   void check_rate(const Job &job);
 
@@ -129,6 +146,7 @@ class Bench final : public tb_unit::UnitBench<Vtb_scale_top, OutBeat> {
   int resets_ = 0, reset_mid_line_ = 0, copy_writes_in_frame_ = 0;
   int table_uses_[kTableKinds] = {};
   uint64_t comps_ = 0, comps_clamped_ = 0;
+  uint64_t vert_results_ = 0, vert_below_ = 0, vert_above_ = 0;
   std::vector<uint64_t> in_taken_, row_start_, row_end_;
   struct Margin {
     const char *what;
@@ -226,6 +244,23 @@ mdp::ScalerTable Bench::make_table(int kind, uint32_t hstep, uint32_t vstep) {
         for (int i = 0; i < 4; i++) wv[i] = cubic((i - 1) - f);
         quantize(wh, 6, t.h[p]);
         quantize(wv, 4, t.v[p]);
+        break;
+      }
+      case kTableLanczos: {
+        // Quantized Lanczos taps of phase 32, used at every phase
+        static const int16_t kH[6] = {6, -35, 157, 157, -35, 6};
+        static const int16_t kV[4] = {-16, 144, 144, -16};
+        std::copy(kH, kH + 6, t.h[p]);
+        std::copy(kV, kV + 4, t.v[p]);
+        break;
+      }
+      case kTableGain: {
+        // Largest vertical gain of either sign, then the sum of two columns,
+        // so that outputs in range need every bit of the vertical result
+        const int16_t sign = (p % 2 == 0) ? 1 : -1;
+        for (auto &c : t.v[p]) c = int16_t(sign > 0 ? kCoefMax : kCoefMin);
+        t.h[p][2] = sign;
+        t.h[p][3] = sign;
         break;
       }
       default:
@@ -393,6 +428,63 @@ std::vector<Job> Bench::accuracy_jobs() {
     }
   }
   return jobs;
+}
+
+// The worked case of a vertical overshoot, then random frames of components
+// at 0 and 4095
+std::vector<Job> Bench::overshoot_jobs() {
+  const int64_t one = 1 << 16;
+  std::vector<Job> jobs;
+
+  // Six columns over the four tap rows of one output pixel at phase 32
+  static const int kColumns[6][4] = {{4095, 0, 0, 4095}, {0, 4095, 4095, 0}, {4095, 0, 0, 4095},
+                                     {4095, 4095, 4095, 4095}, {0, 4095, 4095, 0}, {4095, 0, 0, 4095}};
+  Job worked;
+  worked.src_w = 6;
+  worked.src_h = 4;
+  worked.hphase = 2 * one + one / 2;
+  worked.vphase = one + one / 2;
+  worked.in = mdp::Image(6, 4);
+  for (int y = 0; y < 4; y++) {
+    for (int x = 0; x < 6; x++) {
+      mdp::Pixel &p = worked.in.at(x, y);
+      p.a = p.c1 = uint16_t(kColumns[x][y]);
+      p.c0 = p.c2 = uint16_t(4095 - kColumns[x][y]);
+    }
+  }
+  jobs.push_back(std::move(worked));
+
+  for (int f = 1; f < knobs_.frames; f++) {
+    Job job;
+    random_job(job);
+    make_image(job.in, kImageExtremes);
+    jobs.push_back(std::move(job));
+  }
+  return jobs;
+}
+
+// Count the vertical results of a frame past what 16 unsigned bits hold
+void Bench::count_overshoot(const Job &job) {
+  const mdp::ScalerTable &t = table_[job.copy];
+  for (int j = 0; j < job.out_h; j++) {
+    const int64_t pos = job.vphase + int64_t(j) * job.vstep;
+    const int phase = int((pos >> 10) & 63);
+    for (int x = 0; x < job.src_w; x++) {
+      for (int n = 0; n < 4; n++) {
+        int64_t sum = 0;
+        for (int k = 0; k < mdp::kScaleVTaps; k++) {
+          const int row = int(std::clamp<int64_t>((pos >> 16) - 1 + k, 0, job.src_h - 1));
+          const mdp::Pixel &px = job.in.at(x, row);
+          const uint16_t c[4] = {px.a, px.c0, px.c1, px.c2};
+          sum += int64_t(t.v[phase][k]) * c[n];
+        }
+        const int64_t value = (sum + 8) >> 4;
+        vert_results_++;
+        vert_below_ += value < 0;
+        vert_above_ += value > 65535;
+      }
+    }
+  }
 }
 
 // Beats, expected output and the throughput bound of a frame
@@ -758,7 +850,7 @@ bool Bench::run_job(Job &job, Job *next) {
   // last rewrite short
   const int other = 1 - job.copy;
   if (knobs_.swap_copies && pending_writes_.empty()) {
-    table_kind_[other] = rand_int(0, kTableKinds - 1);
+    table_kind_[other] = rand_int(0, kTableDrawn - 1);
     pending_table_ = make_table(table_kind_[other]);
     pending_writes_.clear();
     for (int p = 0; p < mdp::kScalePhases; p++) pending_writes_.push_back({other, p});
@@ -841,13 +933,14 @@ bool Bench::run() {
   drive_idle_settings();
   first_reset(3);
   for (int c = 0; c < copies_; c++) {
-    table_kind_[c] = knobs_.accuracy ? kTableSinc : rand_int(0, kTableKinds - 1);
+    table_kind_[c] = knobs_.accuracy ? kTableSinc : rand_int(0, kTableDrawn - 1);
     write_table(c, make_table(table_kind_[c]));
   }
 
   std::vector<Job> list;
   if (knobs_.edges) list = edge_jobs();
   if (knobs_.accuracy) list = accuracy_jobs();
+  if (knobs_.overshoot) list = overshoot_jobs();
   const int frames = list.empty() ? knobs_.frames : int(list.size());
   int copy = 0;
   bool after_reset = false;
@@ -873,12 +966,18 @@ bool Bench::run() {
       static const int kFilters[] = {kTableSinc, kTableLinear, kTableCubic, kTableSinc};
       table_kind_[0] = knobs_.any_filter ? kTableNormalized : kFilters[f % 4];
       write_table(0, make_table(table_kind_[0], job.hstep, job.vstep));
+    } else if (copies_ == 1 && !restarted && knobs_.overshoot) {
+      // The worked case's taps first, then each filter with negative lobes in turn
+      static const int kFilters[] = {kTableLanczos, kTableNormalized, kTableSinc, kTableGain};
+      table_kind_[0] = kFilters[f % 4];
+      write_table(0, make_table(table_kind_[0], job.hstep, job.vstep));
     } else if (copies_ == 1 && !restarted && f > 0 && chance(knobs_.p_new_table)) {
-      table_kind_[0] = rand_int(0, kTableKinds - 1);
+      table_kind_[0] = rand_int(0, kTableDrawn - 1);
       write_table(0, make_table(table_kind_[0]));
     }
     job.copy = copies_ > 1 ? copy : 0;
     finish_job(job);
+    if (knobs_.overshoot) count_overshoot(job);
     if (f + 1 < frames) make(next, f + 1);
     const bool whole = run_job(job, f + 1 < frames ? &next : nullptr);
     if (failed_) break;
@@ -908,6 +1007,10 @@ bool Bench::run() {
   std::printf("; widest source %d; %.1f%% of output components clamped\n", widest_,
               comps_ ? 100.0 * double(comps_clamped_) / double(comps_) : 0.0);
   if (knobs_.swap_copies) std::printf("scale: %d coefficient writes while a frame ran\n", copy_writes_in_frame_);
+  if (knobs_.overshoot) {
+    std::printf("scale: %llu vertical results, %llu below 0 and %llu above 65535\n",
+                (unsigned long long)vert_results_, (unsigned long long)vert_below_, (unsigned long long)vert_above_);
+  }
   uint64_t over_promise = 0;
   for (const Margin *m : {&first_row_, &first_rest_, &later_rows_, &spare_in_}) {
     if (!m->checked) continue;
@@ -926,6 +1029,9 @@ bool Bench::run() {
   if (knobs_.p_reset > 0 && reset_mid_line_ == 0) return fail("no reset in the middle of a line");
   if (knobs_.swap_copies && copy_writes_in_frame_ == 0) return fail("no coefficient write while a frame ran");
   if (comps_ && comps_clamped_ * 10 > comps_ * 9) return fail("nearly every output component clamped");
+  if (knobs_.overshoot && (vert_below_ == 0 || vert_above_ == 0)) {
+    return fail("no vertical result below 0 or none above 65535");
+  }
   return true;
 }
 
@@ -966,6 +1072,10 @@ bool make_knobs(const std::string &test, Knobs &k) {
     k.swap_copies = true;
     k.p_restart = 0.4;
     k.p_reset = 0.05;
+    tb_unit::set_handshake(k, 0.8, 0.8);
+  } else if (test == "overshoot") {
+    k.overshoot = true;
+    k.frames = 400;
     tb_unit::set_handshake(k, 0.8, 0.8);
   } else if (test == "accuracy" || test == "accuracy_any_filter") {
     k.accuracy = true;
