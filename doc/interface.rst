@@ -1604,7 +1604,7 @@ are source rows n - 1 to n + 2 with vertical coefficients 0 to 3 of that phase, 
   V = floor((sum_t c_t x row_t + 8) / 16)
 
 V is signed. With 12-bit rows and any four 10-bit coefficients it lies in -524,160 to 523,136, so it
-fits 21 bits, and the overshoot of a filter with negative lobes reaches the horizontal filter intact.
+fits 20 bits, and the overshoot of a filter with negative lobes reaches the horizontal filter intact.
 
 Output column i has position P = ``src_hphase`` + i x ``HSTEP``, n and phase as above, taps at source
 columns n - 2 to n + 3 (clamped to 0 to ``src_w`` - 1) with horizontal coefficients 0 to 5:
