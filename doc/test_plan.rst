@@ -982,6 +982,54 @@ With seed 31 the present RTL passes, with 8 rounds in each of the three groups a
 failing. A local variant that compared each line with the next line of the composition failed on the
 first frame.
 
+Scaler accuracy
+===============
+
+Use case 3 requires the scaler's outputs, over all 64 phases and ratios from 1/4 to 16, to stay within
+1 LSB at 12 bits of a double-precision model that uses the same quantized coefficients. The ``uc3_scale``
+entries run the scaler's unit testbench, which checks every beat bit for bit against the reference model
+as in the other scaler tests and writes each whole frame to a dump. ``dv/unit/scale/accuracy.py`` then
+compares every output component in the dump with its own model. You can run them with ``make test
+TESTS=uc3_scale``.
+
+The model shares nothing with the design but the quantized coefficients. It finds each output's phase
+and its source rows and columns as the interface specification, section Scaler, places them (edge rows and
+columns repeated), and filters vertically and then horizontally in double precision with every tap divided
+by 256. It rounds nothing and clamps once, to 0 to 4095, after the horizontal filter. A frame is compared
+only when every phase's taps sum to 256 in both directions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frames and filters
+     - Content
+   * - ``uc3_scale_accuracy``
+     - 768 frames: 12 steps from 0x40000 (1/4) to 0x1000 (16) in each direction, 64 frames for each so
+       that every phase starts a row and a column. Quantized Lanczos filters (three lobes horizontally,
+       two vertically, cut off at the output rate when scaling down), linear and Catmull-Rom.
+     - random full-range 12-bit surfaces, surfaces between 1,200 and 2,900, and ramps
+   * - ``uc3_scale_accuracy_any_filter``
+     - The same sweep with random taps from -512 to 511 that sum to 256 in every phase
+     - as above
+   * - ``uc3_scale_accuracy_random``
+     - 500 frames of the scaler's random test at random steps from 1/4 to 16 and random phases. Its tables
+       are full-band quantized Lanczos, linear, Catmull-Rom, identity, random taps that sum to 256, and
+       random taps that do not (these frames are skipped).
+     - as above, and surfaces of only 0 and 4095
+
+At phase 32 the quantized Lanczos taps of a unity ratio are [-16, 144, 144, -16] vertically and [6, -35,
+157, 157, -35, 6] horizontally. The sweeps draw no surface of only 0 and 4095, so the random test brings
+the high-contrast content.
+
+A test fails when any output component is more than 1 LSB from the model. It also fails when the
+testbench fails or writes no frame, when the dump cannot be read, when a sweep's table does not sum to
+256, when a step of a sweep misses a phase in its direction, when either direction misses a phase or an end
+of the ratio range, and when the random test compares fewer than 20 frames of only 0 and 4095 under
+filters with negative taps. Each test prints the worst error for each step of a sweep, the worst error on
+surfaces of only 0 and 4095 and on other content, and the worst output component with its settings,
+phases, taps, 4 x 6 source patch, model value and seen value.
+
 Monitor unit tests
 ==================
 

@@ -5,11 +5,17 @@ import argparse
 LIMIT = 1.0
 
 
-def dump_path(description, contents):
-    """The dump named on the command line."""
+def arguments(description, contents):
+    """The dump and the test named on the command line."""
     parser = argparse.ArgumentParser(description=description)
     parser.add_argument("dump", help=f"{contents} written by the testbench with +dump")
-    return parser.parse_args().dump
+    parser.add_argument("--test", default="", help="testbench test that wrote the dump")
+    return parser.parse_args()
+
+
+def dump_path(description, contents):
+    """The dump named on the command line."""
+    return arguments(description, contents).dump
 
 
 def verdict(worst, unit):

@@ -17,4 +17,4 @@ trap 'rm -f "$dump"' EXIT
 bash "dv/unit/$unit/run.sh" "$@" "$test" "$seed" +dump="$dump"
 
 echo "$unit: comparing with the double-precision model"
-python3 "dv/unit/$unit/accuracy.py" "$dump"
+python3 "dv/unit/$unit/accuracy.py" --test "$test" "$dump"
