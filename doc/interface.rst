@@ -1688,6 +1688,10 @@ at a position inside the layer's visible window and the composition d below it:
 The result keeps its alpha for write-back. In interlaced mode each field is composed like a frame of
 ``VACT`` lines.
 
+An odd ``HACT``, which only a disabled output can have, ends each line on a half pair. The blender then
+composes ceil(``HACT`` / 2) pairs per line, as its layers deliver them, and the second pixel of each
+line's last pair is the background pixel.
+
 Post-processing
 ===============
 

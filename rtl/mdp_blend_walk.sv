@@ -6,10 +6,7 @@ module mdp_blend_walk
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  logic                               i_start,
-    // HACT is even, so only the pair count is used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [   COORD_W-1:0]              i_hact,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [   COORD_W-1:0]              i_vact,
     input  logic [NUM_LAYERS-1:0]              i_layer_on,
     input  logic [NUM_LAYERS-1:0][COORD_W-1:0] i_vis_x0,
@@ -60,11 +57,12 @@ module mdp_blend_walk
   // Derive the frame limits
   // The walk starts a few cycles after the frame start, so that these
   // registered limits and the caller's registered copy of the banks already
-  // hold the values of the new frame.
+  // hold the values of the new frame. An odd HACT, which only a disabled
+  // output can have, ends each row on a half pair, as the layers do.
   always_ff @(posedge i_clk) begin
-    last_x_r  <= i_hact[COORD_W-1:1] - 1'b1;
+    last_x_r  <= PAIR_W'((i_hact - 1'b1) >> 1);
     last_y_r  <= i_vact - 1'b1;
-    size_ok_r <= (i_hact[COORD_W-1:1] != '0) && (i_vact != '0);
+    size_ok_r <= (i_hact != '0) && (i_vact != '0);
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       last_pair_r[layer] <= PAIR_W'((i_vis_x1[layer] - 1'b1) >> 1);
     end

@@ -68,10 +68,15 @@ inline void derive_window(Layer &l, int hact, int vact) {
   l.vis = l.vis_x0 < l.vis_x1 && l.vis_y0 < l.vis_y1;
 }
 
+// Background pixel of a frame
+inline Pixel background(const Frame &f) {
+  return Pixel{expand8(f.bg_alpha), expand10(f.bg_color >> 20), expand10(f.bg_color >> 10), expand10(f.bg_color)};
+}
+
 // Compose the active area of output k, raster order
 inline std::vector<Pixel> compose(const Frame &f, int k, Stats &stats) {
   std::vector<Pixel> out(size_t(f.hact) * f.vact);
-  Pixel bg{expand8(f.bg_alpha), expand10(f.bg_color >> 20), expand10(f.bg_color >> 10), expand10(f.bg_color)};
+  Pixel bg = background(f);
   for (int y = 0; y < f.vact; y++) {
     for (int x = 0; x < f.hact; x++) {
       Pixel d = bg;

@@ -40,6 +40,7 @@ struct Knobs {
   bool other_owners = false;  // some layers belong elsewhere or are invisible
   bool edge_windows = false;  // windows from a list of odd and even edges
   int hact_min = 2, hact_max = 48;
+  double p_odd_hact = 0.0;    // odd HACT of a disabled output, with a layer at its right edge
   int vact_min = 1, vact_max = 10;
   double p_valid = 1.0, p_ready = 1.0;
   bool restart = false;       // frame starts in the middle of frames
@@ -95,6 +96,7 @@ class Bench {
   bool checking_ = false;
   uint64_t first_beat_cycle_ = 0;
   uint64_t last_progress_ = 0;
+  int odd_edge_frames_ = 0;
 };
 
 bool Bench::fail(const char *what) {
@@ -139,6 +141,7 @@ void Bench::make_window(Layer &l, int hact, int vact) {
 Frame Bench::make_frame() {
   Frame f;
   f.hact = 2 * rand_int(knobs_.hact_min / 2, knobs_.hact_max / 2);
+  if (chance(knobs_.p_odd_hact)) f.hact = chance(0.3) ? 39 : 2 * rand_int(0, knobs_.hact_max / 2) + 1;
   f.vact = rand_int(knobs_.vact_min, knobs_.vact_max);
   f.bg_color = rand_bits(30);
   f.bg_alpha = chance(0.3) ? 255 : rand_bits(8);
@@ -188,6 +191,12 @@ Frame Bench::make_frame() {
     l.src_key = knobs_.palette ? palette[rand_int(0, 2)] : rand_bits(24);
     l.dst_key = knobs_.palette ? palette[rand_int(0, 2)] : rand_bits(24);
     make_window(l, f.hact, f.vact);
+    if ((f.hact & 1) && l.owner == output_ && chance(0.7)) {
+      // Reach the right edge, which ends on the half pair
+      l.win_x = rand_int(-2, f.hact - 1);
+      l.win_w = f.hact - l.win_x + rand_int(0, 3);
+      blend_model::derive_window(l, f.hact, f.vact);
+    }
     if (knobs_.other_owners && l.owner == output_ && chance(0.15)) {
       // Owned but not visible: the derived fields carry junk
       l.vis = false;
@@ -244,17 +253,21 @@ std::vector<Beat> Bench::layer_beats(const Layer &l) {
   return beats;
 }
 
+// A row of an odd HACT ends on a half pair whose second pixel is the background
 std::vector<Beat> Bench::expected_beats(const Frame &f) {
   std::vector<Pixel> image = blend_model::compose(f, output_, stats_);
   std::vector<Beat> beats;
+  int pairs = (f.hact + 1) / 2;
   for (int y = 0; y < f.vact; y++) {
-    for (int pair = 0; pair < f.hact / 2; pair++) {
+    for (int pair = 0; pair < pairs; pair++) {
       Beat b;
-      b.pix[0] = image[size_t(y) * f.hact + 2 * pair];
-      b.pix[1] = image[size_t(y) * f.hact + 2 * pair + 1];
+      for (int p = 0; p < 2; p++) {
+        int x = 2 * pair + p;
+        b.pix[p] = x < f.hact ? image[size_t(y) * f.hact + x] : blend_model::background(f);
+      }
       b.pv = 3;
       b.sol = pair == 0;
-      b.eol = pair == f.hact / 2 - 1;
+      b.eol = pair == pairs - 1;
       b.eof = b.eol && y == f.vact - 1;
       beats.push_back(b);
     }
@@ -263,6 +276,7 @@ std::vector<Beat> Bench::expected_beats(const Frame &f) {
 }
 
 void Bench::apply_config(const Frame &f) {
+  top_->i_bank_junk = uint32_t(rng_());
   top_->i_hact = f.hact;
   top_->i_vact = f.vact;
   top_->i_bg_color = f.bg_color;
@@ -397,6 +411,14 @@ bool Bench::run() {
   bool after_reset = false;
   for (int n = 0; n < knobs_.frames && !failed_; n++) {
     Frame f = make_frame();
+    if (f.hact & 1) {
+      for (const Layer &l : f.layers) {
+        if (l.owner == output_ && l.vis && l.vis_x1 == f.hact) {
+          odd_edge_frames_++;
+          break;
+        }
+      }
+    }
     if (knobs_.verbose) {
       std::printf("frame %d: %dx%d bg %08x alpha %02x\n", n, f.hact, f.vact, f.bg_color, f.bg_alpha);
       for (int i = 0; i < 4; i++) {
@@ -469,6 +491,10 @@ bool Bench::run() {
   }
   if (knobs_.restart && restarts == 0 && !failed_) fail("no frame was cut");
   if (knobs_.reset && resets == 0 && !failed_) fail("no reset in the middle of a frame");
+  if (knobs_.p_odd_hact > 0.0) {
+    std::printf("frames with an odd HACT and a layer at the right edge: %d\n", odd_edge_frames_);
+    if (odd_edge_frames_ == 0 && !failed_) fail("no odd HACT frame had a layer at the right edge");
+  }
 
   // Require the cases the test is about
   const blend_model::Stats &st = stats_;
@@ -561,6 +587,16 @@ bool make_knobs(const std::string &test, Knobs &k) {
     k.p_valid = 0.8;
     k.p_ready = 0.7;
     k.frames = 120;
+  } else if (test == "odd_hact") {
+    k.p_odd_hact = 0.7;
+    k.hact_min = 0;
+    k.vact_min = 0;
+    k.edge_windows = true;
+    k.other_owners = true;
+    k.restart = true;
+    k.p_valid = 0.8;
+    k.p_ready = 0.7;
+    k.frames = 300;
   } else if (test == "full_rate") {
     k.full_rate = true;
     k.hact_min = 3840;

@@ -8,6 +8,7 @@ module tb_blend_top
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic [          31:0] i_junk,
+    input  logic [          31:0] i_bank_junk,
     input  logic [   COORD_W-1:0] i_hact,
     input  logic [   COORD_W-1:0] i_vact,
     input  logic [PORT_PIX_W-1:0] i_bg_color,
@@ -56,14 +57,16 @@ module tb_blend_top
   beat_t                       beat;
 
   // Fill the banks with junk, then set the fields under test
+  // The bank junk changes only with the settings, so that the alignment checks,
+  // which stop at a change of a layer bank, stay armed through each frame.
   always_comb begin
-    out_cfg           = out_cfg_t'({OUT_WORDS{i_junk}});
+    out_cfg           = out_cfg_t'({OUT_WORDS{i_bank_junk}});
     out_cfg.port.hact = i_hact;
     out_cfg.port.vact = i_vact;
     out_cfg.bg_color  = i_bg_color;
     out_cfg.bg_alpha  = i_bg_alpha;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      layer_cfg[layer]              = layer_cfg_t'({LAYER_WORDS{i_junk ^ 32'(layer)}});
+      layer_cfg[layer]              = layer_cfg_t'({LAYER_WORDS{i_bank_junk ^ 32'(layer)}});
       layer_cfg[layer].owner        = owner_e'(i_owner[layer]);
       layer_cfg[layer].zorder       = i_zorder[layer];
       layer_cfg[layer].alpha_mode   = alpha_mode_e'(i_alpha_mode[layer]);
