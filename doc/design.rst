@@ -466,13 +466,13 @@ Starvation
 ==========
 
 ``mdp_pbuf`` flags a plane as starved when its ring is empty, its consumer has room, and the plane still
-has bursts to issue or reserved words that have not been released. In the cycle after a read grant the
-granted words still count as used until their release, so that cycle is masked to avoid a false flag
-after the last words of a frame. The buffer sees a beat only when the fetch pushes it, two cycles after
-its R handshake, so the flag stays high for up to five cycles after the RLAST that fully delivers a frame,
-while the last burst crosses the response registers, the staging queue and the RAM write. The interface
-specification allows no such cycles, and ``memory_starve_delivered`` is a listed known failure until the
-buffer is told of each beat in the fetch's R register.
+has bursts to issue or reserved words that have not been released. The flag stays low while a read of the
+plane is in the command, RAM data or push register, since its words are the consumer's from the grant but
+the consumer's room counts them only once they are pushed. The buffer sees a beat only when the fetch
+pushes it, two cycles after its R handshake, so the flag stays high for up to five cycles after the RLAST
+that fully delivers a frame, while the last burst crosses the response registers, the staging queue and
+the RAM write. The interface specification allows no such cycles, and ``memory_starve_delivered`` is a
+listed known failure until the buffer is told of each beat in the fetch's R register.
 
 ``mdp_mon_starve`` keeps the flag to real shortfalls. It counts the words pushed to each plane's consumer
 since the layer's start or hit, and passes the flag only once that count has reached ``LOW`` (and at

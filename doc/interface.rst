@@ -1483,9 +1483,10 @@ that fully delivers a frame is accepted on the R channel.
 Starvation
 ----------
 
-A plane is *starved* in a core cycle when its ring holds no data (for a rotated plane, when the tile
-that its pass reads next has not arrived), its layer has room to take data,
-the plane's frame is not fully delivered, and the plane has left its prefill. The frame is fully
+A plane is *starved* in a core cycle when its ring holds no data (for a rotated plane, when the tile that
+its pass reads next has not arrived), its layer has room to take data, the plane's frame is not fully
+delivered, and the plane has left its prefill. Words read from the ring for a layer are the layer's from
+that read, and the layer has no room to take data until they have reached its buffer. The frame is fully
 delivered when the fetch has issued every burst of the plane's frame or field and none of them is
 outstanding. A plane is in its prefill from its layer's frame start until the layer has taken at least
 ``LOW`` x 512 bytes of the frame's data from the ring, and at least one beat. ``LOW`` is the value of the

@@ -457,10 +457,10 @@ module mdp_pbuf
     end else begin
       o_stage_ready <= 32'(stage_count_next) + STAGE_MARGIN <= STAGE_DEPTH;
       for (int p = 0; p < NUM_PLANES; p++) begin
-        // A granted read still counts as used until its release in the next cycle
+        // Keep a plane fed while a grant of it is on its way to the push port,
+        // since the layer's room counts those words only once they are pushed
         o_starved[p] <= i_pb_room[p] && (rotated[p] ? pass_waiting[p] : (level[p] == '0)) &&
-            pending[p] && !flush[p] &&
-            !(cmd_read_r && (cmd_rplane_r == PLANE_W'(p)));
+            pending[p] && !flush[p] && !busy[p];
       end
       o_urgent <= |o_plane_urgent;
     end
