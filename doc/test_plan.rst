@@ -810,7 +810,7 @@ that every seed from 201 to 400 runs exactly once.
 Starvation settings, urgency and early write responses
 ======================================================
 
-Four directed tests cover rules that the random seeds do not reach.
+Five directed tests cover rules that the random seeds do not reach.
 
 .. list-table::
    :header-rows: 1
@@ -824,6 +824,16 @@ Four directed tests cover rules that the random seeds do not reach.
        next frame starts with ``LOW`` 1 and meets the same stall.
      - no starvation event in the first frame and at least one in the second. In every memory test the
        monitor's flag matches the prefill rule in every cycle.
+   * - ``memory_starve_one_stall``
+     - In the memory testbench, G0 shows 128 x 24 ARGB8888 from a ring of one segment (``LOW`` 1,
+       ``HIGH`` 2, ``URGENT`` 1) with a memory latency of 20 cycles, and its layer takes a word in one
+       cycle of ten on average, so its buffer is full most of the time. From line 10 the memory accepts
+       no AR and returns no beat until 40 cycles after the next frame start, in eight rounds.
+     - exactly one starvation event in each stall, the count that the starvation rule gives when it is
+       judged at the ports. The ring holds data until the layer's buffer has taken every word of the
+       completed bursts, and words on their way to the buffer leave the layer no room. The test fails
+       on a buffer that flags the plane while its last read is on its way, which counts a second event
+       once those words fill the layer's buffer.
    * - ``memory_urgent_delivered``
      - In the memory testbench, G0 fetches a frame smaller than its ``URGENT`` level, linear and rotated by
        90 or 270 degrees in alternate rounds, while its layer takes nothing, so the ring keeps the whole

@@ -1418,6 +1418,134 @@ LayerCfg random_rot_layer(Rng& rng, int layer, int owner, int ring_base, int rin
   return c;
 }
 
+// One memory stall in mid-frame counts one starvation event. G0 shows 128
+// pixels of ARGB8888 on 24 lines from a ring of one segment (LOW 1, HIGH 2,
+// URGENT 1), with a memory latency of 20 cycles. Its layer takes a word in
+// one cycle of ten on average, so its input is full most of the time, as it
+// is when the port is slower than the core. From line 10 on the memory
+// accepts no address and returns no beat until after the next frame start.
+void run_starve_one_stall(Bench& tb, int scale, int& frames) {
+  const size_t LINE_WORDS = 16;
+  const size_t STALL_LINE = 10;
+  const size_t LOW_WORDS = 16;
+  const int STALL_CYCLES = 1000;
+  const int STALL_AFTER_START = 40;
+  LayerCfg off;
+  off.owner = NONE;
+  tb.prm.latency_min = 20;
+  tb.prm.latency_max = 20;
+  tb.prm.pop = 0.1;
+  tb.prm.fifo_depth = 8;
+  uint64_t expected_total = 0, counted_total = 0;
+  for (int round = 0; round < 2 * scale && error_count == 0; round++) {
+    LayerCfg g0;
+    g0.owner = OUT0;
+    g0.vis = true;
+    g0.fmt = ARGB8888;
+    g0.crop_w = g0.src_w = 128;
+    g0.crop_h = g0.src_h = 24;
+    g0.pitch[0] = 512;
+    g0.base[0] = 0x100000u + 0x4000u * uint32_t(round % 4);
+    g0.ring[0] = Ring{0, 1, 1, 2, 1};
+    tb.write_cfg(0, g0);
+    tb.write_cfg(1, off);
+    tb.write_cfg(2, off);
+    tb.write_cfg(3, off);
+    tb.apply_cfg();
+    tb.start(0x1);
+
+    // Count the words of the frame's completed bursts, which alone are readable
+    uint64_t completed = 0, partial = 0;
+    auto step_counting = [&]() {
+      bool last = tb.present.last;
+      uint64_t beats = tb.r_beats;
+      tb.step();
+      if (tb.r_beats != beats) {
+        partial++;
+        if (last) {
+          completed += partial;
+          partial = 0;
+        }
+      }
+    };
+
+    // Run to line 10
+    uint64_t until = cycle_count + 20000;
+    while (tb.cons[0].index < STALL_LINE * LINE_WORDS && cycle_count < until) step_counting();
+    CHECK(tb.cons[0].index >= STALL_LINE * LINE_WORDS, "round %d: line %zu never reached", round,
+          STALL_LINE);
+
+    // Step one cycle, judging the plane by the starvation rule at the ports.
+    // The ring holds data until the layer's input has taken every readable
+    // word, since words read for the layer are its own from the read, and the
+    // layer has room for no more until they have been pushed.
+    uint64_t stall_at = cycle_count;
+    uint64_t events_before = tb.layer_starve_events[0];
+    int expected = 0;
+    bool was_starved = false;
+    uint64_t expected_at = 0;
+    std::vector<uint64_t> counted_at;
+    auto judge_and_step = [&](bool starting) {
+      const Consumer& c = tb.cons[0];
+      bool empty = completed == uint64_t(c.index);
+      bool room = !(tb.hold_room & 1) && tb.prm.fifo_depth - c.level >= 2;
+      bool owed = c.active && tb.tiles_due(0);
+      bool fed = c.index > 0 && c.index >= LOW_WORDS;
+      bool starved = !starting && empty && room && owed && fed;
+      if (starved && !was_starved) {
+        if (expected == 0) expected_at = cycle_count - stall_at;
+        expected++;
+      }
+      was_starved = starved;
+      uint64_t events = tb.layer_starve_events[0];
+      if (starting) {
+        tb.start(0x1);
+      } else {
+        step_counting();
+      }
+      if (tb.layer_starve_events[0] != events) counted_at.push_back(cycle_count - stall_at);
+    };
+
+    // Stall the memory past the next frame start
+    tb.prm.arready = 0.0;
+    tb.prm.r_stall = 1.0;
+    for (int i = 0; i < STALL_CYCLES; i++) judge_and_step(false);
+    CHECK(tb.cons[0].level == 0 && tb.cons[0].index < tb.cons[0].plan.beats.size(),
+          "round %d: the layer did not run dry in the stall", round);
+    judge_and_step(true);
+    completed = 0;
+    partial = 0;
+    for (int i = 0; i < STALL_AFTER_START; i++) judge_and_step(false);
+    tb.prm.arready = 1.0;
+    tb.prm.r_stall = 0.0;
+
+    // Exactly the events of the rule, and one of them
+    uint64_t counted = tb.layer_starve_events[0] - events_before;
+    std::string cycles;
+    for (uint64_t at : counted_at) cycles += " " + std::to_string(at);
+    CHECK(expected == 1, "round %d: the rule gives %d starvation events in the stall, not one",
+          round, expected);
+    CHECK(counted == uint64_t(expected),
+          "round %d: %llu starvation events in one stall (at cycles%s of it), expected %d from "
+          "cycle %llu",
+          round, (unsigned long long)counted, cycles.c_str(), expected,
+          (unsigned long long)expected_at);
+    std::printf("memory: round %d, starved from cycle %llu of the stall, %llu events at cycles%s\n",
+                round, (unsigned long long)expected_at, (unsigned long long)counted,
+                cycles.c_str());
+    expected_total += uint64_t(expected);
+    counted_total += counted;
+    frames++;
+
+    // Finish the new frame
+    tb.wait_frames(200000);
+    frames++;
+    tb.drain(20000);
+  }
+  std::printf("memory: %llu starvation events over the stalls, expected %llu\n",
+              (unsigned long long)counted_total, (unsigned long long)expected_total);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2421,6 +2549,8 @@ int main(int argc, char** argv) {
                 rounds[0], rounds[1], (unsigned long long)held_starved,
                 (unsigned long long)late_flags);
     CHECK(rounds[0] > 0 && rounds[1] > 0, "linear or rotated plane never run");
+  } else if (test == "starve_one_stall") {
+    run_starve_one_stall(tb, scale, frames);
   } else if (test == "rot_starve") {
     // After the prefill a memory stall leaves the pass waiting for a tile
     // that has not been published, which starves the plane
