@@ -104,7 +104,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Lead rule of the commit line (the interface specification, section Frame start) | a commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after it; one 1,245 cycles short of it shows 598 underflow pixels in its first frame only, then exact frames | `make test TESTS=top_lead_rule_` |
 | DR-18: 3840-wide NV12 downscaled by 1/4 | runs at `LINE_BUDGET` 1,920 with 0 underflow pixels (8 frames bit-exact), rejected at 1,919 | `make test TESTS=top_dr18_quarter_budget` |
 | DR-17: full-size 4K RGB565 captures through 4 us write stalls | 3 captures bit-exact, no overflow | `make test TESTS=top_wb_dr17` |
-| Use case 3, scaler against a double-precision model, all 64 phases, ratios 1/4 to 16 (target 1 LSB at 12 bits) | 0.535 LSB with scaling filters, 0.619 LSB with random normalized taps | `make test TESTS=uc3_scale` |
+| Use case 3, scaler against a double-precision model that shares only the quantized coefficients and clamps once, at the end, all 64 phases, ratios 1/4 to 16 (target 1 LSB at 12 bits) | 0.535 LSB with scaling filters, 0.615 LSB with random normalized taps, 0.602 LSB on random full-range and high-contrast surfaces with quantized Lanczos, Catmull-Rom, linear and random taps (0.588 LSB on surfaces of 0 and 4095 alone) | `make test TESTS=uc3_scale` |
 | Use case 3, matrix against a double-precision model (target 1 LSB at 12 bits) | 0.500 LSB, and 0.500 LSB after range mapping | `make test TESTS=uc3_csc` |
 | Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | `make test TESTS=uc3_ffmpeg` |
 | Use case 3, unpacking of the four ARGB8888 orders, RGB888, RGB565, ARGB1555, ARGB2101010 and the indexed format against ffmpeg, on V0 and on G0 (target 2 LSB at 8 bits) | 1 LSB for every format; ARGB4444 misses (see Known issues) | `make test TESTS=uc3_ffmpeg_rgb` |
