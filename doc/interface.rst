@@ -1528,7 +1528,9 @@ nothing outstanding, up to and including ``RLAST``, form one stray burst, counte
 
 If a layer has bursts outstanding and no beat with its ID arrives for 8,192 core cycles, those bursts are
 forgotten. If any of them belongs to the current epoch, that is a counted error and a hit. This recovers a
-last beat that came back with another layer's ID.
+last beat that came back with another layer's ID. A read burst is outstanding from its AR handshake to its
+``RLAST``, so a burst whose AR still waits for ``ARREADY`` neither counts toward the time nor is forgotten.
+Frame starts do not restart the time.
 
 Because AXI returns no address, two faults cannot be told from good traffic: a stray beat with ``RLAST`` for
 an ID whose oldest burst has one beat, and a lost last beat followed in the same frame by a one-beat burst

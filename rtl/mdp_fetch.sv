@@ -242,6 +242,7 @@ module mdp_fetch
       .i_issue_layer (PLANE_LAYER[pick]),
       .i_issue_chroma(PLANE_CHROMA[pick]),
       .i_issue_beats (pick_beats),
+      .i_ar_accept   (o_arvalid && i_arready),
       .o_reads_full  (reads_full),
       .i_rid         (i_rid),
       .i_rdata       (i_rdata),

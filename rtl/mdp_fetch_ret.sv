@@ -17,11 +17,12 @@ module mdp_fetch_ret
     input logic                  i_rst_n,
     input logic [NUM_LAYERS-1:0] i_layer_start,
 
-    // Issued bursts
+    // Bursts loaded into the AR register, and the AR handshake
     input  logic               i_issue_valid,
     input  logic [LAYER_W-1:0] i_issue_layer,
     input  logic               i_issue_chroma,
     input  logic [        2:0] i_issue_beats,
+    input  logic               i_ar_accept,
     output logic               o_reads_full,
 
     // AXI read data
@@ -90,9 +91,16 @@ module mdp_fetch_ret
   logic    [NUM_LAYERS-1:0]              lost;
   logic    [NUM_LAYERS-1:0]              lost_current;
   logic    [NUM_LAYERS-1:0]              event_of;
+  logic    [NUM_LAYERS-1:0]              epoch_end;
   logic    [   READS_W-1:0]              reads_lost;
   logic    [   READS_W-1:0]              reads_r;
   record_t                               issue_record;
+
+  // Burst in the AR register, not yet accepted
+  logic                                  wait_valid_r;
+  logic    [   LAYER_W-1:0]              wait_layer_r;
+  record_t                               wait_record_r;
+  logic                                  wait_old_r;
 
   // Classification of the R register
   logic                                  rq_layer_ok;
@@ -126,11 +134,33 @@ module mdp_fetch_ret
     end
   end
 
-  // Records of issued bursts, one in-order FIFO per layer
+  // Hold the record of the burst in the AR register
+  // A burst is outstanding only from its AR handshake, so its record waits
+  // here, where a time-out cannot drop it. It belongs to an older epoch when
+  // its layer's epoch ends before the handshake.
   assign issue_record = '{chroma: i_issue_chroma, len: 2'(i_issue_beats - 1'b1)};
+  assign epoch_end = i_layer_start | hit_now;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_valid_r <= 1'b0;
+      wait_old_r   <= 1'b0;
+    end else if (i_issue_valid) begin
+      wait_valid_r <= 1'b1;
+      wait_old_r   <= epoch_end[i_issue_layer];
+    end else begin
+      wait_valid_r <= wait_valid_r && !i_ar_accept;
+      wait_old_r   <= wait_old_r || epoch_end[wait_layer_r];
+    end
+    if (i_issue_valid) begin
+      wait_layer_r  <= i_issue_layer;
+      wait_record_r <= issue_record;
+    end
+  end
+
+  // Records of accepted bursts, one in-order FIFO per layer
   for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_records
-    assign rec_push[l] = i_issue_valid && (i_issue_layer == LAYER_W'(l));
+    assign rec_push[l] = i_ar_accept && (wait_layer_r == LAYER_W'(l));
     assign rec_pop[l]  = retire && (rq_layer == LAYER_W'(l));
 
     mdp_fifo #(
@@ -141,7 +171,7 @@ module mdp_fetch_ret
         .i_rst_n(i_rst_n && !lost[l]),
         .i_valid(rec_push[l]),
         .o_ready(rec_ready[l]),
-        .i_data (issue_record),
+        .i_data (wait_record_r),
         .o_valid(rec_valid[l]),
         .i_ready(rec_pop[l]),
         .o_data (rec_head[l]),
@@ -182,14 +212,17 @@ module mdp_fetch_ret
     end
   end
 
-  // Forget the bursts of an ID that has gone quiet, one layer per cycle; a
-  // lost burst of the current epoch hits the layer
+  // Forget the accepted bursts of an ID that has gone quiet, one layer per
+  // cycle; a lost burst of the current epoch hits the layer
+  // A burst accepted in the same cycle would be dropped with the FIFO, so
+  // the time-out waits a cycle for it. In a frame start the lost bursts
+  // belong to the epoch that ends.
   always_comb begin
     reads_lost = '0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
       beat_of[l] = rq_layer_ok && (rq_layer == LAYER_W'(l));
-      lost[l] = (quiet_r[l] == QUIET_MAX) && !beat_of[l] && !i_layer_start[l] && (reads_lost == '0);
-      lost_current[l] = lost[l] && (stale_r[l] != rec_level[l]);
+      lost[l] = (quiet_r[l] == QUIET_MAX) && !beat_of[l] && !rec_push[l] && (reads_lost == '0);
+      lost_current[l] = lost[l] && (stale_r[l] != rec_level[l]) && !i_layer_start[l];
       if (lost[l]) begin
         reads_lost = READS_W'(rec_level[l]);
       end
@@ -200,7 +233,8 @@ module mdp_fetch_ret
     assign hit_now[l] = ((hit_cause && beat_of[l]) || lost_current[l]) && !hit_r[l] &&
         !i_layer_start[l];
     assign event_of[l] = (event_now && beat_of[l]) || lost_current[l];
-    assign o_draining[l] = (stale_r[l] != '0) || (quiet_r[l] == QUIET_MAX);
+    assign o_draining[l] = (stale_r[l] != '0) || (quiet_r[l] == QUIET_MAX) ||
+        (wait_valid_r && wait_old_r && (wait_layer_r == LAYER_W'(l)));
   end
 
   // Update the per-layer state
@@ -216,12 +250,13 @@ module mdp_fetch_ret
       for (int l = 0; l < NUM_LAYERS; l++) begin
         if (lost[l]) begin
           stale_r[l] <= '0;
-        end else if (i_layer_start[l] || hit_now[l]) begin
+        end else if (epoch_end[l]) begin
           stale_r[l] <= rec_level[l] + LEVEL_W'(rec_push[l]) - LEVEL_W'(rec_pop[l]);
-        end else if (rec_pop[l] && (stale_r[l] != '0)) begin
-          stale_r[l] <= stale_r[l] - 1'b1;
+        end else begin
+          stale_r[l] <= stale_r[l] + LEVEL_W'(rec_push[l] && wait_old_r) -
+              LEVEL_W'(rec_pop[l] && (stale_r[l] != '0));
         end
-        if ((rec_level[l] == '0) || beat_of[l] || i_layer_start[l] || lost[l]) begin
+        if ((rec_level[l] == '0) || beat_of[l] || lost[l]) begin
           quiet_r[l] <= '0;
         end else if (quiet_r[l] != QUIET_MAX) begin
           quiet_r[l] <= quiet_r[l] + 1'b1;
@@ -299,6 +334,19 @@ module mdp_fetch_ret
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_issue_valid |-> !o_draining[i_issue_layer]);
 
+  // One AR waits at a time, and only a waiting AR is accepted
+  issue_into_free_ar :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue_valid |-> !wait_valid_r || i_ar_accept);
+
+  accept_only_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_accept |-> wait_valid_r);
+
+  // An older waiting burst comes after only older records
+  old_wait_behind_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wait_valid_r && wait_old_r |-> stale_r[wait_layer_r] == rec_level[wait_layer_r]);
+
   records_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rec_push & ~rec_ready) == '0);
 
@@ -321,10 +369,11 @@ module mdp_fetch_ret
         !(beat_of[l] || lost[l]) |=> !o_layer_hit[l] && !o_bus_error[l]);
   end
 
-  // Reads in flight are the records of every layer, never above the limit
+  // Reads in flight are the records of every layer and the waiting burst,
+  // never above the limit
   always_comb begin
     logic [READS_W+1:0] records;
-    records = '0;
+    records = (READS_W + 2)'(wait_valid_r);
     for (int l = 0; l < NUM_LAYERS; l++) begin
       records = records + (READS_W + 2)'(rec_level[l]);
     end

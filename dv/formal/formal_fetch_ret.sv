@@ -19,6 +19,7 @@ module formal_fetch_ret
     input logic [   LAYER_W-1:0] i_issue_layer,
     input logic                  i_issue_chroma,
     input logic [           2:0] i_issue_beats,
+    input logic                  i_arready,
     input logic [  AXI_ID_W-1:0] i_rid,
     input logic                  i_rbit,
     input logic                  i_rerror,
@@ -38,6 +39,31 @@ module formal_fetch_ret
   logic                  o_beat_publish;
   logic [           2:0] o_beat_burst;
 
+  // AR register of the fetch: an issued burst waits there for ARREADY
+  logic                  ar_valid_r;
+  logic [   LAYER_W-1:0] ar_layer_r;
+  logic                  ar_accept;
+  logic [NUM_LAYERS-1:0] ar_waiting;
+
+  assign ar_accept = ar_valid_r && i_arready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (i_issue_valid) begin
+      ar_valid_r <= 1'b1;
+    end else if (i_arready) begin
+      ar_valid_r <= 1'b0;
+    end
+    if (i_issue_valid) begin
+      ar_layer_r <= i_issue_layer;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_waiting
+    assign ar_waiting[l] = ar_valid_r && ar_layer_r == LAYER_W'(l);
+  end
+
   // The unit never looks at the data, so one free bit stands for it and only
   // that bit is checked
   mdp_fetch_ret u_ret (
@@ -48,6 +74,7 @@ module formal_fetch_ret
       .i_issue_layer (i_issue_layer),
       .i_issue_chroma(i_issue_chroma),
       .i_issue_beats (i_issue_beats),
+      .i_ar_accept   (ar_accept),
       .o_reads_full  (o_reads_full),
       .i_rid         (i_rid),
       .i_rdata       (AXI_DATA_W'(i_rbit)),
@@ -107,10 +134,12 @@ module formal_fetch_ret
     end
   end
 
-  // Reference records per layer: outstanding bursts in issue order, with
-  // their plane and beats, the beats of the oldest seen so far, the bursts
-  // of older epochs, bursts still open at the AXI interface, and the cycles
-  // since the layer last returned a beat
+  // Reference records per layer: issued bursts in issue order, with their
+  // plane and beats, the beats of the oldest seen so far, the bursts of
+  // older epochs, bursts still open at the AXI interface, and the cycles for
+  // which the layer has had bursts outstanding without returning a beat.
+  // Only the newest burst can still wait for ARREADY, and only accepted
+  // bursts are outstanding.
   logic [NUM_LAYERS-1:0][  COUNT_W-1:0]      out_r;
   logic [NUM_LAYERS-1:0][MAX_READS-1:0]      chroma_r;
   logic [NUM_LAYERS-1:0][MAX_READS-1:0][1:0] len_r;
@@ -119,6 +148,7 @@ module formal_fetch_ret
   logic [NUM_LAYERS-1:0][  COUNT_W-1:0]      open_r;
   logic [NUM_LAYERS-1:0][  QUIET_W-1:0]      quiet_r;
   logic [NUM_LAYERS-1:0][  COUNT_W-1:0]      old;
+  logic [NUM_LAYERS-1:0][  COUNT_W-1:0]      outstanding;
 
   // Classify the beat against its layer's oldest burst
   logic [   LAYER_W-1:0]                     layer;
@@ -132,7 +162,12 @@ module formal_fetch_ret
 
   assign layer = LAYER_W'(beat_id_r);
   assign layer_ok = beat_r && 32'(beat_id_r) < NUM_LAYERS;
-  assign has_burst = out_r[layer] != '0;
+
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_outstanding
+    assign outstanding[l] = out_r[l] - COUNT_W'(ar_waiting[l]);
+  end
+
+  assign has_burst = outstanding[layer] != '0;
   assign beats = {1'b0, len_r[layer][0]} + 1'b1;
   assign number = seen_r[layer] + 1'b1;
   assign bad = beat_error_r || (beat_last_r && number < beats) ||
@@ -182,9 +217,9 @@ module formal_fetch_ret
         end else begin
           old_r[l] <= old[l] - COUNT_W'(pop && old[l] != '0);
         end
-        open_r[l] <= open_r[l] + COUNT_W'(push) -
+        open_r[l] <= open_r[l] + COUNT_W'(ar_accept && ar_waiting[l]) -
             COUNT_W'(handshake && i_rlast && i_rid == AXI_ID_W'(l));
-        if (out_r[l] == '0 || (layer_ok && layer == LAYER_W'(l)) || i_layer_start[l]) begin
+        if (outstanding[l] == '0 || (layer_ok && layer == LAYER_W'(l))) begin
           quiet_r[l] <= '0;
         end else begin
           quiet_r[l] <= quiet_r[l] + 1'b1;
@@ -193,16 +228,18 @@ module formal_fetch_ret
     end
   end
 
-  // What the fetch guarantees: issue only below the read limit, for a layer
-  // that is neither hit, draining nor starting, with one to four beats and a
-  // chroma plane only on a video layer. The slave returns a beat of every
-  // layer with bursts outstanding in time, so no burst is forgotten; the
-  // legal slave also returns only bursts that are outstanding.
+  // What the fetch guarantees: issue only into a free AR register, below
+  // the read limit, for a layer that is neither hit, draining nor starting,
+  // with one to four beats and a chroma plane only on a video layer. The
+  // slave returns a beat of every layer with bursts outstanding in time, so
+  // no burst is forgotten, however long an AR waits for ARREADY; the legal
+  // slave also returns only bursts that are outstanding.
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
     end
     if (i_rst_n && i_issue_valid) begin
+      assume (!ar_valid_r || i_arready);
       assume (!o_reads_full && !o_hit_state[i_issue_layer] && !o_draining[i_issue_layer] &&
               !i_layer_start[i_issue_layer]);
       assume (i_issue_beats != '0 && i_issue_beats <= 3'd4);

@@ -417,11 +417,13 @@ struct MemBurst {
   int index = 0;
 };
 
-// Burst as the specification says the fetch records it
+// Burst as the specification says the fetch records it; it is outstanding
+// from its AR handshake
 struct Record {
   int len = 0;
   int epoch = 0;
   bool bad = false;
+  bool accepted = false;
 };
 
 struct LayerRef {
@@ -432,6 +434,11 @@ struct LayerRef {
   bool hit = false;
   int epoch = 0;
   int gen = 0;
+
+  // Only the newest record can still wait for its AR handshake
+  size_t outstanding() const {
+    return records.size() - (!records.empty() && !records.back().accepted ? 1 : 0);
+  }
 };
 
 struct Consumer {
@@ -732,19 +739,27 @@ class Bench {
     prev_arvalid = arvalid;
     prev_ar_fire = ar_fire;
 
-    // Forget the bursts of a quiet ID, then classify last cycle's beat
+    // Forget the bursts of a quiet ID, then classify last cycle's beat; the
+    // burst accepted in this cycle is outstanding from the next
     unsigned hit_next = 0, error_next = 0;
     size_t records_begin[NUM_LAYERS];
-    for (int l = 0; l < NUM_LAYERS; l++) records_begin[l] = ref[l].records.size();
+    for (int l = 0; l < NUM_LAYERS; l++) records_begin[l] = ref[l].outstanding();
+    accept_layer = ar_fire && arid < NUM_LAYERS ? arid : -1;
     forget_lost(hit_next, error_next);
     if (accepted_prev.valid) classify(accepted_prev, hit_next, error_next);
     for (int l = 0; l < NUM_LAYERS; l++) {
       bool beat_of = accepted_prev.valid && accepted_prev.id == l;
-      if (records_begin[l] == 0 || beat_of || (start_mask >> l & 1) || lost_now[l]) {
+      if (records_begin[l] == 0 || beat_of || lost_now[l]) {
         ref[l].quiet = 0;
       } else if (ref[l].quiet < LOST_CYCLES - 1) {
         ref[l].quiet++;
       }
+    }
+    if (accept_layer >= 0) {
+      auto& records = ref[accept_layer].records;
+      CHECK(!records.empty() && !records.back().accepted,
+            "AR handshake of layer %d with no burst waiting", accept_layer);
+      if (!records.empty()) records.back().accepted = true;
     }
 
     // Layer events must match the prediction of the previous cycle
@@ -1129,10 +1144,14 @@ class Bench {
     return false;
   }
 
-  // Bursts of an ID that returns nothing for LOST_CYCLES are forgotten, one
-  // layer per cycle; a lost burst of the current epoch hits the layer
+  // Outstanding bursts of an ID that returns nothing for LOST_CYCLES are
+  // forgotten, one layer per cycle; a lost burst of the current epoch hits
+  // the layer. A burst still waiting for ARREADY is kept, and the time-out
+  // waits a cycle for a burst accepted in its cycle. In a frame start the
+  // lost bursts belong to the epoch that ends.
   bool lost_now[NUM_LAYERS] = {};
   uint64_t lost_events = 0;
+  int accept_layer = -1;
 
   void forget_lost(unsigned& hit_next, unsigned& error_next) {
     bool taken = false;
@@ -1140,12 +1159,14 @@ class Bench {
       LayerRef& r = ref[l];
       bool beat_of = accepted_prev.valid && accepted_prev.id == l;
       bool starting = start_mask >> l & 1;
-      lost_now[l] = !taken && r.quiet == LOST_CYCLES - 1 && !beat_of && !starting;
+      lost_now[l] = !taken && r.quiet == LOST_CYCLES - 1 && !beat_of && accept_layer != l;
       if (!lost_now[l]) continue;
       taken = true;
       lost_events++;
       bool current = false;
-      for (const auto& rec : r.records) current = current || rec.epoch == r.epoch;
+      for (const auto& rec : r.records) {
+        current = current || (rec.accepted && rec.epoch == r.epoch && !starting);
+      }
       if (current) {
         error_next |= 1u << l;
         if (!r.hit) {
@@ -1156,7 +1177,7 @@ class Bench {
       }
       CHECK(mq[l].empty() && !(present.valid && present.id == l),
             "layer %d forgot bursts the memory still holds", l);
-      r.records.clear();
+      while (!r.records.empty() && r.records.front().accepted) r.records.pop_front();
       r.count = 0;
     }
   }
@@ -1169,7 +1190,7 @@ class Bench {
     bool starting = start_mask >> l & 1;
     bool error = b.resp >= 2;
     bool event = false, cause = false;
-    if (r.records.empty()) {
+    if (r.outstanding() == 0) {
       event = !r.stray_open;
       cause = true;
       r.stray_open = !b.last;
@@ -1416,6 +1437,232 @@ LayerCfg random_rot_layer(Rng& rng, int layer, int owner, int ring_base, int rin
   }
   formats_seen[c.fmt][c.rotation] += 1;
   return c;
+}
+
+// G0 alone on output 0, the other layers off
+void only_g0(Bench& tb, const LayerCfg& g0) {
+  LayerCfg off;
+  off.owner = NONE;
+  tb.write_cfg(0, g0);
+  for (int l = 1; l < NUM_LAYERS; l++) tb.write_cfg(l, off);
+  tb.apply_cfg();
+}
+
+// Frames of G0 (ARGB8888 60 x 4) start every FRAME_CYCLES, far less than the
+// time-out. Its rows start one beat into a 128-byte block, so every frame
+// ends with a one-beat burst, and in one frame that beat comes back with RID
+// 4 to 7. From the next frame start the lost burst belongs to an older
+// epoch: it must be forgotten 8,192 cycles after G0's last beat with no
+// event and no hit, and G0 must fetch its whole frame from the next start.
+int test_lost_short_frames(Bench& tb, Rng& rng, int scale) {
+  const uint64_t FRAME_CYCLES = 1350;
+  const uint64_t FIRST_AR_CYCLES = 64;
+  LayerCfg g0;
+  g0.owner = OUT0;
+  g0.vis = true;
+  g0.fmt = ARGB8888;
+  g0.crop_w = g0.src_w = 60;
+  g0.crop_h = g0.src_h = 4;
+  g0.pitch[0] = 256;
+  g0.base[0] = 0x100020u;
+  g0.ring[0] = Ring{0, 2, 8, 8, 2};
+  Plan plan = make_plan(g0, false, 0);
+  CHECK(!plan.bursts.empty() && plan.bursts.back().second == 1,
+        "G0's frame does not end with a one-beat burst");
+  only_g0(tb, g0);
+  tb.prm.latency_min = 5;
+  tb.prm.latency_max = 50;
+  int frames = 0;
+  for (int round = 0; round < scale && error_count == 0; round++) {
+    uint64_t errors = tb.errors_seen, hits = tb.hits_seen, lost = tb.lost_events;
+    int lose_in = rng.range(1, 3);
+    bool dropped = false, forgotten = false, checked = false;
+    uint64_t last_beat = 0, forgot_at = 0, first_ar = 0;
+    int starts_outstanding = 0;
+    for (int f = 0; f < 40 && !checked && error_count == 0; f++) {
+      bool resume = forgotten;
+      if (dropped && !forgotten) starts_outstanding++;
+      tb.start(0x1);
+      frames++;
+      uint64_t started = cycle_count, requests = tb.requests;
+      while (cycle_count < started + FRAME_CYCLES) {
+        tb.step();
+
+        // Send the frame's last beat with an ID of no layer
+        if (f == lose_in && !dropped && tb.present.valid && tb.present.id == 0 &&
+            tb.present.last && !tb.present.junk && tb.mq[0].empty() &&
+            tb.plan_next[0] == plan.bursts.size()) {
+          tb.present.id = rng.range(4, 7);
+          tb.present.junk = true;
+          dropped = true;
+          last_beat = tb.rlast_at[0];
+        }
+        if (dropped && !forgotten && tb.lost_events != lost) {
+          forgotten = true;
+          forgot_at = cycle_count;
+        }
+        if (resume && first_ar == 0 && tb.requests != requests) first_ar = cycle_count - started;
+      }
+      if (f < lose_in || (f == lose_in && !dropped) || resume) {
+        CHECK(tb.cons[0].index == tb.cons[0].plan.beats.size(),
+              "round %d: G0 delivered %zu of %zu words in frame %d", round, tb.cons[0].index,
+              tb.cons[0].plan.beats.size(), f);
+      }
+      if (resume) {
+        CHECK(first_ar != 0 && first_ar <= FIRST_AR_CYCLES,
+              "round %d: G0 issued no AR within %llu cycles of the first frame start after its "
+              "lost burst was forgotten", round, (unsigned long long)FIRST_AR_CYCLES);
+        checked = true;
+      }
+    }
+    CHECK(dropped, "round %d: G0's last beat was never sent with another ID", round);
+    CHECK(forgotten && forgot_at >= last_beat + LOST_CYCLES &&
+              forgot_at <= last_beat + LOST_CYCLES + 2,
+          "round %d: lost burst forgotten %llu cycles after G0's last beat", round,
+          (unsigned long long)(forgot_at - last_beat));
+    CHECK(starts_outstanding >= int(LOST_CYCLES / FRAME_CYCLES),
+          "round %d: only %d frame starts while the lost burst was outstanding", round,
+          starts_outstanding);
+    CHECK(tb.errors_seen == errors && tb.hits_seen == hits,
+          "round %d: %llu bus error events and %llu hits for a burst of an older epoch", round,
+          (unsigned long long)(tb.errors_seen - errors), (unsigned long long)(tb.hits_seen - hits));
+    CHECK(checked, "round %d: G0 never fetched again after the lost burst", round);
+    std::printf("memory: round %d, lost burst forgotten %llu cycles after the last beat, after %d "
+                "frame starts; first AR %llu cycles after the next start\n", round,
+                (unsigned long long)(forgot_at - last_beat), starts_outstanding,
+                (unsigned long long)first_ar);
+    tb.drain(20000);
+  }
+  return frames;
+}
+
+// G0 (ARGB8888 1024 x 8 on a ring of 8 segments) fetches alone
+LayerCfg wide_g0() {
+  LayerCfg c;
+  c.owner = OUT0;
+  c.vis = true;
+  c.fmt = ARGB8888;
+  c.crop_w = c.src_w = 1024;
+  c.crop_h = c.src_h = 8;
+  c.pitch[0] = 4096;
+  c.base[0] = 0x100000u;
+  c.ring[0] = Ring{0, 8, 16, 32, 8};
+  return c;
+}
+
+// At a frame start with nothing outstanding the memory holds ARREADY low for
+// HOLD_CYCLES, longer than the time-out. G0's first AR waits and no burst is
+// outstanding, so nothing times out: no event, no hit, and G0 fetches its
+// whole frame once ARREADY returns.
+int test_arready_held(Bench& tb, int scale) {
+  const uint64_t HOLD_CYCLES = 12000;
+  only_g0(tb, wide_g0());
+  tb.prm.latency_min = 5;
+  tb.prm.latency_max = 50;
+  int frames = 0;
+  for (int round = 0; round < scale && error_count == 0; round++) {
+    tb.drain(20000);
+    uint64_t errors = tb.errors_seen, hits = tb.hits_seen;
+
+    // Hold ARREADY low from the frame start
+    tb.prm.arready = 0.0;
+    tb.start(0x1);
+    uint64_t held = cycle_count, waiting = 0;
+    while (cycle_count < held + HOLD_CYCLES) {
+      tb.step();
+      if (tb.prev_arvalid) waiting++;
+      CHECK(!tb.present.valid, "round %d: read data with no AR accepted", round);
+    }
+    CHECK(waiting + 16 >= HOLD_CYCLES, "round %d: G0's first AR waited %llu of %llu cycles",
+          round, (unsigned long long)waiting, (unsigned long long)HOLD_CYCLES);
+    CHECK(tb.errors_seen == errors && tb.hits_seen == hits,
+          "round %d: %llu bus error events and %llu hits while an AR waited for ARREADY", round,
+          (unsigned long long)(tb.errors_seen - errors), (unsigned long long)(tb.hits_seen - hits));
+
+    // Let it go; the whole frame must arrive
+    tb.prm.arready = 1.0;
+    tb.wait_frames(200000);
+    frames++;
+    CHECK(!tb.cons[0].aborted && tb.cons[0].index == tb.cons[0].plan.beats.size(),
+          "round %d: G0 delivered %zu of %zu words after ARREADY returned", round,
+          tb.cons[0].index, tb.cons[0].plan.beats.size());
+    CHECK(tb.errors_seen == errors && tb.hits_seen == hits,
+          "round %d: %llu bus error events and %llu hits after ARREADY returned", round,
+          (unsigned long long)(tb.errors_seen - errors), (unsigned long long)(tb.hits_seen - hits));
+    std::printf("memory: round %d, first AR waited %llu cycles, frame of %zu words delivered\n",
+                round, (unsigned long long)waiting, tb.cons[0].index);
+  }
+  return frames;
+}
+
+// ARREADY falls right after one of G0's bursts is accepted, and that burst's
+// last beat comes back with RID 4 to 7. G0's next AR waits through the
+// time-out. The lost burst is of the current epoch, so it is forgotten with
+// one event and a hit, and the waiting AR keeps its record: once accepted,
+// its beats are dropped as an older epoch's, with no stray event.
+int test_arready_held_lost(Bench& tb, Rng& rng, int scale) {
+  const uint64_t HOLD_CYCLES = 12000;
+  only_g0(tb, wide_g0());
+  tb.prm.latency_min = 5;
+  tb.prm.latency_max = 50;
+  int frames = 0;
+  for (int round = 0; round < scale && error_count == 0; round++) {
+    tb.drain(20000);
+    uint64_t errors = tb.errors_seen, hits = tb.hits_seen, lost = tb.lost_events;
+
+    // Stop accepting ARs after a few of the frame's bursts
+    tb.start(0x1);
+    int accepted = 0, target = rng.range(4, 12);
+    uint64_t until = cycle_count + 20000;
+    while (accepted < target && cycle_count < until) {
+      tb.step();
+      if (tb.prev_ar_fire) accepted++;
+    }
+    CHECK(accepted == target, "round %d: only %d of G0's bursts accepted", round, accepted);
+    tb.prm.arready = 0.0;
+
+    // Lose the last beat of the last accepted burst and wait through the time-out
+    uint64_t held = cycle_count, last_beat = 0, forgot_at = 0;
+    bool dropped = false, forgotten = false, waiting = false;
+    while (cycle_count < held + HOLD_CYCLES) {
+      tb.step();
+      if (tb.accepted_prev.valid && tb.accepted_prev.id == 0) last_beat = cycle_count;
+      if (!dropped && tb.present.valid && tb.present.id == 0 && tb.present.last &&
+          !tb.present.junk && tb.mq[0].empty()) {
+        tb.present.id = rng.range(4, 7);
+        tb.present.junk = true;
+        dropped = true;
+      }
+      if (!forgotten && tb.lost_events != lost) {
+        forgotten = true;
+        forgot_at = cycle_count;
+        waiting = tb.prev_arvalid;
+      }
+    }
+    CHECK(dropped && forgotten, "round %d: no burst was lost and forgotten", round);
+    CHECK(waiting, "round %d: no AR of G0 waited at the time-out", round);
+    CHECK(tb.errors_seen == errors + 1 && tb.hits_seen == hits + 1,
+          "round %d: %llu bus error events and %llu hits at the time-out, expected one each", round,
+          (unsigned long long)(tb.errors_seen - errors), (unsigned long long)(tb.hits_seen - hits));
+
+    // The waiting burst returns without an event, and the next frame is whole
+    tb.prm.arready = 1.0;
+    tb.wait_frames(200000);
+    tb.drain(20000);
+    CHECK(tb.errors_seen == errors + 1 && tb.hits_seen == hits + 1,
+          "round %d: %llu bus error events and %llu hits once the waiting AR was accepted, "
+          "expected one each", round, (unsigned long long)(tb.errors_seen - errors),
+          (unsigned long long)(tb.hits_seen - hits));
+    tb.start(0x1);
+    tb.wait_frames(200000);
+    frames += 2;
+    CHECK(!tb.cons[0].aborted && tb.cons[0].index == tb.cons[0].plan.beats.size(),
+          "round %d: G0 delivered %zu of %zu words in the frame after the time-out", round,
+          tb.cons[0].index, tb.cons[0].plan.beats.size());
+    std::printf("memory: round %d, burst %d lost and forgotten %llu cycles after G0's last beat "
+                "with an AR waiting\n", round, target, (unsigned long long)(forgot_at - last_beat));
+  }
+  return frames;
 }
 
 }  // namespace
@@ -1921,6 +2168,12 @@ int main(int argc, char** argv) {
     CHECK(tb.lost_sent > 0 && tb.lost_events > 0, "no last beat was lost");
     std::printf("memory: %llu last beats lost, %llu times bursts forgotten\n",
                 (unsigned long long)tb.lost_sent, (unsigned long long)tb.lost_events);
+  } else if (test == "lost_short_frames") {
+    frames += test_lost_short_frames(tb, rng, scale);
+  } else if (test == "arready_held") {
+    frames += test_arready_held(tb, scale);
+  } else if (test == "arready_held_lost") {
+    frames += test_arready_held_lost(tb, rng, scale);
   } else if (test == "reset_mid_traffic") {
     tb.prm.latency_min = 2;
     tb.prm.latency_max = 60;
