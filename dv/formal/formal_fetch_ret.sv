@@ -317,6 +317,21 @@ module formal_fetch_ret
       (32'(in_flight) <= MAX_READS && o_reads_full == (32'(in_flight) == MAX_READS) &&
        (!LEGAL_SLAVE || 32'(open_total) <= MAX_READS)));
 
+  // With a legal slave a burst is open at the AXI interface from its AR
+  // handshake until its RLAST beat is taken, which retires it a cycle later
+  logic [NUM_LAYERS-1:0] retiring;
+
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_retiring
+    assign retiring[l] = beat_r && beat_last_r && beat_id_r == AXI_ID_W'(l);
+  end
+
+  open_until_retired :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || !LEGAL_SLAVE ||
+      (open_r[0] + COUNT_W'(retiring[0]) == outstanding[0] &&
+       open_r[1] + COUNT_W'(retiring[1]) == outstanding[1] &&
+       open_r[2] + COUNT_W'(retiring[2]) == outstanding[2] &&
+       open_r[3] + COUNT_W'(retiring[3]) == outstanding[3]));
+
   // Epochs stay within the records
   epochs_consistent :
   assert property (@(posedge i_clk) !i_rst_n || !started_r ||
