@@ -1553,7 +1553,9 @@ LayerCfg wide_g0() {
 // At a frame start with nothing outstanding the memory holds ARREADY low for
 // HOLD_CYCLES, longer than the time-out. G0's first AR waits and no burst is
 // outstanding, so nothing times out: no event, no hit, and G0 fetches its
-// whole frame once ARREADY returns.
+// whole frame once ARREADY returns. In every other round the next frame
+// starts while the AR waits, so the burst is of an older epoch when it is
+// accepted, and G0 must not issue again until it has returned.
 int test_arready_held(Bench& tb, int scale) {
   const uint64_t HOLD_CYCLES = 12000;
   only_g0(tb, wide_g0());
@@ -1565,11 +1567,16 @@ int test_arready_held(Bench& tb, int scale) {
     uint64_t errors = tb.errors_seen, hits = tb.hits_seen;
 
     // Hold ARREADY low from the frame start
+    bool restart = round % 2 == 1;
     tb.prm.arready = 0.0;
     tb.start(0x1);
     uint64_t held = cycle_count, waiting = 0;
     while (cycle_count < held + HOLD_CYCLES) {
-      tb.step();
+      if (restart && cycle_count == held + HOLD_CYCLES / 2) {
+        tb.start(0x1);
+      } else {
+        tb.step();
+      }
       if (tb.prev_arvalid) waiting++;
       CHECK(!tb.present.valid, "round %d: read data with no AR accepted", round);
     }
@@ -1589,8 +1596,9 @@ int test_arready_held(Bench& tb, int scale) {
     CHECK(tb.errors_seen == errors && tb.hits_seen == hits,
           "round %d: %llu bus error events and %llu hits after ARREADY returned", round,
           (unsigned long long)(tb.errors_seen - errors), (unsigned long long)(tb.hits_seen - hits));
-    std::printf("memory: round %d, first AR waited %llu cycles, frame of %zu words delivered\n",
-                round, (unsigned long long)waiting, tb.cons[0].index);
+    std::printf("memory: round %d, first AR waited %llu cycles%s, frame of %zu words delivered\n",
+                round, (unsigned long long)waiting, restart ? " across a frame start" : "",
+                tb.cons[0].index);
   }
   return frames;
 }
