@@ -1397,9 +1397,9 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
      - 255 s (all three tasks at once)
      - proved, all covers reached
    * - ``fetch_ret``, tasks ``legal_slave`` and ``any_slave``
-     - ``mdp_fetch_ret``, MAX_READS 2, LOST_CYCLES 8
+     - ``mdp_fetch_ret``, MAX_READS 2, LOST_CYCLES 8, with the AR register and a free ``ARREADY``
      - never more than MAX_READS bursts in flight, counted at the unit and, with a legal slave, at
-       the AXI interface; every written beat is a good beat of the current epoch, for the plane of
+       the AXI interface, where only accepted bursts are outstanding; every written beat is a good beat of the current epoch, for the plane of
        its ID's oldest burst, with its data, last flag and burst size, and every such beat of a layer
        that is not hit is written; an error on any beat of a current burst, the last one included,
        hits its layer, and a hit or error event lands only on the layer of the beat's ID
@@ -1515,7 +1515,8 @@ while other jobs ran on the machine, with the tasks of a proof run together, and
 ``pulse_sync:timer`` and ``vp_writer_line`` were added later and timed alone with ``make formal
 PROOF=name`` on three shared cores of a machine with a load average of 19. The tasks of
 ``regs_commit`` and ``vp_timing`` were timed one at a time on the same machine, and the fetch proofs with
-one ``make formal PROOF=name`` run each, two of them at once. ``fetch_ret`` took 103 s. On the present
+one ``make formal PROOF=name`` run each, two of them at once. ``fetch_ret`` took 128 s with its harness's
+AR register, on a machine with a load average of about 15. On the present
 address generator harness, with a load average of about 15 on the machine's 8 cores, ``fetch_agen`` took
 312 s and ``fetch_agen_wide`` 244 s, run together, and ``fetch_agen_facts`` took 91 s. A later run of the
 four, all at once with a load average of 10 to 12, took 133 s (``fetch_agen:luma``), 96 s
