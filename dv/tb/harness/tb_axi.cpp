@@ -60,6 +60,7 @@ const char* fault_name(Fault fault) {
     case Fault::kEarlyLast: return "early RLAST";
     case Fault::kLateLast: return "late RLAST";
     case Fault::kStray: return "stray RID";
+    case Fault::kOtherId: return "beat with another RID";
   }
   return "?";
 }
@@ -132,6 +133,7 @@ void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
   if (r_taken_) {
     presented_ = false;
     ++beats_delivered_;
+    last_beat_cycle_[drive_.rid & 7] = cycle;
     if (presented_stray_) {
       presented_stray_ = false;
       if (on_fault) on_fault(nullptr, Fault::kStray, presented_id_, cycle);
@@ -144,6 +146,7 @@ void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
       if ((fault.kind == Fault::kSlverr || fault.kind == Fault::kDecerr) && beat == fault.beat) faulty = true;
       if (fault.kind == Fault::kEarlyLast && beat == fault.beat) faulty = true;
       if (fault.kind == Fault::kLateLast && beat == burst.beats - 1) faulty = true;
+      if (fault.kind == Fault::kOtherId && beat == fault.beat) faulty = true;
       if (faulty && on_fault) on_fault(&burst, fault.kind, burst.id, cycle);
       if (beat == burst.last_beat()) {
         ReadBurst done = burst;
@@ -332,6 +335,7 @@ bool AxiMemory::pick_beat(uint64_t now_ps, CoreIn& in) {
     in.rresp = fault.kind == Fault::kSlverr ? 2 : 3;
     for (auto& word : in.rdata) word = rng_.u32();
   }
+  if (fault.kind == Fault::kOtherId && beat == fault.beat) in.rid = fault.rid & 7;
   in.rlast = beat == burst.last_beat();
   presented_ = true;
   presented_stray_ = false;
@@ -349,7 +353,8 @@ void AxiMemory::post_edge(CoreIn& in, uint64_t now_ps, uint64_t /*cycle*/) {
   }
 
   // AR acceptance
-  in.arready = !stalled(now_ps) && in_flight_ < cfg.max_outstanding && !presented_stray_ &&
+  in.arready = !stalled(now_ps) && now_ps >= arready_hold_until_ps_ && in_flight_ < cfg.max_outstanding &&
+               !presented_stray_ &&
                (cfg.arready_probability >= 1.0 || rng_.chance(cfg.arready_probability));
 
   // Write channels, held by a stall

@@ -36,13 +36,14 @@ class SparseMemory : public mdp::Memory {
   std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> pages_;
 };
 
-enum class Fault { kNone, kSlverr, kDecerr, kEarlyLast, kLateLast, kStray };
+enum class Fault { kNone, kSlverr, kDecerr, kEarlyLast, kLateLast, kStray, kOtherId };
 const char* fault_name(Fault fault);
 
 struct FaultPlan {
   Fault kind = Fault::kNone;
   int beat = 0;   // beat with the error response, or carrying the early RLAST
   int extra = 0;  // beats after the expected last one, late RLAST
+  uint32_t rid = 4;  // RID carried by the beat, other ID
 };
 
 struct ReadBurst {
@@ -128,6 +129,10 @@ class AxiMemory {
   // A stall of R beats and AR acceptance, starting now
   void stall(uint64_t now_ps, uint64_t duration_ps);
   bool stalled(uint64_t now_ps) const;
+  // ARREADY low from now on, while R beats flow
+  void hold_arready(uint64_t now_ps, uint64_t duration_ps) {
+    arready_hold_until_ps_ = std::max(arready_hold_until_ps_, now_ps + duration_ps);
+  }
   // A stall of the write channels only (AWREADY, WREADY and B), starting now
   void stall_writes(uint64_t now_ps, uint64_t duration_ps) {
     write_stall_until_ps_ = std::max(write_stall_until_ps_, now_ps + duration_ps);
@@ -145,6 +150,8 @@ class AxiMemory {
     return beats;
   }
   bool id_in_flight(uint32_t id) const { return id < 8 && !queues_[id].empty(); }
+  // Cycle of the latest R handshake whose beat carried this RID
+  uint64_t last_beat_cycle(uint32_t rid) const { return last_beat_cycle_[rid & 7]; }
   bool quiet() const { return in_flight_ == 0 && !presented_ && stray_requests_.empty(); }
   uint64_t beats_delivered() const { return beats_delivered_; }
   uint64_t ars_accepted() const { return ars_accepted_; }
@@ -182,7 +189,9 @@ class AxiMemory {
   int in_flight_ = 0;
   int max_in_flight_ = 0;
   uint64_t stall_until_ps_ = 0;
+  uint64_t arready_hold_until_ps_ = 0;
   uint64_t next_beat_ps_ = 0;
+  std::array<uint64_t, 8> last_beat_cycle_{};
   int current_id_ = -1;  // burst being returned when not interleaving
   std::deque<uint32_t> stray_requests_;
 

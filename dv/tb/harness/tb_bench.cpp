@@ -40,6 +40,10 @@ constexpr uint64_t kStartMarginCore = 8;
 constexpr uint64_t kResultPortClocks = 16;
 constexpr uint64_t kResultCoreClocks = 8;
 constexpr uint64_t kResultMargin = 3;
+// Quiet cycles after which a layer's outstanding bursts are forgotten, and
+// the cycles by which the design may place that point after the harness's
+constexpr uint64_t kLostCycles = 8192;
+constexpr uint64_t kLostSlack = 16;
 
 uint64_t encode_tag(int layer, uint64_t serial, int plane, size_t index) {
   return kTagValid | (uint64_t(layer & 7) << 56) | (uint64_t(plane & 1) << 55) | ((uint64_t(index) & 0xFFFFFF) << 31) |
@@ -237,6 +241,7 @@ void Bench::core_pre_edge() {
   apb.pre_edge(out_, cycle_);
   if (!core_reset_driven_) axi.pre_edge(out_, now_ps_, cycle_);
   if (!core_reset_driven_) wb_pre_edge();
+  if (!lost_.empty()) lost_pre_edge();
   // No enabled layer, so no urgent plane
   if (out_.urgent && !core_reset_active_ && !urgent_reported_ && cycle_ > last_commit_cycle_ + kIrqLatency &&
       cycle_ > core_release_cycle_ + kIrqLatency && model().active_owners() == 0xFF) {
@@ -287,6 +292,7 @@ void Bench::core_post_edge() {
     }
     mon.core_reset(cycle_);
     directed_.clear();
+    lost_.clear();
     wb_reset();
     // A settings transfer cut by the reset may or may not reach the port
     for (int port = 0; port < kPorts; ++port) sink[port]->make_load_optional();
@@ -1115,6 +1121,9 @@ void Bench::frame_start(int port, int parity, uint64_t cycle, uint64_t slack, bo
       log().error("layer %d fetched nothing of frame %" PRIu64, layer, pending_[layer].serial);
     pending_[layer] = seq;
     released_[layer] = false;
+    for (auto& lost : lost_) {
+      if (lost.layer == layer && lost.serial < seq.serial && lost.next_start == 0) lost.next_start = cycle + slack;
+    }
   }
 
   // Write-back takes a blender's frame at its start with parity 0
@@ -1715,6 +1724,17 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
     return;
   }
 
+  // Nothing is counted when the beat comes: the design drops it and waits
+  if (kind == Fault::kOtherId) {
+    if (burst->fault.rid < 4 || burst->fault.rid > 7)
+      log().error("the harness follows a lost last beat only with an RID of 4 to 7, not %u", burst->fault.rid);
+    uint64_t serial = (burst->tag & kTagValid) ? tag_serial(burst->tag) : 0;
+    lost_.push_back({layer, serial, std::max(axi.last_beat_cycle(id), burst->accept_cycle), 0});
+    log().info("last beat of the burst at 0x%08x of layer %d, frame %" PRIu64 ", returned with RID %u", burst->addr,
+               layer, serial, burst->fault.rid);
+    return;
+  }
+
   // The frame the fault belongs to
   FetchSeq* seq = nullptr;
   if (burst && (burst->tag & kTagValid)) {
@@ -1799,6 +1819,46 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
   irq_event(10 + layer, cycle, kIrqLatency, count_certain);
 }
 
+// A burst whose last beat was lost is forgotten once no beat of its layer has
+// come for kLostCycles. It belongs to an older epoch when a frame start of the
+// layer came before that; otherwise it is a counted error and a hit, which
+// the harness takes as possible only.
+void Bench::lost_pre_edge() {
+  for (auto it = lost_.begin(); it != lost_.end();) {
+    uint64_t quiet_from = std::max(it->quiet_from, axi.last_beat_cycle(uint32_t(it->layer)));
+    if (cycle_ <= quiet_from + kLostCycles + kLostSlack) {
+      ++it;
+      continue;
+    }
+    ++lost_forgotten_;
+    uint64_t forget = quiet_from + kLostCycles;
+    if (it->serial != 0 && it->next_start != 0 && it->next_start + kCommitLatency + kUnsure < forget) {
+      ++lost_older_epoch_;
+      log().info("lost burst of layer %d, frame %" PRIu64 ", forgotten at about cycle %" PRIu64
+                 " after the next frame started by cycle %" PRIu64 ": no count, no hit",
+                 it->layer, it->serial, forget, it->next_start);
+    } else {
+      log().info("lost burst of layer %d, frame %" PRIu64 ", forgotten at about cycle %" PRIu64
+                 ": a count and a hit may follow",
+                 it->layer, it->serial, forget);
+      bus_errors_[size_t(it->layer)].push_back({forget, false});
+      irq_event(10 + it->layer, forget, kIrqLatency, false);
+      FetchSeq* seq = it->serial != 0 ? find_seq(it->layer, it->serial) : nullptr;
+      if (seq && seq->owner < kPorts) {
+        HitRecord hit;
+        hit.layer = it->layer;
+        hit.why = "lost burst";
+        record_hit(seq->owner, seq->serial, hit);
+        record_hit(seq->owner, frame_serial_[seq->owner], hit);
+        seq->hit = true;
+        seq->hit_unsure = true;
+        seq->hit_cycle = forget;
+      }
+    }
+    it = lost_.erase(it);
+  }
+}
+
 FaultPlan Bench::choose_fault(const ReadBurst& burst) {
   FaultPlan plan;
   int layer = int(burst.id);
@@ -1814,6 +1874,7 @@ FaultPlan Bench::choose_fault(const ReadBurst& burst) {
     if (it->layer != layer || cycle_ < it->after) continue;
     if (it->plane >= 0 && it->plane != tag_plane(burst.tag)) continue;
     if (it->plan.kind == Fault::kEarlyLast && burst.beats < 2) continue;
+    if (it->last_burst && tag_index(burst.tag) + 1 != seq->plan.plane[tag_plane(burst.tag)].bursts.size()) continue;
     plan = it->plan;
     directed_.erase(it);
     take = true;
@@ -1839,14 +1900,15 @@ FaultPlan Bench::choose_fault(const ReadBurst& burst) {
   if (plan.kind == Fault::kEarlyLast) plan.beat = std::min(plan.beat, burst.beats - 2);
   if (plan.kind == Fault::kSlverr || plan.kind == Fault::kDecerr) plan.beat = std::min(plan.beat, burst.beats - 1);
   if (plan.kind == Fault::kLateLast && plan.extra < 1) plan.extra = 1;
+  if (plan.kind == Fault::kOtherId) plan.beat = burst.beats - 1;
   last_fault_serial_[size_t(layer)] = serial + 1;
   log().info("fault planned: %s on beat %d of the burst at 0x%08x (%d beats) of layer %d, frame %" PRIu64,
              fault_name(plan.kind), plan.beat, burst.addr, burst.beats, layer, serial);
   return plan;
 }
 
-void Bench::inject_fault(int layer, FaultPlan plan, uint64_t after_cycle, int plane) {
-  directed_.push_back({layer, plan, after_cycle, plane});
+void Bench::inject_fault(int layer, FaultPlan plan, uint64_t after_cycle, int plane, bool last_burst) {
+  directed_.push_back({layer, plan, after_cycle, plane, last_burst});
 }
 
 // Status registers

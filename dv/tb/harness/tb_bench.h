@@ -266,8 +266,15 @@ class Bench : public SinkListener {
     bool wb_any_layers = false;
   } faults;
   // A fault on the next burst of a layer accepted after a cycle, of one
-  // plane or of either
-  void inject_fault(int layer, FaultPlan plan, uint64_t after_cycle = 0, int plane = -1);
+  // plane or of either, or with last_burst on the next one that ends its
+  // plane's frame. A Fault::kOtherId plan returns the burst's last beat with
+  // an RID of 4 to 7, which the design drops, so the burst stays outstanding
+  // until the layer's quiet time runs out.
+  void inject_fault(int layer, FaultPlan plan, uint64_t after_cycle = 0, int plane = -1, bool last_burst = false);
+  // Lost last beats whose bursts the design has since forgotten, and those
+  // that belonged to an older epoch by then
+  uint64_t lost_forgotten() const { return lost_forgotten_; }
+  uint64_t lost_older_epoch() const { return lost_older_epoch_; }
 
   int finish(const std::string& test_name);
 
@@ -419,6 +426,7 @@ class Bench : public SinkListener {
   uint64_t on_ar(const ReadBurst& burst);
   void on_burst_done(const ReadBurst& burst, bool ok);
   void on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t cycle);
+  void lost_pre_edge();
   FaultPlan choose_fault(const ReadBurst& burst);
   FetchSeq* find_seq(int layer, uint64_t serial);
   int64_t first_missing_pixel(const FetchSeq& seq) const;
@@ -582,8 +590,18 @@ class Bench : public SinkListener {
     FaultPlan plan;
     uint64_t after;
     int plane;
+    bool last_burst;
   };
   std::deque<Directed> directed_;
+  struct LostBeat {
+    int layer;
+    uint64_t serial;
+    uint64_t quiet_from;  // the layer's latest beat, or the burst's AR
+    uint64_t next_start;  // latest cycle of the layer's next frame start, 0 before it
+  };
+  std::vector<LostBeat> lost_;
+  uint64_t lost_forgotten_ = 0;
+  uint64_t lost_older_epoch_ = 0;
   std::array<uint64_t, 4> last_fault_serial_{};
   uint64_t faults_injected_ = 0;
 
