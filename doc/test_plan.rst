@@ -884,6 +884,49 @@ owns, in every element size.
        ``top_wb_formats`` (G0 owned by write-back, stored in all seven formats), and the rotated
        ARGB8888 and NV12 sources by ``top_rot_wb_argb`` and ``top_rot_wb_nv12``.
 
+Read time-out, starvation runs and disabling commits
+====================================================
+
+These directed tests cover the time-out of outstanding reads, the count of one unbroken starvation run,
+and a disabling commit whose timing the checker does not test. The AXI model can return a burst's last
+beat with an RID of 4 to 7 (``Fault::kOtherId``), which the design drops, and can hold ``ARREADY`` low
+while R beats flow. The harness follows a burst whose last beat it returned that way: it is forgotten
+8,192 cycles after its layer's last beat, and it hits nothing when a frame start of its layer came first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Check
+   * - ``top_lost_old_epoch``
+     - Port 0 at 64 x 4 in a frame of 128 x 14 (about 1,350 cycles) shows G0 (ARGB8888, 60 x 4 from
+       column 8 of a 384-byte pitch), so every row ends in a one-beat burst. The last beat of a frame
+       returns with RID 4, and about six frame starts follow before the quiet time runs out.
+     - No G0 request until 8,192 cycles after G0's last beat, a G0 request within two frames after that,
+       and every frame that starts after it equal to the model. ``BUS_ERROR_COUNT0`` stays 0 and
+       ``BUS_ERROR0`` clear, since the burst belongs to an older epoch.
+   * - ``top_arready_hold``
+     - Port 0 at 1024 x 8 (``HTOTAL`` 1304, ``VTOTAL`` 20) shows G0 (ARGB8888, 1024 x 8) through a ring
+       of 8 segments (``LOW`` 16, ``HIGH`` 32, ``URGENT`` 8). One line before a frame start, with every
+       earlier burst returned, the memory holds ``ARREADY`` low for 12,000 cycles plus that line, so G0's
+       first request waits with ``ARVALID`` high for more than 9,000 cycles.
+     - ``BUS_ERROR_COUNT0`` stays 0 and ``BUS_ERROR0`` clear. The held frame shows underflow pixels and
+       no fill pixel (each line a prefix of the model's line), and the next three frames equal the model.
+   * - ``top_starve_one_event``
+     - Port 0 at 128 x 24 shows G0 (ARGB8888, 128 x 24) through a ring of one segment (``LOW`` 1,
+       ``HIGH`` 2, ``URGENT`` 1) from a memory of 20 cycles' latency. ``STARVE_COUNT0`` is cleared at
+       line 9, and from line 10 the memory accepts no request and returns no beat until one line after
+       the next commit line.
+     - ``STARVE_COUNT0`` is 0 over two frames without a stall and exactly 1 after the stall, read back
+       to back through it, with ``STARVE0`` set. The frames after the stall equal the model.
+   * - ``top_disable_odd_hact``
+     - Port 1 at 48 x 4 shows V1 (RGB565, 44 x 4 at the origin). A commit disables output 1 with
+       ``HACT`` 39 while V1 stays with it, and after three frame times a commit enables it again with the
+       first timing.
+     - No assertion fails at the frame start after the disabling commit or later, the idle port shows
+       no frame, and the frames after the enabling commit equal the model.
+
 Resets at the top level
 =======================
 
