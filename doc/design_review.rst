@@ -8,7 +8,8 @@ reading of the plan found five more cases (DR-14 to DR-18), and later reviews of
 RTL and the testbenches found the cases from DR-19 to DR-29. The rotation plan was reviewed in the same way before its design
 work, which gave DR-30 to DR-32, and so was the plan of the 3D LUT, which gave DR-33 to DR-38; those rows
 join the table with that feature. A reading of the RTL and of the known issues after rotation gave DR-39
-to DR-45. The table gives each failing case, its severity,
+to DR-45, and a reading of the RTL, the constraints, the layout checks and the accuracy check gave DR-46
+to DR-55. The table gives each failing case, its severity,
 the fix that the specification now carries, and the test or run that covers it. A test named here is an
 entry of the project's test list.
 
@@ -383,3 +384,83 @@ entry of the project's test list.
      - ``mdp_post_matrix`` takes a lane count that only the layout configuration sets, and each user's
        matrix is laid out at one lane. The shipped build keeps two lanes.
      - ``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``, ``MDP_VARIANT=post make pnr TOP=mdp_post_matrix``
+   * - DR-46
+     - A layer whose frame starts come less than 8,192 cycles apart loses the last one-beat burst of a
+       frame (it returns with ``RID`` 4). The frame start cleared the read time-out of the layer, so the
+       lost burst of the older epoch was never forgotten, and the layer, waiting for it, never read again.
+     - Serious
+     - The time-out runs across frame starts. The lost burst of an older epoch is forgotten 8,192 cycles
+       after the layer's last beat, without count or hit, and the layer reads from its next frame start.
+     - ``memory_lost_short_frames``, ``top_lost_old_epoch``, ``make formal PROOF=fetch_ret``
+   * - DR-47
+     - Memory holds ``ARREADY`` low for 12,000 cycles at a frame start. The read time-out counted from the
+       cycle the burst entered the AR register, so about 8,192 cycles later a bus error was raised and
+       counted and the layer showed its fill color to the end of the frame. The time-out also emptied the
+       layer's records, that of the AR still waiting among them.
+     - Serious
+     - A burst is outstanding from its AR handshake, as the specification, section Errors and
+       containment, now says. Its record waits beside the AR register and joins the layer's records at the
+       handshake, so only accepted bursts are timed and forgotten.
+     - ``memory_arready_held``, ``memory_arready_held_lost``, ``top_arready_hold``, ``make formal
+       PROOF=fetch_ret``
+   * - DR-48
+     - One unbroken wait for memory counted two starvation events. The words of the plane's last grant were
+       still in the buffer's read stages for two cycles, so the plane counted as starved, and their arrival
+       filled the layer's input for a few cycles, which ended the run.
+     - Minor
+     - A plane is not starved while a grant of it is on its way to the layer. The specification, section
+       Starvation, says that words read from a ring are the layer's from that read.
+     - ``memory_starve_one_stall``, ``top_starve_one_event``, ``make formal PROOF=pbuf``, ``pbuf_rings``
+   * - DR-49
+     - A commit that disables output 1 with ``HACT`` 39, with V1 still owned and reaching the right edge,
+       broke the alignment of the layer and the blender: the blender walked floor(``HACT`` / 2) pairs a
+       row while the layer gave the half-filled last pair too.
+     - Serious
+     - The blender walks ceil(``HACT`` / 2) pairs a row, and the second pixel of a half pair is the
+       background (the specification, section Blending).
+     - ``blend_odd_hact``, ``blend_odd_hact_out1``, ``top_disable_odd_hact``
+   * - DR-50
+     - A filter with negative lobes on high-contrast content: the scaler clamped its vertical result to 0
+       to 65535 before the horizontal filter, so a quantized Lanczos filter at phase 32 gave 1,391 where a
+       double-precision model gives 913.8, and random content missed use case 3 by up to about 290 LSB.
+     - Serious
+     - The vertical result is carried signed in 20 bits, and only the final result is clamped, in both
+       video layers and write-back.
+     - ``scale_overshoot``, ``uc3_scale_accuracy``, ``uc3_scale_accuracy_any_filter``,
+       ``uc3_scale_accuracy_random``
+   * - DR-51
+     - The accuracy check of use case 3 clipped the vertical result where the design did, so it could not
+       see what that clip cost.
+     - Serious
+     - The check filters in double precision with the quantized coefficients and clamps once, at the end,
+       on random full-range and high-contrast surfaces, with quantized Lanczos and random taps.
+     - ``uc3_scale_accuracy``, ``uc3_scale_accuracy_any_filter``, ``uc3_scale_accuracy_random``
+   * - DR-52
+     - The port writer keeps its read word while the port FIFO is full, so the line buffer is not enabled
+       for those cycles. The platform's macros give unknown read data after any clock without enable, and
+       the RAM wrappers passed the macro's output through, so the first word after each stall was wrong.
+       The project's macro models held the word, so no run saw it.
+     - Serious
+     - Each wrapper holds its last read word and gives it whenever no row was accessed in the previous
+       cycle. The macro models give unknown data while deselected, as the platform's do.
+     - ``lib_ram_asap7_*``
+   * - DR-53
+     - The constraints cut the paths from the async FIFO's storage and from the held word of the word
+       crossing to the other clock, although both rely on the word settling within about two cycles of the
+       capturing clock, so no layout would have seen a placement that stretched one.
+     - Minor
+     - Both paths are bounded by the core period with ``set_max_delay``, as the Gray pointer stages are.
+     - ``make pnr TOP=mdp_vp``, ``make pnr TOP=mdp_mon``
+   * - DR-54
+     - The layout check timed setup only at the slow corner and hold only at the fast corner, although the
+       requirements ask for no negative setup or hold slack at either.
+     - Minor
+     - The timing script reports setup and hold at both corners, and the report reader judges a layout
+       as met only when both hold at both corners with no violation.
+     - ``make pnr`` of every unit in the README's measured results
+   * - DR-55
+     - A visible layer with an undefined format code failed rule 7 when its width passed ``LINE_BUDGET``,
+       although such a layer uses no plane and so passes the rules on planes and budgets.
+     - Minor
+     - Rule 7 is judged only for a layer whose format uses plane 0, as rule 6 already was.
+     - ``regs_undefined_fmt``
