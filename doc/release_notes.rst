@@ -45,6 +45,20 @@ This build of 1.1 also corrects the following, each with a row in the design rev
   keeps a copy of the ring's headroom (DR-43). The sizes of every pixel format come from one package
   function (DR-42).
 - The proofs of the buffer's write side cover rotated and unrotated layers together (DR-44).
+- A layer whose frame starts come less than 8,192 cycles apart forgets a lost burst of an older epoch
+  and reads again, since frame starts no longer restart the read time-out (DR-46).
+- A read burst is outstanding from its AR handshake, so memory that holds ``ARREADY`` low for longer
+  than the read time-out no longer raises a bus error or blanks the layer (DR-47).
+- One unbroken wait for memory counts one starvation event (DR-48).
+- A commit that disables an output with an odd ``HACT`` keeps its layers and blender aligned. The
+  blender composes ceil(``HACT`` / 2) pairs a line (DR-49).
+- The scaler carries its vertical result signed and unclamped into the horizontal filter, and clamps
+  only its result, so filters with negative lobes meet use case 3 on high-contrast content (DR-50).
+- The RAM wrappers hold their read data while their macros are not enabled, as the platform's macros
+  require (DR-52).
+- The checker judges line work (rule 7) only for a layer whose format uses a plane (DR-55).
+- The constraints bound the data paths of the clock crossings instead of cutting them, and every layout
+  is checked for setup and hold at both corners (DR-53, DR-54).
 
 Contents
 ========
