@@ -1072,7 +1072,8 @@ event that cannot be sent within 8 pairs of pair 0 of its line (possible only ar
 so late settings never repeat a line.
 
 Settings with ``ENABLE`` 0 make the port idle at the end of the commit line. A port is running from the
-time it loads enabled settings until it is reset or loads disabled settings.
+time it loads enabled settings until it is reset or loads disabled settings. None of the frame that a
+disabling commit starts is shown, whatever its ``HACT``.
 
 Output data and underflow
 -------------------------

@@ -352,6 +352,7 @@ module mdp_vp
       .i_evt_count   (evt_word[CNT_W-1:0]),
       .i_frame_start (i_frame_start),
       .i_frame_field (i_frame_field),
+      .i_frame_enable(i_out_cfg.port.enable),
       .i_valid       (i_valid),
       .o_ready       (o_ready),
       .i_beat        (i_beat),

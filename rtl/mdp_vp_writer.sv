@@ -14,6 +14,7 @@ module mdp_vp_writer
     // Frame starts and composed pixels
     input  logic                             i_frame_start,
     input  logic                             i_frame_field,
+    input  logic                             i_frame_enable,
     input  logic                             i_valid,
     output logic                             o_ready,
     input  port_beat_t                       i_beat,
@@ -167,13 +168,16 @@ module mdp_vp_writer
   assign base_passed       = is_passed(count_ext_r, base_ext_r);
 
   // Store beats of lines the port can still show, drop the others
+  // A frame start of disabled settings leaves the frame closed, so its beats are
+  // taken at full rate and dropped. The port idles at the end of the commit line,
+  // and the HACT of disabled settings is unchecked and can exceed the line store.
   assign accept  = i_valid && o_ready;
   assign store   = accept && frame_r && !passed_w_r && !drop_r;
   assign o_ready = live_r && (!frame_r || passed_w_r || drop_r || !full_r[wr_buf_r]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      frame_r      <= i_rst_n && i_frame_start && i_port_running && base_valid_r;
+      frame_r      <= i_rst_n && i_frame_start && i_frame_enable && i_port_running && base_valid_r;
       field_r      <= i_frame_field;
       drop_r       <= 1'b0;
       passed_w_r   <= base_passed;
@@ -329,6 +333,21 @@ module mdp_vp_writer
   writer_line_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       store && !i_beat.eol |-> wr_addr_r != LAST_ADDR);
+
+  // Take every beat of a frame of disabled settings and store none
+  logic frame_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_enable_r <= 1'b0;
+    end else if (i_frame_start) begin
+      frame_enable_r <= i_frame_enable;
+    end
+  end
+
+  writer_disabled_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r && !frame_enable_r && !i_frame_start |-> o_ready && !store);
 
   writer_ram_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

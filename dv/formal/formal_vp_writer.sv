@@ -14,6 +14,7 @@ module formal_vp_writer
     input logic       [VP_LINE_COUNT_W-1:0] i_evt_count,
     input logic                             i_frame_start,
     input logic                             i_frame_field,
+    input logic                             i_frame_enable,
     input logic                             i_valid,
     input port_beat_t                       i_beat,
     input logic                             i_fifo_ready,
@@ -43,6 +44,7 @@ module formal_vp_writer
   logic                            flush;
   logic                            accept;
   logic      [    LINE_PAIR_W:0]   line_beats_r;
+  logic                            frame_enable_r;
 
   mdp_vp_writer u_writer (
       .i_clk         (i_clk),
@@ -54,6 +56,7 @@ module formal_vp_writer
       .i_evt_count   (i_evt_count),
       .i_frame_start (i_frame_start),
       .i_frame_field (i_frame_field),
+      .i_frame_enable(i_frame_enable),
       .i_valid       (i_valid),
       .o_ready       (o_ready),
       .i_beat        (i_beat),
@@ -100,9 +103,19 @@ module formal_vp_writer
     end
   end
 
-  // Send lines of at most MAX_LINE_PAIRS beats
+  // Keep the enable of the frame being sent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_enable_r <= 1'b0;
+    end else if (i_frame_start) begin
+      frame_enable_r <= i_frame_enable;
+    end
+  end
+
+  // Send lines of at most MAX_LINE_PAIRS beats in frames of enabled settings
+  // Lines of a disabled frame have any length.
   always_comb begin
-    if (LINES && accept && !i_beat.eol) begin
+    if (LINES && accept && !i_beat.eol && frame_enable_r) begin
       assume (32'(line_beats_r) < MAX_LINE_PAIRS - 1);
     end
   end
@@ -112,6 +125,7 @@ module formal_vp_writer
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n && LINES) begin
       idle_address : assert (i_frame || i_wr_addr == '0);
+      frame_enabled : assert (!i_frame || frame_enable_r);
       address_behind : assert (32'(i_wr_addr) <= 32'(line_beats_r));
       line_fits : assert (flush || !(accept && i_frame && !i_beat.eol && i_store &&
                                      32'(i_wr_addr) == MAX_LINE_PAIRS - 1));

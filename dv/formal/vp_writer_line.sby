@@ -1,4 +1,4 @@
-# mdp_vp_writer: a line of at most MAX_LINE_PAIRS beats never reaches the hold of the write address
+# mdp_vp_writer: a line of at most MAX_LINE_PAIRS beats in an enabled frame, or any line of a disabled one, never reaches the hold of the write address
 
 [options]
 mode prove

@@ -152,6 +152,7 @@ struct Scenario {
   std::vector<Window> exempt;
   uint64_t min_whole_lines = 0;
   uint64_t min_partial_lines = 0;
+  uint64_t min_disabled_beats = 0;
   std::vector<uint32_t> underflow_colors;
 };
 
@@ -171,9 +172,11 @@ struct DutEvent {
   uint64_t start_time = NEVER;
 };
 
+// The blender composes every frame, also of disabled settings, whose lines the port never shows
 struct Frame {
   uint32_t lines, pairs;
   bool field;
+  bool enabled;
 };
 
 struct PortSample {
@@ -377,6 +380,7 @@ class Bench {
   void drive_cfg(const PortCfg& c);
   void add_transfer(const PortCfg& c, uint64_t earliest, uint64_t latest, bool optional, const char* what);
   void do_commit(const PortCfg& c);
+  Frame composed(const PortCfg& c, bool field) const;
   void schedule_start(size_t event_index, bool field, int64_t fixed_delay = -1);
   void step_hyps(const PortSample& s, bool reset);
   void check_running();
@@ -443,6 +447,7 @@ class Bench {
   uint64_t dut_underflow_total = 0;
   uint64_t dut_underflow_since_mark = 0;
   uint64_t beats_accepted = 0;
+  uint64_t disabled_beats = 0;
   uint64_t errors = 0;
   uint64_t progress_next = 0;
 };
@@ -493,7 +498,7 @@ bool Hyp::check(const PortSample& s, uint64_t t, Bench& bench) {
     uint32_t want = 0;
     if (line_serial >= 0) {
       const Frame& f = bench.frames[line_serial];
-      if (pos.v < f.lines && index < 2 * f.pairs) {
+      if (f.enabled && pos.v < f.lines && index < 2 * f.pairs) {
         known = true;
         want = bench.pixel(line_serial, pos.v, index);
       }
@@ -573,6 +578,11 @@ void Bench::do_commit(const PortCfg& c) {
   send_next = true;
 }
 
+// A frame as the blender composes it, ceil(HACT / 2) pairs per line
+Frame Bench::composed(const PortCfg& c, bool field) const {
+  return {c.vact, (c.hact + 1) / 2, field, c.enable};
+}
+
 void Bench::schedule_start(size_t event_index, bool field, int64_t fixed_delay) {
   std::uniform_int_distribution<uint32_t> delay(sc.start_delay_min, sc.start_delay_max);
   uint64_t at = core_cycle + delay(rng) + sc.start_sweep_from + sc.start_sweep_step * event_index;
@@ -602,8 +612,14 @@ void Bench::core_edge_post() {
     dut_underflow_total += pre_uf_pixels;
     dut_underflow_since_mark += pre_uf_pixels;
   }
+  if (!in_reset && pre_valid && !pre_ready && !pre_start && src_serial >= 0 && !frames[src_serial].enabled) {
+    std::printf("ERROR: a beat of frame %d, of disabled settings, was refused at %.3f us\n", src_serial,
+                now / 1e6);
+    errors++;
+  }
   if (!in_reset && pre_valid && pre_ready && !pre_start) {
     beats_accepted++;
+    if (!frames[src_serial].enabled) disabled_beats++;
     if (++src_pair == frames[src_serial].pairs) {
       src_pair = 0;
       if (++src_line == frames[src_serial].lines) src_active = false;
@@ -752,12 +768,12 @@ void Bench::core_edge_post() {
   if (stray_next) {
     stray_next = false;
     stray = true;
-    frames.push_back({active.enable ? active.vact : 0u, active.enable ? active.hact / 2 : 0u, false});
+    frames.push_back(composed(active, false));
     start_now = true;
   } else if (!starts.empty() && starts.front().cycle <= core_cycle) {
     PendingStart p = starts.front();
     starts.pop_front();
-    frames.push_back({active.enable ? active.vact : 0u, active.enable ? active.hact / 2 : 0u, p.field});
+    frames.push_back(composed(active, p.field));
     dut_events[p.event_index].serial = int(frames.size() - 1);
     dut_events[p.event_index].start_time = now + sc.core_period;
     dut->i_frame_field = p.field;
@@ -1083,11 +1099,17 @@ int Bench::finish() {
     fails++;
   }
   std::printf("  lines: %" PRIu64 " whole, %" PRIu64 " partial, %" PRIu64 " empty; %zu events, %zu frames,"
-              " %zu transfers\n",
-              h.lines_whole, h.lines_partial, h.lines_empty, dut_events.size(), frames.size(), transfers.size());
+              " %zu transfers; %" PRIu64 " beats of disabled frames\n",
+              h.lines_whole, h.lines_partial, h.lines_empty, dut_events.size(), frames.size(), transfers.size(),
+              disabled_beats);
   if (h.lines_whole < sc.min_whole_lines) {
     std::printf("ERROR: only %" PRIu64 " whole lines, at least %" PRIu64 " expected\n", h.lines_whole,
                 sc.min_whole_lines);
+    fails++;
+  }
+  if (disabled_beats < sc.min_disabled_beats) {
+    std::printf("ERROR: only %" PRIu64 " beats of disabled frames taken, %" PRIu64 " composed\n", disabled_beats,
+                sc.min_disabled_beats);
     fails++;
   }
   if (h.lines_partial + h.lines_empty < sc.min_partial_lines) {
@@ -1418,6 +1440,31 @@ bool make_scenario(const std::string& name, uint64_t seed, Scenario& sc) {
     sc.duration = t;
     sc.whole_after = t0 + frame_time(sc, a) + 200'000;
     sc.min_whole_lines = 2 * a.vact + 2 * b.vact + 4 * c.vact + 2 * d.vact;
+  } else if (name == "disable_long_line") {
+    // Disabling commits with HACT 4096 and 8190 while the port runs out a 4,000-pixel line, each followed by
+    // an enabling commit. The disabled frames are composed at full rate while the commit line runs out and
+    // are never shown.
+    PortCfg c = progressive(3840, 4000, 3860, 3900, 4, 10, 5, 7, 6);
+    c.underflow_color = 0x13579BD;
+    PortCfg off_short = progressive(4096, 4400, 4100, 4200, 4, 10, 5, 7, 6);
+    off_short.enable = false;
+    PortCfg off_long = progressive(8190, 8400, 8200, 8300, 6, 12, 7, 9, 8);
+    off_long.enable = false;
+    uint64_t frame = frame_time(sc, c);
+    uint64_t t = t0;
+    for (const PortCfg& off : {off_short, off_long}) {
+      sc.commits.push_back({t, c});
+      t += 3 * frame;
+      sc.commits.push_back({t, off});
+      t += 2 * frame;
+    }
+    sc.commits.push_back({t, c});
+    t += 3 * frame;
+    sc.duration = t;
+    sc.whole_after = t0 + frame + 200'000;
+    sc.min_whole_lines = 8 * c.vact;
+    sc.min_disabled_beats = uint64_t(off_short.vact) * off_short.hact / 2;
+    sc.min_disabled_beats += uint64_t(off_long.vact) * off_long.hact / 2;
   } else if (name == "core_reset" || name == "core_reset_slow_port") {
     if (name == "core_reset_slow_port") sc.port_period = 16 * sc.core_period;
     PortCfg b = a;
