@@ -332,6 +332,10 @@ frame start without a valid base stores nothing, because its lines would carry t
 port's own lines. This is how a frame start held past a port reset that does not share the restarted
 port's first event is kept off the port (see the interface specification, section Port reset).
 
+A frame start of settings with ``ENABLE`` 0 leaves the writer's frame closed, so the blender's beats of
+that frame are taken at full rate and dropped. The port goes idle at the end of the commit line, and the
+unchecked timing of a disabled output can give lines longer than the writer's line store.
+
 Write-back
 ==========
 

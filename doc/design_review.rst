@@ -9,7 +9,7 @@ RTL and the testbenches found the cases from DR-19 to DR-29. The rotation plan w
 work, which gave DR-30 to DR-32, and so was the plan of the 3D LUT, which gave DR-33 to DR-38; those rows
 join the table with that feature. A reading of the RTL and of the known issues after rotation gave DR-39
 to DR-45, and a reading of the RTL, the constraints, the layout checks and the accuracy check gave DR-46
-to DR-55. The table gives each failing case, its severity,
+to DR-56. The table gives each failing case, its severity,
 the fix that the specification now carries, and the test or run that covers it. A test named here is an
 entry of the project's test list.
 
@@ -464,3 +464,11 @@ entry of the project's test list.
      - Minor
      - Rule 7 is judged only for a layer whose format uses plane 0, as rule 6 already was.
      - ``regs_undefined_fmt``
+   * - DR-56
+     - Output 0 runs a 4,000-pixel line, and a commit disables it with ``HACT`` 4096 or 8190. The port
+       writer opened the frame that the commit starts while the port ran out its last line, and stored
+       rows of more than the 1,920 pairs its line store holds (``writer_line_fits``).
+     - Serious
+     - The writer takes ``ENABLE`` of the settings at the frame start and leaves a frame of a disabled
+       output closed, so its beats are taken and dropped.
+     - ``vp_disable_long_line``, ``top_disable_timing``, ``make formal PROOF=vp_writer_line``

@@ -57,6 +57,8 @@ This build of 1.1 also corrects the following, each with a row in the design rev
 - The RAM wrappers hold their read data while their macros are not enabled, as the platform's macros
   require (DR-52).
 - The checker judges line work (rule 7) only for a layer whose format uses a plane (DR-55).
+- The port writer drops the frame that a disabling commit starts, so a disabled output may carry a
+  ``HACT`` above 3840 (DR-56).
 - The constraints bound the data paths of the clock crossings instead of cutting them, and every layout
   is checked for setup and hold at both corners (DR-53, DR-54).
 

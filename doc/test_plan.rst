@@ -938,6 +938,14 @@ while R beats flow. The harness follows a burst whose last beat it returned that
        first timing.
      - No assertion fails at the frame start after the disabling commit or later, the idle port shows
        no frame, and the frames after the enabling commit equal the model.
+   * - ``top_disable_timing``
+     - Port 0 at 3840 x 2 on a 4,000-pixel line and port 1 at 640 x 4, each with a graphics and a video
+       layer that reaches the right edge. Fifteen cases commit, on one output at a time, a disabling
+       program whose timing rules 0 and 1 would reject for an enabled output (``HACT`` 0, 1, odd, 4096
+       and 8190, ``VACT`` 0 or above ``VTOTAL0``, syncs and commit line outside the frame), with the
+       layers kept, moved past 3840 or released, then enable it again.
+     - No assertion fails, the disabled port goes idle, the re-enabled output's frames equal the model,
+       and the other output shows every frame equal to the model with no underflow pixel.
 
 Resets at the top level
 =======================
