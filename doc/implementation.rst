@@ -474,166 +474,242 @@ of one is missing or a line cannot be read. You can run it on its own::
    python3 syn/pnr_report.py                      # every unit in build/pnr
    python3 syn/pnr_report.py build/pnr/mdp_layer
 
-Results
--------
+Unit settings
+-------------
 
-Six units have been laid out to the end: ``mdp_layer`` (graphics layer G0), with ``make pnr
-TOP=mdp_layer``, the port unit, with ``make pnr TOP=mdp_vp``, one blender stage, with ``make pnr
-TOP=mdp_blend_stage``, and the fetch unit, with ``make pnr TOP=mdp_fetch`` (its third layout, on the RTL
-with rotation), which the table gives, and the
-monitor and the starvation counter, described below it. The monitor's figures are those of its second
-layout, with its port-side inputs timed against the port clock. In the first two runs of ``mdp_layer`` hold at BC was met after global routing (+1.7 ps) and missed after detailed routing by
-15.3 ps on 48 endpoints, into the data pins of the CLUT macro (whose hold time is 50 ps), because the wires
-of detailed routing took the little slack that the repair steps had left and the flow repairs no hold after
-detailed routing. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 40 ps, so that the repair steps
-of the clock tree and of global routing aim at 40 ps of hold slack. The clock-tree step then inserted 1,292
-hold buffers and the global-routing step 44 more. The figures are those of ``syn/pnr_report.py`` on the
-finished layout, with the parasitics extracted from it.
+A few units need settings of their own, each set in a block at the end of ``syn/config.mk`` with its reason.
+Every other unit keeps the configuration's 40 % core utilization, 2 um macro halo and 40 ps hold margin.
+The repair steps of the clock tree and of global routing aim at that margin because the wires of detailed
+routing take part of it afterwards and the flow repairs no hold after detailed routing.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - ``mdp_layer``
-     - ``mdp_vp``
-     - ``mdp_blend_stage``
-     - ``mdp_fetch``
-   * - Cells without tap cells
-     - 24,256
-     - 35,990
-     - 9,185
-     - 57,067
-   * - Macros
-     - 2 (``fakeram7_256x32``, the CLUT)
-     - 4 (``fakeram7_2048x39``, the line buffers)
-     - none
-     - none
-   * - Core area and utilization
-     - 98.8 x 98.5 um (9,739 um\ :sup:`2`), 41.7 %
-     - 215.2 x 214.9 um (46,249 um\ :sup:`2`), 40.7 %
-     - 52.2 x 52.1 um (2,721 um\ :sup:`2`), 42.5 %
-     - 134.8 x 134.7 um (18,167 um\ :sup:`2`), 42.2 %
-   * - Setup at WC, ``core_clk``
-     - WNS +239.3 ps, TNS 0, no failing endpoint
-     - WNS +505.4 ps, TNS 0, no failing endpoint
-     - WNS +133.9 ps, TNS 0, no failing endpoint
-     - WNS +73.8 ps, TNS 0, no failing endpoint
-   * - Hold at BC, ``core_clk``
-     - WNS +18.8 ps, TNS 0, no failing endpoint
-     - WNS +35.4 ps, TNS 0, no failing endpoint
-     - WNS +33.9 ps, TNS 0, no failing endpoint
-     - WNS +34.2 ps, TNS 0, no failing endpoint
-   * - Setup at WC, ``vp_clk0``
-     - no port clock
-     - WNS +1,331.2 ps, TNS 0, no failing endpoint
-     - no port clock
-     - no port clock
-   * - Hold at BC, ``vp_clk0``
-     - no port clock
-     - WNS +38.9 ps, TNS 0, no failing endpoint
-     - no port clock
-     - no port clock
-   * - Detailed-route DRC violations
-     - 0
-     - 0
-     - 0
-     - 0
-   * - Slew, capacitance and fanout violations
-     - 0, 0, 0
-     - 1 (-10.1 ps), 0, 0
-     - 0, 0, 0
-     - 0, 0, 0
-   * - Run time and peak memory
-     - synthesis 1.1 min, floorplan 1.6 min, placement 7.5 min, clock tree 2.7 min, routing 252 min, finish
-       6.6 min, 272 minutes in all on a machine that also ran a second layout, the gate-level simulation
-       and the top-level tests, peak 8.5 GB (routing)
-     - synthesis 0.7 min, floorplan 1.1 min, placement 12.0 min, clock tree 3.4 min, routing 104.5 min,
-       finish 3.1 min, 125 minutes in all on a machine that also ran the gate-level run of the unit and
-       other agents' builds and tests (a load of 11 to 15 on 8 cores), peak 15.0 GB (routing)
-     - synthesis 1.7 min, floorplan 1.5 min, placement 3.7 min, clock tree 1.3 min, routing 35 min, finish
-       1.7 min, 45 minutes in all on a machine that also ran two other layouts and the tests, peak 3.4 GB
-       (routing)
-     - synthesis 4.2 min, floorplan 1.7 min, placement 21.2 min, clock tree 7.0 min, routing 68.4 min,
-       finish 8.2 min, 111 minutes in all on a machine that also ran the tests on two processors, peak
-       16.2 GB
-       (routing)
+   * - Unit
+     - Setting
+     - Reason
+   * - ``mdp_layer``
+     - ``LAYER_INDEX`` 0, ``IS_VIDEO`` 0
+     - graphics layer G0, the variant that ``mdp_top`` instances first
+   * - ``mdp_pbuf``
+     - 30 % utilization, 6 um macro halo, ``WORDS`` 1,536
+     - its twelve 256 x 256 macros leave narrow channels, and detailed routing of the whole buffer grew
+       past the machine's memory, so half of it (six macros) is laid out as the sample; the shipped
+       build keeps 3,072 words
+   * - ``mdp_mon_starve``
+     - die of 124 x 124 um
+     - 4,816 pins, more than the edge of a die sized by utilization can place
+   * - ``mdp_scale_fir``
+     - ``MDP_VARIANT=vert``: ``TAPS`` 4, ``SAMPLE_W`` 12, ``SAMPLE_SIGNED`` 0, ``SHIFT`` 4, ``OUT_W`` 20,
+       ``CLAMP`` 0; ``MDP_VARIANT=horiz``: ``TAPS`` 6, ``SAMPLE_W`` 20, ``SAMPLE_SIGNED`` 1, ``SHIFT`` 12,
+       ``OUT_W`` 12, ``CLAMP`` 1
+     - one filter lane of each side of the scaler, with the parameters that each side instances
+   * - ``mdp_post_matrix``
+     - ``LANES`` 1; ``MDP_VARIANT=post``: ``IN_FRAC_W`` 0, ``MDP_VARIANT=csc``: ``IN_FRAC_W`` 3
+     - one of the two pixel lanes of each user's matrix; the shipped build keeps two lanes
+   * - ``mdp_wb_axi``
+     - die of 40 x 40 um, hold margin 0
+     - 710 pins; its W data and strobes pass from input to output pins without a register, and a 40 ps
+       margin on each of those bits needs more hold buffers than the clock-tree repair may insert
+       (RSZ-0060). Hold is still checked at both corners, and at the top these paths start at the
+       FIFO's registers.
+   * - ``mdp_wb_down``
+     - die of 60 x 185 um
+     - its ``fakeram7_2048x39`` macro (20.3 x 166.6 um) is taller than the square core from utilization
+       (IFP-0002)
+   * - ``mdp_post_gamma``, ``mdp_regs_table`` (gamma), ``mdp_regs_scoef``
+     - ``syn/macro_straps.tcl`` places the macros, on dies of 140 x 110, 140 x 60 and 60 x 60 um
+     - a ``fakeram_512x8`` macro is 4.18 um wide, narrower than the 5.4 um pitch of the M5 power straps,
+       and the macro placer left some macros between two straps with no via to their power pins
+       (PDN-0233), so each macro is placed under a strap
+   * - ``mdp_regs_table`` (CLUT)
+     - ``ENTRIES`` 256, ``WIDTH`` 24, die of 50 x 60 um
+     - its ``fakeram7_256x32`` macro does not fit the square core from utilization (IFP-0002)
 
-The cell counts of the table are taken from the finished layout, after the finish step, so they are not
-the synthesized count plus the hold buffers. The speed-mapped synthesis of ``mdp_layer`` gives 24,087 cells
-(22,370 in the area-mapped synthesis of the whole design).
+Results
+-------
 
+The table gives the units laid out on the present RTL and constraints. Each routed and finished with 0 DRC,
+slew, capacitance and fanout violations and no failing endpoint for setup or hold at either corner, so
+``syn/pnr_report.py`` reports its sign-off as met. Cells are counted on the finished layout, without tap
+and filler cells. A unit with both clocks has a slack for each. The runs shared a machine of 8 cores with
+other layouts and the test suite (a load of 10 to 20), so their run times are longer than on a quiet
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (make target)
+     - Cells, macros
+     - Core, utilization
+     - Setup at WC
+     - Hold at WC
+     - Setup at BC
+     - Hold at BC
+     - Run time, peak memory
+   * - ``mdp_mon`` (``make pnr TOP=mdp_mon``)
+     - 4,939, none
+     - 40.7 x 40.5 um, 43.8 %
+     - +1,006.7 ps (core), +1,769.3 ps (port)
+     - +93.7 ps (core), +77.6 ps (port)
+     - +1,305.7 ps (core), +2,093.1 ps (port)
+     - +45.3 ps (core), +36.0 ps (port)
+     - 70 min, 2.1 GB
+   * - ``mdp_mon_starve`` (``make pnr TOP=mdp_mon_starve``)
+     - 913, none
+     - 119.9 x 119.6 um, 0.9 %
+     - +1,184.9 ps
+     - +74.7 ps
+     - +1,386.0 ps
+     - +38.6 ps
+     - 94 min, 2.5 GB
+   * - ``mdp_blend_stage``, one z-order slot of the blender (``make pnr TOP=mdp_blend_stage``)
+     - 9,185, none
+     - 52.2 x 52.1 um, 42.5 %
+     - +133.9 ps
+     - +74.2 ps
+     - +891.2 ps
+     - +33.9 ps
+     - 60 min, 3.4 GB
+   * - ``mdp_scale_fir``, one vertical filter lane (``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir``)
+     - 3,755, none
+     - 33.9 x 33.8 um, 43.1 %
+     - +1,084.0 ps
+     - +95.4 ps
+     - +1,480.7 ps
+     - +43.8 ps
+     - 38 min, 1.8 GB
+   * - ``mdp_scale_fir``, one horizontal filter lane (``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``)
+     - 9,434, none
+     - 53.7 x 53.5 um, 42.8 %
+     - +800.4 ps
+     - +87.3 ps
+     - +1,467.6 ps
+     - +39.6 ps
+     - 42 min, 3.1 GB
+   * - ``mdp_post_matrix``, one lane of post's matrix (``MDP_VARIANT=post make pnr TOP=mdp_post_matrix``)
+     - 15,365, none
+     - 69.0 x 68.8 um, 40.6 %
+     - +53.1 ps
+     - +78.2 ps
+     - +852.3 ps
+     - +36.3 ps
+     - 118 min, 4.7 GB
+   * - ``mdp_post_gamma`` (``make pnr TOP=mdp_post_gamma``)
+     - 1,888, 24
+     - 135.9 x 105.8 um, 31.2 %
+     - +983.3 ps
+     - +74.2 ps
+     - +1,262.9 ps
+     - +20.2 ps
+     - 28 min, 3.5 GB
+   * - ``mdp_wb_down`` (``make pnr TOP=mdp_wb_down``)
+     - 2,254, 1
+     - 55.9 x 180.6 um, 36.6 %
+     - +575.6 ps
+     - +47.1 ps
+     - +724.6 ps
+     - +6.2 ps
+     - 27 min, 3.2 GB
+   * - ``mdp_wb_axi`` (``make pnr TOP=mdp_wb_axi``)
+     - 543, none
+     - 35.9 x 35.6 um, 5.4 %
+     - +585.7 ps
+     - +6.6 ps
+     - +754.7 ps
+     - +3.1 ps
+     - 10 min, 1.5 GB
+   * - ``mdp_regs_apb`` (``make pnr TOP=mdp_regs_apb``)
+     - 1,516, none
+     - 16.5 x 16.5 um, 54.0 %
+     - +403.8 ps
+     - +79.5 ps
+     - +662.5 ps
+     - +38.5 ps
+     - 8 min, 1.3 GB
+   * - ``mdp_regs_status`` (``make pnr TOP=mdp_regs_status``)
+     - 3,956, none
+     - 33.5 x 33.5 um, 46.5 %
+     - +734.0 ps
+     - +74.4 ps
+     - +837.2 ps
+     - +36.1 ps
+     - 15 min, 1.8 GB
+   * - ``mdp_regs_table``, gamma staging table (``MDP_VARIANT=gamma make pnr TOP=mdp_regs_table``)
+     - 971, 12
+     - 135.9 x 55.6 um, 29.4 %
+     - +969.6 ps
+     - +71.7 ps
+     - +1,214.1 ps
+     - +24.2 ps
+     - 38 min, 2.2 GB
+   * - ``mdp_regs_scoef`` (``make pnr TOP=mdp_regs_scoef``)
+     - 816, 4
+     - 55.9 x 55.6 um, 26.3 %
+     - +1,145.5 ps
+     - +83.1 ps
+     - +1,252.0 ps
+     - +35.7 ps
+     - 26 min, 1.4 GB
+
+``mdp_fetch`` is above the 40,000 cells at which the other units are cut, and it is laid out whole.
 ``mdp_blend_stage`` is the datapath of one z-order slot of ``mdp_blend`` (two pixels per clock, keys and
-alpha, one clock and no reset), laid out as the blender's sample, since the whole blender is past what the
-flow handles in one run. Its speed-mapped synthesis gives 8,549 cells. The clock-tree step found 177
-endpoints below the 40 ps hold margin and inserted 516 hold buffers. The finished layout has 9,185 cells.
+alpha), laid out as the sample of the blender. The monitor's inputs from the port's clock domain
+(``i_port_cfg``, ``i_frame_pulse``, ``i_active``, ``i_line``, ``i_pair``, ``i_field`` and ``i_data``) are
+timed against ``vp_clk0`` and referred to one of its own port registers, and its results leave through
+its word crossing on ``core_clk``. The vertical filter lane gives its 20-bit signed result unclamped, and
+the horizontal lane takes 20-bit signed samples and clamps its result.
 
-The port unit ``mdp_vp`` is laid out with both clocks, the async FIFO, the four line-buffer macros and the
-held-word crossings, on the present RTL with the port writer's fix for long stalls (DR-29 of the design
-review table). It keeps the configuration's 40 % utilization and 2 um macro halo. Its chip pins (the port
-reset, the sync pins and the pixel bus) are timed against the clock port of ``vp_clk0``, and its taps to the
-monitor (the settings, frame pulse, active flag, line and pair outputs) against the clock pin of one of its
-own port registers, since at the top they end in the monitor's registers on the same clock tree. Its
-speed-mapped synthesis gives 35,554 cells with the 4 macros, 6,823 of them flops. The clock-tree step found
-1,253 endpoints below the 40 ps hold margin and inserted 1,406 hold buffers, and the repair after global
-routing found 41 slew violations (79 buffers), no setup violation and 2 hold endpoints below the margin (2
-buffers). Detailed routing ended with no violation after four passes (7,456, 808, 367 and 3 violations
-left after each) and its final repair. One slew violation is left: the
-pixel input ``i_beat[29]`` runs from its input buffer to the write data of both line buffers, and the net
-has 330 ps of slew at the buffer in front of the first line buffer's macro, against the limit of 320 ps.
-Every endpoint meets setup and hold. The first layout of this unit, on the RTL before the fix and with the
-taps timed against the clock port, gave 35,223 cells, setup at WC +505.5 ps (core) and +1,472.8 ps (port)
-and hold at BC +32.1 ps and +41.3 ps, with no violation, in 181 minutes at 14.7 GB; an earlier run of that
-configuration was stopped in detailed routing. In the run recorded here ``make pnr`` printed every figure
-and then stopped with a shell error in ``syn/pnr.sh``, which had been edited while it ran; the script's
-function had been read whole, and the error came from the line after it.
+Units laid out on an earlier RTL
+--------------------------------
 
-The buffer unit ``mdp_pbuf`` (40,249 cells, 12 macros of 256 x 256 bits) was taken through placement and
-the clock tree (1,364 hold buffers) with ``make pnr TOP=mdp_pbuf``. Global routing needed 26 extra
-iterations, and 2 hours, to remove its overflow. The repair after global routing then found 704 slew
-violations and inserted 1,359 buffers. Detailed placement could not place 6 of them, on nets of one RAM
-macro tile, so the run stopped in detailed placement (DPL-0036) after global routing. The unit was laid
-out with the macro halo (2 um) and core utilization (40 %) that ``syn/config.mk`` gives every unit.
+The units below were routed and finished on an earlier RTL or constraints, with setup checked at WC and
+hold at BC only, and have not been laid out again on the present RTL. Their figures are those of that
+run.
 
-For the second layout of ``mdp_pbuf``, ``syn/config.mk`` gives the unit 30 % utilization and a 6 um macro
-halo (126,080 um\ :sup:`2` of core, 31 % used after placement). Placement took 26 minutes and the clock tree
-6 minutes (167 hold buffers). Global routing removed its overflow in 12 extra iterations (7 minutes), and
-the repair after it found 229 slew violations and placed all of the 317 buffers it inserted. Detailed
-routing then grew to 22.3 GB, the memory of the machine, at 80 % of its first pass with 11,050 violations
-still open after 30 minutes, and was stopped. That run was paused while another layout routed, stopped,
-and taken up again from the saved result of global routing, so its step times are not those of one
-``make pnr`` run. The unit therefore has no routed figure. Its twelve 256 x 256 macros need a smaller die
-per run, so ``syn/config.mk`` now lays out half of the buffer as its sample. The parameter ``WORDS`` of
-``mdp_pbuf`` is 1,536 there (six macros, ring addresses of 11 bits), and the shipped build keeps the
-package's 3,072 words. Both settings pass Verilator and slang lint and Yosys elaboration. A run of that
-layout (``make pnr TOP=mdp_pbuf``) was started and stopped in placement after about 35 minutes, to keep
-the machine's memory for another layout and the test suite, so it has no figure yet.
+.. list-table::
+   :header-rows: 1
 
-The first layout of the fetch unit ``mdp_fetch``
-was stopped in detailed routing before it finished.
+   * - Unit (make target)
+     - Changed since
+     - Figures of the earlier layout
+   * - ``mdp_fetch`` (``make pnr TOP=mdp_fetch``)
+     - the read time-out counts only accepted bursts and runs across frame starts
+     - 57,067 cells, no macro, 134.8 x 134.7 um at 42.2 %; setup at WC +73.8 ps, hold at BC +34.2 ps; 0 DRC, slew, capacitance and fanout violations
+   * - ``mdp_layer``, graphics layer G0 (``make pnr TOP=mdp_layer``)
+     - the RAM wrappers hold their read word (the CLUT macro)
+     - 24,256 cells, 2 macros, 98.8 x 98.5 um at 41.7 %; setup at WC +239.3 ps, hold at BC +18.8 ps; 0 DRC, slew, capacitance and fanout violations
+   * - ``mdp_vp`` (``make pnr TOP=mdp_vp``)
+     - the RAM wrappers hold their read word (four line-buffer macros), the port writer drops the frame of a disabled output, and the crossing data paths are bounded instead of cut
+     - 35,990 cells, 4 macros, 215.2 x 214.9 um at 40.7 %; setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 ps and +38.9 ps; 0 DRC violations, 1 slew violation (330 ps against the limit of 320 ps on the pixel input ``i_beat[29]`` at the first line buffer)
+   * - ``mdp_csc_upsample`` (``make pnr TOP=mdp_csc_upsample``)
+     - the RAM wrappers hold their read word (four line-store macros)
+     - 14,007 cells, 4 macros, 132.8 x 132.6 um at 40.9 %; setup at WC +9.6 ps, on a path from the input ``i_odd_x`` to the output ``o_cb`` without a register, hold at BC +24.9 ps; 0 DRC, slew, capacitance and fanout violations
+   * - ``mdp_post_matrix``, one lane of the video layers' matrix (``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``)
+     - no change of its RTL; setup and hold were checked at one corner each
+     - 18,794 cells, no macro, 75.8 x 75.6 um at 40.9 %; setup at WC +34.0 ps, hold at BC +36.0 ps; 0 DRC, slew, capacitance and fanout violations
+   * - ``mdp_wb_pack`` (``make pnr TOP=mdp_wb_pack``)
+     - no change of its RTL; setup and hold were checked at one corner each
+     - 8,654 cells, no macro, 54.1 x 54.0 um at 42.6 %; setup at WC +302.3 ps, hold at BC +35.4 ps; 0 DRC, slew, capacitance and fanout violations
 
-The second layout of ``mdp_fetch`` (37,582 cells in its speed-mapped synthesis, 46,462 in the area-mapped
-synthesis of the whole design) routed and finished with no DRC violation and meets hold at BC, but misses
-setup at WC by 1.8 ps on one endpoint. The clock-tree step inserted 1,953 hold buffers and the
-global-routing step 18 more. The failing path runs through the unit without a register, from the input
-``i_layer_start`` through the issue logic to the output ``o_issue_beats``, and the unit's constraints give
-each end of such a path 30 % of the core period as external delay, which leaves 889 ps for the logic
-between the pins.
+Units without a routed figure
+-----------------------------
 
-The reservation to the buffer has since been moved behind a register, the strip walk of rotation has
-been added, and the ring counts the reservation on its way. The third layout of ``mdp_fetch``, on that
-RTL, routed and finished with no violation and no failing endpoint: 57,067 cells in 134.8 x 134.7 um
-(18,167 um\ :sup:`2`) at 42.2 %, setup at WC +73.8 ps and hold at BC +34.2 ps, and 0 DRC, slew,
-capacitance and fanout violations. The clock-tree step found 1,548 endpoints below the 40 ps hold margin
-and inserted 3,159 hold buffers, and the repair after global routing 20 more. The run took 111 minutes
-(synthesis 4.2 min, floorplan 1.7 min, placement 21.2 min, clock tree 7.0 min, routing 68.4 min, finish
-8.2 min) on a machine that also ran the test suite on two processors, at a peak of 16.2 GB (routing). The
-unit is above the 40,000 cells at which the others are cut, and it routed whole.
+The buffer unit ``mdp_pbuf`` did not route in two layouts of the whole unit: the first stopped in detailed
+placement (DPL-0036) because 6 of the buffers that repair had added beside a macro tile could not be
+placed, and the second, at 30 % utilization and a 6 um halo, grew to 22.3 GB in detailed routing, the
+machine's memory, with 11,050 violations open. The half-size layout that ``syn/config.mk`` now sets has
+not been run to the end. The CLUT staging table did not route in two runs: its macro did not fit the die
+from utilization (IFP-0002), and on its own die the clock-tree repair stopped at its buffer limit
+(RSZ-0060) repairing hold into the macro's write-data pins, which the unit's inputs reach with no
+register. The zero hold margin of ``mdp_wb_axi`` has not been tried for it.
 
-The other units have not been laid out whole, so their best figures are the slacks of the
-area-mapped synthesis of the whole design (see Results above). ``mdp_regs`` (92,870 cells), the video
-layers (about 548,000 cells each, with ``mdp_scale``), ``mdp_blend`` (127,409), ``mdp_post`` (62,123) and
-``mdp_wb`` (552,509) are past what the flow handles in one run and must first be split into sub-units.
-The monitor and the starvation counter are small enough for one run each.
+The other units are past what the flow handles in one run, so their best figures are the slacks of the
+area-mapped synthesis of the whole design (see the section Results above). ``mdp_regs`` (114,687 cells in the
+synthesis of the unit alone) is laid out by its parts: the banks (``mdp_regs_bank``, 53,207 cells) and the
+checker (``mdp_regs_check``, 50,961 cells) have not been laid out. The video layers (about 548,000 cells
+each, with ``mdp_scale``), ``mdp_blend`` (127,409), ``mdp_post`` (62,123) and ``mdp_wb`` (552,509) are cut
+into the sub-units below.
 
 The sub-units of the scaler, the color converter, post and write-back were sized one by one with
 ``ABC_AREA=1 make synth TOP=<module>`` (``MDP_VARIANT=vert`` or ``horiz`` for the filter lane), and a unit
@@ -696,166 +772,5 @@ configuration sets, so that one of its two pixel lanes is laid out as the sample
      - whole, on a die of 40 x 40 um, since its 710 pins are more than the edge of a die sized by
        utilization places at ease
 
-The figures of the two filter lanes, in the table and below, were taken before the vertical result was
-widened to 20 signed bits, when the vertical lane clamped its result to 16 bits (105 pins, 109 now) and
-the horizontal lane took 16-bit unsigned samples (169 pins, 193 now). The horizontal lane now multiplies
-20 by 10 bits instead of 16 by 10 bits in the same pipeline stages. Neither lane has been synthesized or
-laid out again at the present widths.
-
-The vertical filter lane was laid out with ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` at the
-configuration's 40 % utilization, since it has no macro and 105 pins. Its speed-mapped synthesis gives
-3,405 cells, the clock-tree step found 88 endpoints below the 40 ps hold margin (the inputs, whose minimum
-delay is zero) and inserted 352 hold buffers. The finished lane has 3,778 cells in 34.1 x 34.0 um
-(1,161 um\ :sup:`2`) at 43.0 %, setup at WC +1,197.2 ps and hold at BC +44.1 ps with no failing endpoint,
-and 0 DRC, slew, capacitance and fanout violations, in 4 minutes (synthesis 0.4 min, floorplan 0.3 min,
-placement 0.6 min, clock tree 0.2 min, routing 2.6 min, finish 0.4 min) at a peak of 2.2 GB (routing).
-
-The horizontal filter lane (``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``, 169 pins, the same
-settings) gives 6,424 cells in its speed-mapped synthesis, and the clock-tree step found 185 endpoints
-below the hold margin and inserted 676 hold buffers. The finished lane has 7,094 cells in 46.7 x 46.4 um
-(2,167 um\ :sup:`2`) at 43.3 %, setup at WC +971.1 ps and hold at BC +41.6 ps with no failing endpoint, and
-0 DRC, slew, capacitance and fanout violations, in 12 minutes (synthesis 0.6 min, floorplan 0.4 min,
-placement 0.7 min, clock tree 0.3 min, routing 9.3 min, finish 0.5 min) at a peak of 2.7 GB (routing).
-
-The chroma upsampler ``mdp_csc_upsample`` (656 pins, four ``fakeram_256x128`` macros) was laid out whole
-with ``make pnr TOP=mdp_csc_upsample`` at the configuration's 40 % utilization and 2 um macro halo. Its
-speed-mapped synthesis gives 13,016 cells with the macros. The clock-tree step found 535 endpoints below
-the hold margin and inserted 1,224 hold buffers, and the repair after global routing 78 endpoints and 65
-buffers. The finished unit has 14,007 cells and 4 macros in 132.8 x 132.6 um (17,611 um\ :sup:`2`) at
-40.9 %, setup at WC +9.6 ps and hold at BC +24.9 ps with no failing endpoint, and 0 DRC, slew,
-capacitance and fanout violations, in 34 minutes (synthesis 0.8 min, floorplan 2.5 min, placement 4.1
-min, clock tree 1.4 min, routing 24.4 min, finish 1.2 min) at a peak of 6.4 GB (routing). The worst
-setup path runs through the unit without a register, from the input ``i_odd_x`` to the output ``o_cb``,
-which the unit's constraints give 30 % of the period at each end, as for ``mdp_fetch``. Whether the
-whole path inside ``mdp_unpack`` fits is not shown by this run.
-
-The sub-units below were laid out with the configuration's 40 % utilization, 2 um macro halo and
-40 ps hold margin unless the table says otherwise. Each routed and finished with 0 DRC, slew,
-capacitance and fanout violations and no failing endpoint. Cells are counted on the finished layout.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (``make pnr``)
-     - Cells, macros
-     - Core, utilization
-     - Setup at WC
-     - Hold at BC
-     - Run time, peak memory
-   * - ``mdp_post_matrix``, one lane with ``IN_FRAC_W`` 3 (``MDP_VARIANT=csc TOP=mdp_post_matrix``)
-     - 18,794, none
-     - 75.8 x 75.6 um, 40.9 %
-     - +34.0 ps
-     - +36.0 ps
-     - 44 min (routing 38), 5.8 GB
-   * - ``mdp_post_matrix``, one lane with ``IN_FRAC_W`` 0 (``MDP_VARIANT=post TOP=mdp_post_matrix``)
-     - 15,365, none
-     - 69.0 x 68.8 um, 40.6 %
-     - +53.1 ps
-     - +36.3 ps
-     - 28 min (routing 21), 5.0 GB
-   * - ``mdp_post_gamma`` (``TOP=mdp_post_gamma``)
-     - 1,701, 24 (``fakeram_512x8``)
-     - 135.9 x 105.8 um, 30.9 %
-     - +1,176.2 ps
-     - +5.8 ps
-     - 34 min (routing 17, finish 16), 3.3 GB
-   * - ``mdp_wb_down`` (``TOP=mdp_wb_down``)
-     - 2,154, 1 (``fakeram7_2048x39``)
-     - 55.9 x 180.6 um, 36.4 %
-     - +683.7 ps
-     - +1.7 ps
-     - 34 min (routing 29), 3.2 GB
-   * - ``mdp_wb_pack`` (``TOP=mdp_wb_pack``)
-     - 8,654, none
-     - 54.1 x 54.0 um, 42.6 %
-     - +302.3 ps
-     - +35.4 ps
-     - 31 min (routing 26), 5.4 GB
-   * - ``mdp_wb_axi`` (``TOP=mdp_wb_axi``), hold margin 0
-     - 543, none
-     - 35.9 x 35.6 um, 5.4 %
-     - +585.7 ps
-     - +3.1 ps
-     - 4 min, 1.6 GB
-   * - ``mdp_regs_apb`` (``TOP=mdp_regs_apb``)
-     - 1,516, none
-     - 16.5 x 16.5 um, 54.0 %
-     - +403.8 ps
-     - +38.5 ps
-     - 8 min, 1.3 GB
-   * - ``mdp_regs_status`` (``TOP=mdp_regs_status``)
-     - 3,956, none
-     - 33.5 x 33.5 um, 46.5 %
-     - +734.0 ps
-     - +36.1 ps
-     - 13 min (routing 10), 1.9 GB
-   * - ``mdp_regs_table``, gamma staging (``MDP_VARIANT=gamma TOP=mdp_regs_table``)
-     - 832, 12 (``fakeram_512x8``)
-     - 135.9 x 55.6 um, 29.1 %
-     - +1,039.8 ps
-     - +31.5 ps
-     - 9 min, 2.5 GB
-   * - ``mdp_regs_scoef`` (``TOP=mdp_regs_scoef``)
-     - 798, 4 (``fakeram_512x8``)
-     - 55.9 x 55.6 um, 26.1 %
-     - +1,145.3 ps
-     - +32.9 ps
-     - 5 min, 1.4 GB
-
-The gamma stage failed its first run in the floorplan's power grid (PDN-0233). A ``fakeram_512x8`` macro
-is 4.18 um wide, narrower than the 5.4 um pitch of the platform's M5 power straps, and the macro placer
-left some macros between two straps with no via to their M4 power pins. ``syn/macro_straps.tcl`` therefore
-places the macros of the units that use this macro (the gamma stage, the gamma staging table and the
-scaler's coefficient table) in columns under a strap, on a die that ``syn/config.mk`` sizes for them.
-
-The write-back AXI master failed its first run in the clock-tree step (RSZ-0060). Its W data and strobes
-pass from the FIFO's input pins to its output pins without a register, and with zero minimum delay at
-both pins the 40 ps hold margin asked for 40 ps of buffers on each of those bits, more than the repair
-step may insert. For this unit alone the repair aims at zero hold slack, which is still checked at BC.
-The downsampler, whose first run stopped in the floorplan because its macro did not fit the die from
-utilization, was laid out on its own die of 60 x 185 um.
-
-The CLUT staging table (``MDP_VARIANT=clut make pnr TOP=mdp_regs_table``, about 40 cells and one
-``fakeram7_256x32``) did not route in two runs. In the first its macro did not fit the die from
-utilization (IFP-0002). In the second, on a die of 50 x 60 um, the clock-tree step stopped at the repair
-step's buffer limit (RSZ-0060) while it repaired hold into the macro's write-data pins, which the unit's
-inputs reach with no register. The hold margin of zero that the write-back master needed was not tried.
-
-The register file (114,687 cells and 38 macros in the area-mapped synthesis of the unit alone) is laid
-out by its parts. Of these, the APB decoder, the status block, the gamma and scaler-coefficient staging
-tables are routed (above). The banks (``mdp_regs_bank``, 53,207 cells) and the checker (``mdp_regs_check``,
-50,961 cells, of which the layer checker ``mdp_regs_check_layer`` has 30,163 and the checker's own logic
-16,348) are past the size of one run and have not been laid out. The commit block has 99 cells.
-
-The two filter lanes are one module with two sets of parameters. ``syn/config.mk`` gives each set as a
-variant, and ``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`` lays out the vertical lane in
-``build/pnr/mdp_scale_fir_vert`` (and ``horiz`` the horizontal one).
-
-The starvation counter ``mdp_mon_starve`` has 930 cells in the synthesis of the whole design but 3,808
-pins, more than the edge of a die sized by utilization can place, so ``syn/config.mk`` gives it a die of
-100 x 100 um. It was laid out with ``make pnr TOP=mdp_mon_starve`` in 11 minutes: 898 cells in
-9,166 um\ :sup:`2` (1.4 % utilization), setup at WC +1,130.4 ps and hold at BC +41.1 ps with no failing
-endpoint, and 0 DRC, slew, capacitance and fanout violations.
-
-The first layout of the monitor ``mdp_mon`` (``make pnr TOP=mdp_mon``, 14 minutes, 4,523 cells) timed its
-port-side inputs against ``core_clk``, because the constraints then gave the port clock only to the pins
-of ``mdp_vp``. Those inputs were thus timed as core-clock data into port-clock flops, and 235 setup
-endpoints (worst -1,068 ps) and 185 hold endpoints (worst -44.3 ps) of ``vp_clk0`` failed, all reached
-from them, while every path from a register met both checks.
-
-For the second layout, ``syn/mdp_top.sdc`` times every input of ``mdp_mon`` that at the top comes from the
-port's clock domain against ``vp_clk0``: ``i_port_cfg``, ``i_frame_pulse``, ``i_active``, ``i_line`` and
-``i_pair`` (registered outputs of ``mdp_vp``), ``i_field`` and ``i_data`` (the port's field and pixel
-pins, also registers of ``mdp_vp``), each with a maximum delay of 30 % of the port period and a minimum
-delay of zero, referred to the clock pin of one of the monitor's port registers, and ``i_vp_rst_n``, a
-chip pin, against the clock port. Its other pins (``i_rst_n`` and the four result outputs, which leave
-through the monitor's word crossing) stay on ``core_clk``. The unit keeps the configuration's 40 %
-utilization and 2 um macro halo. The layout routed and finished in 7 minutes (synthesis 0.3 min,
-floorplan 0.4 min, placement 1.3 min, clock tree 0.2 min, routing 4.6 min, finish 0.4 min) on a machine
-that also ran the port's unit tests, peak 2.4 GB (routing): 4,939 cells in 40.7 x 40.5 um
-(1,649 um\ :sup:`2`) at 43.8 %, setup at WC +1,006.7 ps on ``core_clk`` and +1,769.3 ps on ``vp_clk0``,
-hold at BC +45.3 ps and +36.0 ps, no failing endpoint, and 0 DRC, slew, capacitance and fanout
-violations. The clock-tree step found 365 endpoints below the 40 ps hold margin, most of them reached
-from the inputs, whose minimum delay of zero leaves no clock-to-output time of the driving register, and
-inserted 595 hold buffers; global routing added 1. The speed-mapped synthesis gives 4,282 cells.
+The synthesis figures of the two filter lanes in this table are those of the 16-bit vertical result.
+The layouts in the section Results above are of the present 20-bit lanes.
