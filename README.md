@@ -190,10 +190,10 @@ slew limit. Every other block has a row below, and the implementation guide, sec
 | Synthesis of the whole design | Only the area mapping has been run, and only on the RTL before the scaler's 20-bit vertical result and the RAM wrappers' held word; it has not been run again, since it needs 10.4 GB beside the layouts. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
 | Layout of `mdp_vp` | Routed and finished on the present RTL with every endpoint met at both corners, but one net is 10 ps over the slew limit: the pixel input `i_beat[29]`, after its input buffer, runs to the write data of both line buffers, and the repair steps left 330 ps at the buffer in front of the first line buffer's macro, against the limit of 320 ps. A buffer near the input pin, or a lower slew margin for that net, has not been tried. | 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 and +38.9 ps (`make pnr TOP=mdp_vp`) |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The layout configuration therefore builds half of the buffer (`WORDS` 1,536, six macros, a parameter that only it sets; the shipped build keeps 3,072 words). A run of that half was started and stopped in placement, to keep memory for another layout and the tests, and has no figure yet. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
-| Layout of `mdp_regs` | Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow handles in one run, so it is laid out by its parts. The APB decoder, the status block and the gamma and scaler-coefficient staging tables are routed with no violation. The CLUT staging table did not route in two runs: its macro did not fit the die from utilization (IFP-0002), and on a die sized for it the clock-tree step stopped at the repair step's buffer limit (RSZ-0060) repairing hold into the macro's data pins; a zero hold margin, as for `mdp_wb_axi`, was not tried. The banks `mdp_regs_bank` (53,207 cells) and the checker `mdp_regs_check` (50,961 cells, of which `mdp_regs_check_layer` has 30,163) have not been laid out. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`); parts routed with +403.8 to +1,145.3 ps setup and +31.5 to +38.5 ps hold (`make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `TOP=mdp_regs_scoef`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`); CLUT table no routed figure (`MDP_VARIANT=clut make pnr TOP=mdp_regs_table`) |
-| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,197.2 ps setup and +44.1 ps hold (vertical) and +971.1 ps and +41.6 ps (horizontal) (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` routed with +9.6 ps setup and +24.9 ps hold (`make pnr TOP=mdp_csc_upsample`); one matrix lane routed with +34.0 ps setup and +36.0 ps hold (`MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`) |
-| Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup at WC and +33.9 ps hold at BC (`make pnr TOP=mdp_blend_stage`) |
-| Layout of `mdp_post` | Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix `mdp_post_matrix` (55,548 cells) is laid out at one of its two pixel lanes and its gamma stage `mdp_post_gamma` whole, both with no violation; the dither and the unit's control are not modules of their own. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); matrix lane +53.1 ps setup and +36.3 ps hold (`MDP_VARIANT=post make pnr TOP=mdp_post_matrix`); gamma stage +1,176.2 ps and +5.8 ps (`make pnr TOP=mdp_post_gamma`) |
+| Layout of `mdp_regs` | Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow handles in one run, so it is laid out by its parts. The APB decoder, the status block and the gamma and scaler-coefficient staging tables are routed with no violation and meet setup and hold at both corners. The CLUT staging table did not route in two runs: its macro did not fit the die from utilization (IFP-0002), and on a die sized for it the clock-tree step stopped at the repair step's buffer limit (RSZ-0060) repairing hold into the macro's data pins; a zero hold margin, as for `mdp_wb_axi`, was not tried. The banks `mdp_regs_bank` (53,207 cells) and the checker `mdp_regs_check` (50,961 cells, of which `mdp_regs_check_layer` has 30,163) have not been laid out. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`); parts routed with +403.8 to +1,145.5 ps setup and +24.2 to +38.5 ps hold, the worst of both corners (`make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `TOP=mdp_regs_scoef`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`); CLUT table no routed figure (`MDP_VARIANT=clut make pnr TOP=mdp_regs_table`) |
+| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,084.0 ps setup and +43.8 ps hold (vertical) and +800.4 ps and +39.6 ps (horizontal), the worst of both corners (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` and one matrix lane routed on an earlier RTL or check (see Layouts on an earlier RTL) |
+| Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup and +33.9 ps hold, the worst of both corners (`make pnr TOP=mdp_blend_stage`) |
+| Layout of `mdp_post` | Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix `mdp_post_matrix` (55,548 cells) is laid out at one of its two pixel lanes and its gamma stage `mdp_post_gamma` whole, both with no violation; the dither and the unit's control are not modules of their own. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); matrix lane +53.1 ps setup and +36.3 ps hold, gamma stage +983.3 ps and +20.2 ps, the worst of both corners (`MDP_VARIANT=post make pnr TOP=mdp_post_matrix`, `make pnr TOP=mdp_post_gamma`) |
 | Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its scaler, whose filter lanes are laid out as samples of `mdp_scale`. Its own logic is laid out: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi`, each with no violation. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_down` +683.7 ps setup and +1.7 ps hold, `mdp_wb_pack` +302.3 and +35.4 ps, `mdp_wb_axi` +585.7 and +3.1 ps (`make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has not been started while the latest layouts ran, since it needs the whole design synthesized first (50 minutes, 10.4 GB). The gate-level run of `mdp_vp` is of its earlier layout; `make gls` now synthesizes the unit again, and the macro models give unknown read data while a macro is not enabled. | `mdp_vp` alone, on its earlier layout: 32 of 32 unit tests pass on the netlist, and every control output is known after reset from an unknown state (`GLS_NETLIST=layout make gls`) |
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim. | 78.6 minutes on two processors of a machine whose other six ran a layout (`taskset -c 6,7 bash .ci/run`); `top_random_a` and `top_errors_a` on coverage builds took 183.9 and 218.6 s of CPU on a quiet machine against 178.4 and 210.6 s for the tree before the corrections of this build, so most of the growth over the previous run's 60.8 minutes is the layout beside it (`MDP_COVERAGE=1 make test TESTS="top_random_a top_errors_a"`) |
