@@ -161,10 +161,10 @@ this release with the target that measured it. Three of them are copied here.
      - ``make test TESTS=top_rot_uc1``
    * - RTL coverage over the whole suite, with 11 exclusions of 136 points (target 90% of lines and of
        branches)
-     - 100.0% of lines (4,148 of 4,148), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points hit
+     - 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points hit
      - ``make ci`` (coverage builds of ``make test``, then ``make coverage``)
    * - Test suite
-     - 558 entries, two listed as known failures (``memory_starve_delivered``, ``uc3_ffmpeg_argb4444``)
+     - 576 entries, two listed as known failures (``memory_starve_delivered``, ``uc3_ffmpeg_argb4444``)
      - ``make test``
 
 Rules for driver writers
@@ -406,9 +406,9 @@ each of them has a row below.
        is known after reset from an unknown state (``GLS_NETLIST=layout make gls``)
    * - CI time
      - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
-       two processors CI misses the aim.
-     - 78.6 minutes on two processors of a machine whose other six ran a layout (``taskset -c 6,7 bash
-       .ci/run``)
+       two processors CI misses the aim, and the last run, on two processors shared with layouts and
+       builds, came within 6 minutes of the limit.
+     - 114.0 minutes on two shared processors (``taskset -c 6,7 bash .ci/run``)
    * - Use case 2
      - A few cases are kept out of the error seeds because the harness cannot place them (see the test
        plan, section Cases not reached yet). About half of the first frames after a commit break the lead
@@ -457,8 +457,10 @@ each of them has a row below.
      - Every task proved (``make formal``)
    * - Coverage
      - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
-       assignments, expressions, toggles and state machines are not measured.
-     - 100.0% of lines (4,148 of 4,148), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points
+       assignments, expressions, toggles and state machines are not measured. One branch of
+       ``mdp_fetch_ret`` is not reached: the time-out held for a cycle because a burst of the same layer
+       is accepted in the cycle it expires.
+     - 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points
        (``make ci``)
    * - Commit point of a disabled output
      - While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span
