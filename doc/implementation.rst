@@ -611,6 +611,14 @@ machine.
      - +724.6 ps
      - +6.2 ps
      - 27 min, 3.2 GB
+   * - ``mdp_wb_pack`` (``make pnr TOP=mdp_wb_pack``)
+     - 8,654, none
+     - 54.1 x 54.0 um, 42.6 %
+     - +302.3 ps
+     - +80.0 ps
+     - +609.4 ps
+     - +35.4 ps
+     - 42 min, 5.4 GB
    * - ``mdp_wb_axi`` (``make pnr TOP=mdp_wb_axi``)
      - 543, none
      - 35.9 x 35.6 um, 5.4 %
@@ -674,7 +682,8 @@ run.
      - Changed since
      - Figures of the earlier layout
    * - ``mdp_fetch`` (``make pnr TOP=mdp_fetch``)
-     - the read time-out counts only accepted bursts and runs across frame starts
+     - the read time-out counts only accepted bursts and runs across frame starts; its layout on the
+       present RTL had reached detailed routing, with no figure yet
      - 57,067 cells, no macro, 134.8 x 134.7 um at 42.2 %; setup at WC +73.8 ps, hold at BC +34.2 ps; 0 DRC, slew, capacitance and fanout violations
    * - ``mdp_layer``, graphics layer G0 (``make pnr TOP=mdp_layer``)
      - the RAM wrappers hold their read word (the CLUT macro)
@@ -688,9 +697,6 @@ run.
    * - ``mdp_post_matrix``, one lane of the video layers' matrix (``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``)
      - no change of its RTL; setup and hold were checked at one corner each
      - 18,794 cells, no macro, 75.8 x 75.6 um at 40.9 %; setup at WC +34.0 ps, hold at BC +36.0 ps; 0 DRC, slew, capacitance and fanout violations
-   * - ``mdp_wb_pack`` (``make pnr TOP=mdp_wb_pack``)
-     - no change of its RTL; setup and hold were checked at one corner each
-     - 8,654 cells, no macro, 54.1 x 54.0 um at 42.6 %; setup at WC +302.3 ps, hold at BC +35.4 ps; 0 DRC, slew, capacitance and fanout violations
 
 Units without a routed figure
 -----------------------------

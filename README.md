@@ -44,7 +44,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the passes of a rotated plane, the fetch address generator with its strip walk and the read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 55 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_layer`, `mdp_vp`, `mdp_blend_stage`, `mdp_fetch` (again with rotation), `mdp_mon`, `mdp_mon_starve`, one filter lane of each side of the scaler, `mdp_csc_upsample`, one lane of each color matrix, `mdp_post_gamma`, write-back's `mdp_wb_down`, `mdp_wb_pack` and `mdp_wb_axi`, and four parts of `mdp_regs` have been taken through routing (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 with setup and hold checked at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` have been taken through routing on the present RTL, and `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_csc_upsample` and the video layers' matrix lane (`MDP_VARIANT=csc` of `mdp_post_matrix`) on an earlier RTL (see Known issues) |
 
 ## Layout
 
@@ -127,19 +127,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words, and a rotated plane's tiles released only by their strip's last pass) with a 4-beat staging queue, for rotated and unrotated layers in any mix | 15 tasks proved by induction and 9 cover points reached in two cover tasks (24 and 40 steps) | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement, on the RTL before the RAM wrappers held their read word and the port writer dropped a disabled output's frame | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Gate-level simulation of `mdp_vp` on the netlist of its earlier layout (speed-mapped, with the held-word crossing and the port writer's fix for long stalls, before the RAM wrappers held their read word, 35,554 cells with the 4 macros, ASAP7 cell models) | 32 of 32 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset; 164 minutes with two tests at a time on a shared machine | `GLS_NETLIST=layout make gls` |
-| Layout of the graphics layer `mdp_layer` (G0) at 450 MHz, routed and finished, with the hold repair asked for 40 ps of slack | 24,256 cells and 2 macros in 9,739 um2 at 41.7% utilization; setup at WC +239.3 ps; hold at BC +18.8 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 272 minutes on a machine shared with other layout and simulation work, 8.5 GB | `make pnr TOP=mdp_layer` |
-| Layout of the port unit `mdp_vp` (both clocks, async FIFO, four line-buffer macros, held-word crossings) at 450 MHz core and 297 MHz port, routed and finished, on the present RTL with the port writer's fix for long stalls (DR-29), its taps to the monitor timed against its own port registers | 35,990 cells and 4 macros in 46,249 um2 at 40.7% utilization; setup at WC +505.4 ps (core) and +1,331.2 ps (port); hold at BC +35.4 ps (core) and +38.9 ps (port), no failing endpoint; 0 DRC violations; 1 slew violation (330 ps against a limit of 320 ps, see Known issues), 0 capacitance and fanout violations; 125 minutes on a machine shared with the gate-level run and other agents' work, 15.0 GB | `make pnr TOP=mdp_vp` |
-| Layout of one blender stage `mdp_blend_stage` (one z-order slot of `mdp_blend`, 2 pixels per clock) at 450 MHz, routed and finished | 9,185 cells, no macro, in 2,721 um2 at 42.5% utilization; setup at WC +133.9 ps; hold at BC +33.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 45 minutes on a machine shared with two other layouts and the tests, 3.4 GB | `make pnr TOP=mdp_blend_stage` |
-| Layout of the fetch unit `mdp_fetch` (six address generators with the strip walk, the read return tracker, the reservation to the buffer from a register) at 450 MHz, routed and finished | 57,067 cells, no macro, in 18,167 um2 at 42.2% utilization; setup at WC +73.8 ps; hold at BC +34.2 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 111 minutes on a machine that also ran CI on two processors, 16.2 GB | `make pnr TOP=mdp_fetch` |
-| Layout of the starvation counter `mdp_mon_starve` at 450 MHz, routed and finished, on a die sized for its 3,808 pins | 898 cells, no macro, in 9,166 um2 at 1.4% utilization; setup at WC +1,130.4 ps; hold at BC +41.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 11 minutes, 2.4 GB | `make pnr TOP=mdp_mon_starve` |
-| Layout of one filter lane of the scaler's vertical side (`mdp_scale_fir` with 4 taps of 12-bit samples, one of the 32 lanes of `mdp_scale_vert`) at 450 MHz, routed and finished | 3,778 cells, no macro, in 1,161 um2 at 43.0% utilization; setup at WC +1,197.2 ps; hold at BC +44.1 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 4 minutes on a shared machine, 2.2 GB | `MDP_VARIANT=vert make pnr TOP=mdp_scale_fir` |
-| Layout of one filter lane of the scaler's horizontal side (`mdp_scale_fir` with 6 taps of 16-bit samples, one of the 8 lanes of `mdp_scale_horiz`) at 450 MHz, routed and finished | 7,094 cells, no macro, in 2,167 um2 at 43.3% utilization; setup at WC +971.1 ps; hold at BC +41.6 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 12 minutes on a shared machine, 2.7 GB | `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir` |
-| Layout of the chroma upsampler of the video layers `mdp_csc_upsample` (four line-store macros) at 450 MHz, routed and finished | 14,007 cells and 4 macros in 17,611 um2 at 40.9% utilization; setup at WC +9.6 ps, on a path from the input `i_odd_x` to the output `o_cb` without a register; hold at BC +24.9 ps, no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 34 minutes on a shared machine, 6.4 GB | `make pnr TOP=mdp_csc_upsample` |
-| Layout of the monitor `mdp_mon` at 450 MHz core and 297 MHz port, routed and finished, with its port-side inputs timed against the port clock | 4,939 cells, no macro, in 1,649 um2 at 43.8% utilization; setup at WC +1,006.7 ps (core) and +1,769.3 ps (port); hold at BC +45.3 ps (core) and +36.0 ps (port), no failing endpoint; 0 DRC, slew, capacitance and fanout violations; 7 minutes on a machine that also ran the port's unit tests, 2.4 GB | `make pnr TOP=mdp_mon` |
-| Layout of one pixel lane of each color matrix (`mdp_post_matrix` with `LANES` 1, a parameter that only the layout configuration sets; the shipped build has two lanes) at 450 MHz, routed and finished | video layers' matrix (`IN_FRAC_W` 3): 18,794 cells in 5,732 um2 at 40.9%, setup at WC +34.0 ps, hold at BC +36.0 ps; post's matrix: 15,365 cells in 4,752 um2 at 40.6%, setup +53.1 ps, hold +36.3 ps; no failing endpoint, 0 DRC, slew, capacitance and fanout violations; 44 and 28 minutes, 5.8 and 5.0 GB | `MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`, `MDP_VARIANT=post make pnr TOP=mdp_post_matrix` |
-| Layout of post's gamma stage `mdp_post_gamma` (24 `fakeram_512x8` macros placed under the power straps) at 450 MHz, routed and finished | 1,701 cells in 14,386 um2 at 30.9%, setup at WC +1,176.2 ps, hold at BC +5.8 ps, no failing endpoint, 0 DRC, slew, capacitance and fanout violations; 34 minutes, 3.3 GB | `make pnr TOP=mdp_post_gamma` |
-| Layout of write-back's own logic at 450 MHz, routed and finished: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi` | 2,154 cells and 1 macro, setup at WC +683.7 ps, hold at BC +1.7 ps; 8,654 cells, +302.3 ps, +35.4 ps; 543 cells, +585.7 ps, +3.1 ps; no failing endpoint and 0 DRC, slew, capacitance and fanout violations in each; 34, 31 and 4 minutes | `make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi` |
-| Layout of four parts of the register file at 450 MHz, routed and finished: the APB decoder `mdp_regs_apb`, the status block `mdp_regs_status`, the gamma staging table (`mdp_regs_table`, 12 macros) and the scaler coefficient table `mdp_regs_scoef` (4 macros) | 1,516 cells, setup at WC +403.8 ps, hold at BC +38.5 ps; 3,956 cells, +734.0 ps, +36.1 ps; 832 cells, +1,039.8 ps, +31.5 ps; 798 cells, +1,145.3 ps, +32.9 ps; no failing endpoint and 0 DRC, slew, capacitance and fanout violations in each; 5 to 13 minutes | `make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`, `make pnr TOP=mdp_regs_scoef` |
+| Layouts on ASAP7 at 450 MHz core and 297 MHz port, on the present RTL and constraints, routed and finished, setup and hold checked at WC and BC: `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` | every endpoint meets setup and hold at both corners, with 0 DRC, slew, capacitance and fanout violations; worst setup slack +53.1 ps at WC (`mdp_post_matrix` lane of post), worst hold slack +3.1 ps at BC (`mdp_wb_axi`) and +6.6 ps at WC (`mdp_wb_axi`); the implementation guide, section Layout, gives each unit's figures | `make pnr TOP=<unit>`, with `MDP_VARIANT` for the lanes and the gamma table |
 | Synthesis of the whole design mapped for area, slow corner, before placement, on the RTL before the scaler's vertical result was widened to 20 bits (227 macros then, 263 now) and before the RAM wrappers held their read word (17,180 flops more now) | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area, before the vertical result was widened to 20 bits | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
@@ -179,22 +167,20 @@ that has been measured, named by the make target that measured it. A test that f
 suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it, with its reason.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. `mdp_layer` (G0) and one blender stage (`mdp_blend_stage`) are routed and finished with
-no violation (see Measured results), and so are the monitor (`mdp_mon`) and the starvation counter
-(`mdp_mon_starve`), the fetch unit (`mdp_fetch`), one lane of each color matrix, post's gamma stage, write-back's downsampler, packer and
-AXI master, and four parts of the register file. `mdp_vp` is routed and finished with every endpoint met and one net 10 ps over the
-slew limit. Every other block has a row below, and the implementation guide, section Layout, gives the details.
+of constraints. On the present RTL and constraints, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` are routed and finished with no violation and
+meet setup and hold at both corners (see Measured results). The units laid out only on an earlier RTL,
+and every other block, have a row below, and the implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run, and only on the RTL before the scaler's 20-bit vertical result and the RAM wrappers' held word; it has not been run again, since it needs 10.4 GB beside the layouts. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
-| Layout of `mdp_vp` | Routed and finished on the present RTL with every endpoint met at both corners, but one net is 10 ps over the slew limit: the pixel input `i_beat[29]`, after its input buffer, runs to the write data of both line buffers, and the repair steps left 330 ps at the buffer in front of the first line buffer's macro, against the limit of 320 ps. A buffer near the input pin, or a lower slew margin for that net, has not been tried. | 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 and +38.9 ps (`make pnr TOP=mdp_vp`) |
+| Layouts on an earlier RTL | `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_csc_upsample` and the video layers' matrix lane (`MDP_VARIANT=csc` of `mdp_post_matrix`) were routed and finished with no failing endpoint on an earlier RTL or check, with setup checked at WC and hold at BC only, and have not been laid out again. What changed since: `mdp_fetch`: the read time-out, which now counts only accepted bursts and runs across frame starts (its layout on the present RTL had reached detailed routing, with no figure yet); `mdp_layer` (G0): the RAM wrappers, which now hold their read word (its CLUT macro); `mdp_vp`: the RAM wrappers (its four line buffers), the port writer, which now drops a disabled output's frame, and the constraints, which now bound the crossing data paths; `mdp_csc_upsample`: the RAM wrappers (its four line stores); the video layers' matrix lane (`MDP_VARIANT=csc` of `mdp_post_matrix`): only the check, which now covers both corners. The port unit and the graphics layer need 15 and 8.5 GB in routing and were not run beside the layout of `mdp_fetch` (16 GB). The earlier layout of `mdp_vp` also left one net 10 ps over the slew limit, the pixel input `i_beat[29]` at the first line buffer. | Figures of the earlier layouts in the implementation guide, section Layout, for example `mdp_vp` +505.4 ps setup at WC (core), +35.4 ps hold at BC, one slew violation of -10.1 ps (`make pnr TOP=mdp_vp`) |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The layout configuration therefore builds half of the buffer (`WORDS` 1,536, six macros, a parameter that only it sets; the shipped build keeps 3,072 words). A run of that half was started and stopped in placement, to keep memory for another layout and the tests, and has no figure yet. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_regs` | Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow handles in one run, so it is laid out by its parts. The APB decoder, the status block and the gamma and scaler-coefficient staging tables are routed with no violation and meet setup and hold at both corners. The CLUT staging table did not route in two runs: its macro did not fit the die from utilization (IFP-0002), and on a die sized for it the clock-tree step stopped at the repair step's buffer limit (RSZ-0060) repairing hold into the macro's data pins; a zero hold margin, as for `mdp_wb_axi`, was not tried. The banks `mdp_regs_bank` (53,207 cells) and the checker `mdp_regs_check` (50,961 cells, of which `mdp_regs_check_layer` has 30,163) have not been laid out. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`); parts routed with +403.8 to +1,145.5 ps setup and +24.2 to +38.5 ps hold, the worst of both corners (`make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `TOP=mdp_regs_scoef`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`); CLUT table no routed figure (`MDP_VARIANT=clut make pnr TOP=mdp_regs_table`) |
 | Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,084.0 ps setup and +43.8 ps hold (vertical) and +800.4 ps and +39.6 ps (horizontal), the worst of both corners (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` and one matrix lane routed on an earlier RTL or check (see Layouts on an earlier RTL) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup and +33.9 ps hold, the worst of both corners (`make pnr TOP=mdp_blend_stage`) |
 | Layout of `mdp_post` | Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix `mdp_post_matrix` (55,548 cells) is laid out at one of its two pixel lanes and its gamma stage `mdp_post_gamma` whole, both with no violation; the dither and the unit's control are not modules of their own. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); matrix lane +53.1 ps setup and +36.3 ps hold, gamma stage +983.3 ps and +20.2 ps, the worst of both corners (`MDP_VARIANT=post make pnr TOP=mdp_post_matrix`, `make pnr TOP=mdp_post_gamma`) |
-| Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its scaler, whose filter lanes are laid out as samples of `mdp_scale`. Its own logic is laid out: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi`, each with no violation. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_down` +683.7 ps setup and +1.7 ps hold, `mdp_wb_pack` +302.3 and +35.4 ps, `mdp_wb_axi` +585.7 and +3.1 ps (`make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
+| Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its scaler, whose filter lanes are laid out as samples of `mdp_scale`. Its own logic is laid out: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi`, each with no violation. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_down` +575.6 ps setup and +6.2 ps hold, `mdp_wb_pack` +302.3 and +35.4 ps, `mdp_wb_axi` +585.7 and +3.1 ps, the worst of both corners (`make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has not been started while the latest layouts ran, since it needs the whole design synthesized first (50 minutes, 10.4 GB). The gate-level run of `mdp_vp` is of its earlier layout; `make gls` now synthesizes the unit again, and the macro models give unknown read data while a macro is not enabled. | `mdp_vp` alone, on its earlier layout: 32 of 32 unit tests pass on the netlist, and every control output is known after reset from an unknown state (`GLS_NETLIST=layout make gls`) |
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim, and the last run came within 6 minutes of the limit. That run shared its two processors with layouts and builds (a load of 10 to 20 on 8 cores), and the CPU time of entries that barely changed grew with it (the 55 proof entries from 21.3 to 39.3 minutes, the 35 mutant entries from 26.6 to 42.2), so most of the growth is the load. CI on two idle processors has not been measured. | 114.0 minutes on two shared processors (`taskset -c 6,7 bash .ci/run`); 78.6 minutes in the run before, beside one layout |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
