@@ -85,7 +85,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
        layer, the strip walk of rotated planes
      - Built, with unit and top-level tests. The address generator with its strip walk and the read
        return tracker are proved at reduced sizes, and the generator's walk of a luma plane also at full
-       widths. It is laid out at 450 MHz, routed and finished with no violation.
+       widths. It was laid out at 450 MHz, routed and finished with no violation, on the RTL before the
+       read time-out counted only accepted bursts; its layout on the present RTL has no figure yet.
    * - ``mdp_pbuf``
      - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
        per layer, passes over the strips of rotated planes
@@ -99,39 +100,42 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Built, with unit and top-level tests.
    * - ``mdp_layer``, graphics
      - G0 and G1, with fill on error
-     - Built, with unit and top-level tests. G0 is laid out at 450 MHz, routed and finished.
+     - Built, with unit and top-level tests. G0 was laid out at 450 MHz, routed and finished, on the RTL
+       before the RAM wrappers held their read word.
    * - ``mdp_layer``, video
      - V0 and V1, with a 4-tap vertical and 6-tap horizontal polyphase scaler (ratios 1/4 to 16), range
        mapping and matrix after the scaler, fill on error
      - Built, with unit and top-level tests. ``mdp_scale`` is synthesized alone, and one filter lane of
-       each of its sides, the chroma upsampler and one pixel lane of the color matrix are laid out at
-       450 MHz, routed and finished.
+       each of its sides is laid out at 450 MHz, routed and finished, meeting setup and hold at both
+       corners. The chroma upsampler and one pixel lane of the color matrix were laid out on an earlier
+       RTL or check.
    * - ``mdp_blend``
      - Z-order, keys, global, per-pixel and combined alpha, straight and premultiplied color
      - Built, with unit and top-level tests. One blender stage (``mdp_blend_stage``) is laid out at
-       450 MHz, routed and finished.
+       450 MHz, routed and finished, meeting setup and hold at both corners.
    * - ``mdp_post``
      - Matrix, gamma, dither to 6, 8 or 10 bits
      - Built, with unit and top-level tests. One pixel lane of the matrix and the gamma stage are laid
-       out at 450 MHz, routed and finished.
+       out at 450 MHz, routed and finished, meeting setup and hold at both corners.
    * - ``mdp_vp``
      - Progressive and interlaced timing, underflow fill and per-line recovery, settings handshake,
        resets of each domain
      - Built, with unit and top-level tests. The port writer, the held-word crossing and the port
-       timing's independence from memory are proved. The unit is synthesized alone, its netlist passes
-       its unit tests at gate level, and it is laid out at 450 MHz core and 297 MHz port, routed and
-       finished, with every endpoint met and one net 10 ps over the slew limit.
+       timing's independence from memory are proved. On the RTL before the RAM wrappers held their read
+       word and the port writer dropped a disabled output's frame, the unit was synthesized alone, its
+       netlist passed its unit tests at gate level, and it was laid out at 450 MHz core and 297 MHz port,
+       routed and finished, with every endpoint met and one net 10 ps over the slew limit.
    * - ``mdp_mon``
      - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
      - Built, with unit and top-level tests. The monitor and the starvation counter are laid out,
-       routed and finished with no violation, the monitor with its port-side inputs timed against the
+       routed and finished with no violation at both corners, the monitor with its port-side inputs timed against the
        port clock.
    * - ``mdp_wb``
      - Blender or layer source, scaler with two coefficient copies, RGB to YUV, 4:2:2 and 4:2:0
        downsampling, seven formats, 8 KB write FIFO, AXI write master with idle-cycle limiter
      - Built, with unit and top-level tests, with the known issues below. The AXI master is proved with
        early B responses. The downsampler, the packer and the AXI master are laid out at 450 MHz, routed
-       and finished.
+       and finished, meeting setup and hold at both corners.
 
 The whole design has been synthesized on ASAP7 with area mapping only, before placement. ``make formal``
 proves the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and
@@ -323,11 +327,12 @@ listed as known failures in this release, ``uc3_ffmpeg_argb4444`` and ``memory_s
 rows below give their reasons.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. ``mdp_layer`` (G0) and one blender stage (``mdp_blend_stage``) are routed and finished
-with no violation, and so are the monitor (``mdp_mon``), the starvation counter (``mdp_mon_starve``), one
-lane of each color matrix, post's gamma stage, write-back's downsampler, packer and AXI master, and four
-parts of the register file. ``mdp_vp`` is routed and finished with every endpoint met and one net 10 ps over the slew limit, and
-``mdp_fetch`` with no violation.
+of constraints. On the present RTL and constraints, one blender stage, the monitor, the starvation
+counter, one filter lane of each side of the scaler, one lane of post's matrix, post's gamma stage,
+write-back's downsampler, packer and AXI master, and four parts of the register file are routed and
+finished with no violation and meet setup and hold at both corners. ``mdp_fetch``, ``mdp_layer`` (G0),
+``mdp_vp``, the chroma upsampler and the video layers' matrix lane were laid out only on an earlier RTL
+or check (see below).
 The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
 each of them has a row below.
 
@@ -339,17 +344,22 @@ each of them has a row below.
      - Reason
      - Best figure (make target)
    * - Synthesis of the whole design
-     - Only the area mapping has been run. The speed mapping was stopped after it had mapped 16 of
+     - Only the area mapping has been run, on the RTL before the scaler's 20-bit vertical result and the
+       RAM wrappers' held word. The speed mapping was stopped after it had mapped 16 of
        about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement.
      - Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
-   * - Layout of ``mdp_vp``
-     - Routed and finished on the present RTL with every endpoint met at both corners, but the net of the
-       pixel input ``i_beat[29]``, which runs from its input buffer to the write data of both line
-       buffers, has 330 ps of slew at the buffer in front of the first line buffer's macro, 10 ps over the
-       limit of 320 ps, after the repair steps.
-     - 0 DRC violations, 1 slew violation (-10.1 ps), setup at WC +505.4 ps (core) and +1,331.2 ps
-       (port), hold at BC +35.4 and +38.9 ps (``make pnr TOP=mdp_vp``)
+   * - Layouts on an earlier RTL
+     - ``mdp_fetch``, ``mdp_layer`` (G0), ``mdp_vp``, ``mdp_csc_upsample`` and the video layers' matrix
+       lane were routed and finished with no failing endpoint on an earlier RTL or check, with setup
+       checked at WC and hold at BC only, and have not been laid out again since the read time-out's
+       correction (fetch), the RAM wrappers' held read word (layer, port unit, upsampler), the port
+       writer's drop of a disabled frame and the bounded crossing paths (port unit), and the check at both
+       corners (matrix lane). The earlier layout of ``mdp_vp`` also left the pixel input ``i_beat[29]``
+       10 ps over the slew limit at the first line buffer.
+     - The implementation guide, section Layout, gives the earlier figures, for example ``mdp_vp`` setup
+       at WC +505.4 ps (core), hold at BC +35.4 ps, one slew violation of -10.1 ps (``make pnr
+       TOP=mdp_vp``)
    * - Layout of ``mdp_pbuf``
      - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
        routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and
