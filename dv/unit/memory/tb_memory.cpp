@@ -1439,6 +1439,15 @@ LayerCfg random_rot_layer(Rng& rng, int layer, int owner, int ring_base, int rin
   return c;
 }
 
+// G0 alone on output 0, the other layers off
+void only_g0(Bench& tb, const LayerCfg& g0) {
+  LayerCfg off;
+  off.owner = NONE;
+  tb.write_cfg(0, g0);
+  for (int l = 1; l < NUM_LAYERS; l++) tb.write_cfg(l, off);
+  tb.apply_cfg();
+}
+
 // One memory stall in mid-frame counts one starvation event. G0 shows 128
 // pixels of ARGB8888 on 24 lines from a ring of one segment (LOW 1, HIGH 2,
 // URGENT 1), with a memory latency of 20 cycles. Its layer takes a word in
@@ -1451,8 +1460,6 @@ void run_starve_one_stall(Bench& tb, int scale, int& frames) {
   const size_t LOW_WORDS = 16;
   const int STALL_CYCLES = 1000;
   const int STALL_AFTER_START = 40;
-  LayerCfg off;
-  off.owner = NONE;
   tb.prm.latency_min = 20;
   tb.prm.latency_max = 20;
   tb.prm.pop = 0.1;
@@ -1468,11 +1475,7 @@ void run_starve_one_stall(Bench& tb, int scale, int& frames) {
     g0.pitch[0] = 512;
     g0.base[0] = 0x100000u + 0x4000u * uint32_t(round % 4);
     g0.ring[0] = Ring{0, 1, 1, 2, 1};
-    tb.write_cfg(0, g0);
-    tb.write_cfg(1, off);
-    tb.write_cfg(2, off);
-    tb.write_cfg(3, off);
-    tb.apply_cfg();
+    only_g0(tb, g0);
     tb.start(0x1);
 
     // Count the words of the frame's completed bursts, which alone are readable
@@ -1565,15 +1568,6 @@ void run_starve_one_stall(Bench& tb, int scale, int& frames) {
   }
   std::printf("memory: %llu starvation events over the stalls, expected %llu\n",
               (unsigned long long)counted_total, (unsigned long long)expected_total);
-}
-
-// G0 alone on output 0, the other layers off
-void only_g0(Bench& tb, const LayerCfg& g0) {
-  LayerCfg off;
-  off.owner = NONE;
-  tb.write_cfg(0, g0);
-  for (int l = 1; l < NUM_LAYERS; l++) tb.write_cfg(l, off);
-  tb.apply_cfg();
 }
 
 // Frames of G0 (ARGB8888 60 x 4) start every FRAME_CYCLES, far less than the
@@ -2701,8 +2695,6 @@ int main(int argc, char** argv) {
     // words have yet to cross the buffer. The flag is registered and shows
     // the plane's state of the cycle before.
     const int QUIET_CYCLES = 32;
-    LayerCfg off;
-    off.owner = NONE;
     int rounds[2] = {0, 0};
     uint64_t held_starved = 0, late_flags = 0;
     for (int round = 0; round < 3 * scale; round++) {
@@ -2728,11 +2720,7 @@ int main(int argc, char** argv) {
         g0.pitch[0] = 512;
         g0.ring[0] = Ring{0, 2, 4, 8, 0};
       }
-      tb.write_cfg(0, g0);
-      tb.write_cfg(1, off);
-      tb.write_cfg(2, off);
-      tb.write_cfg(3, off);
-      tb.apply_cfg();
+      only_g0(tb, g0);
       tb.start(0x1);
 
       // Hold the frame's last burst from its issue
