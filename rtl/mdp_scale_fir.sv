@@ -25,6 +25,7 @@ module mdp_scale_fir
   localparam int unsigned SHIFTED_W = CLAMP ? SUM_W - SHIFT + 1 : OUT_W;
 
   logic [TAPS-1:0][SAMPLE_W-1:0] sample_r;
+  logic signed [SAMPLE_W:0] sample_ext[TAPS];
   logic signed [TAPS-1:0][SCALE_COEF_W-1:0] coef_r;
   logic signed [SUM_W-1:0] sum_r[LEVELS+1][TAPS];
   logic signed [SHIFTED_W-1:0] rounded;
@@ -38,16 +39,15 @@ module mdp_scale_fir
     coef_r   <= i_coef;
   end
 
+  // Extend each sample by its sign bit, or by zero when unsigned
+  for (genvar t = 0; t < TAPS; t++) begin : g_extend
+    assign sample_ext[t] = {SAMPLE_SIGNED && sample_r[t][SAMPLE_W-1], sample_r[t]};
+  end
+
   // Multiply by the signed coefficients
-  for (genvar t = 0; t < TAPS; t++) begin : g_tap
-    if (SAMPLE_SIGNED) begin : g_signed
-      always_ff @(posedge i_clk) begin
-        sum_r[0][t] <= SUM_W'($signed(sample_r[t]) * $signed(coef_r[t]));
-      end
-    end else begin : g_unsigned
-      always_ff @(posedge i_clk) begin
-        sum_r[0][t] <= SUM_W'($signed({1'b0, sample_r[t]}) * $signed(coef_r[t]));
-      end
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TAPS; t++) begin
+      sum_r[0][t] <= SUM_W'(sample_ext[t] * $signed(coef_r[t]));
     end
   end
 
