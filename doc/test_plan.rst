@@ -925,6 +925,26 @@ while R beats flow. The harness follows a burst whose last beat it returned that
        first request waits with ``ARVALID`` high for more than 9,000 cycles.
      - ``BUS_ERROR_COUNT0`` stays 0 and ``BUS_ERROR0`` clear. The held frame shows underflow pixels and
        no fill pixel (each line a prefix of the model's line), and the next three frames equal the model.
+   * - ``memory_arready_at_time_out``
+     - In the memory testbench, G0 (ARGB8888, 1024 x 8) has a few bursts accepted, and the last beat of the
+       last one returns with RID 4 to 7 while G0's next AR waits for ``ARREADY``. ``ARREADY`` returns for
+       one cycle, from two cycles before the time-out to two cycles after it, one offset per round.
+     - one bus error event and one hit at the time-out, and the next frame whole. A burst accepted
+       before the time-out is forgotten with the lost one, so its beats count a second event as a
+       stray burst. A burst accepted in the cycle of the time-out or later is kept and its beats are
+       dropped as an older epoch's, with no event. The entry is a listed known failure on the present
+       RTL, which holds the time-out for a cycle when a burst of the layer is accepted in its cycle and
+       then forgets that burst too, so the hit comes a cycle late and its beats count a second event.
+   * - ``memory_lost_two_layers``
+     - In the memory testbench, G0 (ARGB8888, 60 x 4 from one beat into a 128-byte block) ends its frame
+       with a one-beat burst whose beat returns with RID 4 to 7, while G1's first AR waits for
+       ``ARREADY``. ``ARREADY`` returns for one cycle, 0 to 4 cycles after G0's last beat is presented,
+       and the memory never answers that burst of G1. In one of the five offsets both layers run out
+       of quiet time in the same cycle.
+     - G0's burst forgotten 8,192 to 8,194 cycles after its last beat and G1's after its handshake, one
+       bus error event and one hit for each layer, G1's waiting burst dropped with no event, and the
+       next frame of both layers whole. When both times run out together, G1's bursts are forgotten a
+       cycle after G0's.
    * - ``top_starve_one_event``
      - Port 0 at 128 x 24 shows G0 (ARGB8888, 128 x 24) through a ring of one segment (``LOW`` 1,
        ``HIGH`` 2, ``URGENT`` 1) from a memory of 20 cycles' latency. ``STARVE_COUNT0`` is cleared at

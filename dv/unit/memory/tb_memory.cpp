@@ -1146,12 +1146,17 @@ class Bench {
 
   // Outstanding bursts of an ID that returns nothing for LOST_CYCLES are
   // forgotten, one layer per cycle; a lost burst of the current epoch hits
-  // the layer. A burst still waiting for ARREADY is kept, and the time-out
-  // waits a cycle for a burst accepted in its cycle. In a frame start the
-  // lost bursts belong to the epoch that ends.
+  // the layer. A burst still waiting for ARREADY is kept, and so is a burst
+  // accepted in the cycle of the time-out, which is outstanding only from
+  // the next cycle. In a frame start the lost bursts belong to the epoch
+  // that ends.
   bool lost_now[NUM_LAYERS] = {};
   uint64_t lost_events = 0;
+  uint64_t time_outs_held = 0;
   int accept_layer = -1;
+
+  // Set by a test whose memory holds a burst through its layer's time-out
+  bool forget_held = false;
 
   void forget_lost(unsigned& hit_next, unsigned& error_next) {
     bool taken = false;
@@ -1159,7 +1164,9 @@ class Bench {
       LayerRef& r = ref[l];
       bool beat_of = accepted_prev.valid && accepted_prev.id == l;
       bool starting = start_mask >> l & 1;
-      lost_now[l] = !taken && r.quiet == LOST_CYCLES - 1 && !beat_of && accept_layer != l;
+      bool due = r.quiet == LOST_CYCLES - 1 && !beat_of;
+      lost_now[l] = due && !taken;
+      if (due && taken) time_outs_held++;
       if (!lost_now[l]) continue;
       taken = true;
       lost_events++;
@@ -1175,7 +1182,8 @@ class Bench {
           r.epoch++;
         }
       }
-      CHECK(mq[l].empty() && !(present.valid && present.id == l),
+      size_t kept = accept_layer == l ? 1 : 0;
+      CHECK(forget_held || (mq[l].size() == kept && !(present.valid && present.id == l)),
             "layer %d forgot bursts the memory still holds", l);
       while (!r.records.empty() && r.records.front().accepted) r.records.pop_front();
       r.count = 0;
@@ -1795,6 +1803,240 @@ int test_arready_held_lost(Bench& tb, Rng& rng, int scale) {
   return frames;
 }
 
+// G0's next AR waits for ARREADY while its last accepted burst, whose last
+// beat came back with RID 4 to 7, runs into the time-out. ARREADY returns
+// for one cycle at an offset of -2 to 2 cycles from the time-out, one offset
+// per round. A burst accepted before the time-out is outstanding at it and
+// is forgotten with the lost one, so its beats come back as a stray burst
+// with an event of their own. A burst accepted in the cycle of the time-out
+// or later is outstanding only after it and is kept. The hit makes it a
+// burst of an older epoch, so its beats are dropped with no event.
+int test_arready_at_time_out(Bench& tb, Rng& rng, int scale) {
+  const int LEAD = 8;
+  const int OFFSETS[] = {-2, -1, 0, 1, 2};
+  only_g0(tb, wide_g0());
+  tb.prm.latency_min = 5;
+  tb.prm.latency_max = 50;
+  int frames = 0;
+  for (int round = 0; round < scale; round++) {
+    for (int offset : OFFSETS) {
+      tb.drain(20000);
+      int errors_before = error_count;
+      uint64_t errors = tb.errors_seen, hits = tb.hits_seen;
+
+      // Stop accepting ARs after a few of the frame's bursts
+      tb.prm.arready = 1.0;
+      tb.start(0x1);
+      int accepted = 0, target = rng.range(4, 12);
+      uint64_t until = cycle_count + 20000;
+      while (accepted < target && cycle_count < until) {
+        tb.step();
+        if (tb.prev_ar_fire) accepted++;
+      }
+      CHECK(accepted == target, "offset %d: only %d of G0's bursts accepted", offset, accepted);
+      tb.prm.arready = 0.0;
+
+      // Lose the last beat of the last accepted burst
+      bool dropped = false;
+      until = cycle_count + 2000;
+      while (!dropped && cycle_count < until) {
+        tb.step();
+        if (tb.present.valid && tb.present.id == 0 && tb.present.last && !tb.present.junk &&
+            tb.mq[0].empty()) {
+          tb.present.id = rng.range(4, 7);
+          tb.present.junk = true;
+          dropped = true;
+        }
+      }
+      CHECK(dropped, "offset %d: G0's last beat was never sent with another ID", offset);
+
+      // Run to LEAD cycles before the time-out, then let one AR through
+      until = cycle_count + 2 * LOST_CYCLES;
+      while (tb.ref[0].quiet < LOST_CYCLES - 1 - LEAD && cycle_count < until) tb.step();
+      tb.forget_held = offset < 0;
+      int accepted_at = -1, forgot_at = -1;
+      bool waiting = false;
+      for (int i = 0; i <= LEAD + 4; i++) {
+        bool release = i == LEAD + offset;
+        if (release) waiting = tb.prev_arvalid;
+        tb.prm.arready = release ? 1.0 : 0.0;
+        tb.step();
+        if (tb.accept_layer == 0) accepted_at = i - LEAD;
+        if (tb.lost_now[0]) forgot_at = i - LEAD;
+      }
+      tb.forget_held = false;
+      CHECK(waiting && accepted_at == offset,
+            "offset %d: G0's waiting AR was accepted at offset %d", offset, accepted_at);
+      CHECK(forgot_at == 0, "offset %d: the time-out came at offset %d", offset, forgot_at);
+
+      // The accepted burst returns; the next frame is whole
+      tb.prm.arready = 1.0;
+      tb.wait_frames(200000);
+      tb.drain(20000);
+      uint64_t stray = offset < 0 ? 1 : 0;
+      CHECK(tb.errors_seen == errors + 1 + stray && tb.hits_seen == hits + 1,
+            "offset %d: %llu bus error events and %llu hits, expected %llu and 1", offset,
+            (unsigned long long)(tb.errors_seen - errors),
+            (unsigned long long)(tb.hits_seen - hits), (unsigned long long)(1 + stray));
+      tb.start(0x1);
+      tb.wait_frames(200000);
+      frames += 2;
+      CHECK(!tb.cons[0].aborted && tb.cons[0].index == tb.cons[0].plan.beats.size(),
+            "offset %d: G0 delivered %zu of %zu words in the frame after the time-out", offset,
+            tb.cons[0].index, tb.cons[0].plan.beats.size());
+      std::printf("memory: round %d, AR accepted at offset %d from the time-out, %llu bus error "
+                  "events, %llu hits, %s\n", round, offset,
+                  (unsigned long long)(tb.errors_seen - errors),
+                  (unsigned long long)(tb.hits_seen - hits),
+                  error_count == errors_before ? "as expected" : "failed");
+    }
+  }
+  return frames;
+}
+
+// G0's and G1's time-outs fall in the same cycle, and the fetch forgets one
+// layer per cycle. G0 (ARGB8888 60 x 4) ends its frame with a one-beat burst
+// whose beat comes back with RID 4 to 7, so its time runs from its last
+// beat before it. G1's first AR waits for ARREADY, which returns for one
+// cycle at an offset of 0 to 4 cycles from the presentation of G0's last
+// beat, one offset per round, and the memory loses that burst of G1, so
+// G1's time runs from its handshake. Both lost bursts are of the current
+// epoch, so each layer has one event and one hit, and both fetch whole
+// frames afterwards.
+int test_lost_two_layers(Bench& tb, Rng& rng, int scale) {
+  const int OFFSETS = 5;
+  const uint64_t HOLD_CYCLES = LOST_CYCLES + 200;
+  LayerCfg g0;
+  g0.owner = OUT0;
+  g0.vis = true;
+  g0.fmt = ARGB8888;
+  g0.crop_w = g0.src_w = 60;
+  g0.crop_h = g0.src_h = 4;
+  g0.pitch[0] = 256;
+  g0.base[0] = 0x100020u;
+  g0.ring[0] = Ring{0, 2, 8, 8, 2};
+  LayerCfg g1 = wide_g0();
+  g1.owner = OUT1;
+  g1.base[0] = 0x200000u;
+  g1.ring[0] = Ring{2, 8, 16, 32, 8};
+  LayerCfg off;
+  off.owner = NONE;
+  Plan plan = make_plan(g0, false, 0);
+  CHECK(!plan.bursts.empty() && plan.bursts.back().second == 1,
+        "G0's frame does not end with a one-beat burst");
+  tb.write_cfg(0, g0);
+  tb.write_cfg(1, g1);
+  tb.write_cfg(2, off);
+  tb.write_cfg(3, off);
+  tb.apply_cfg();
+  tb.prm.latency_min = 5;
+  tb.prm.latency_max = 50;
+  uint64_t held_before = tb.time_outs_held;
+  int frames = 0;
+  for (int round = 0; round < scale; round++) {
+    for (int offset = 0; offset < OFFSETS; offset++) {
+      tb.drain(20000);
+      int errors_before = error_count;
+      uint64_t errors = tb.errors_seen, hits = tb.hits_seen, held = tb.time_outs_held;
+
+      // Issue G0's whole frame while the memory holds its data
+      tb.prm.arready = 1.0;
+      tb.prm.r_stall = 1.0;
+      tb.start(0x1);
+      uint64_t until = cycle_count + 2000;
+      while ((tb.plan_next[0] < plan.bursts.size() ||
+              tb.ref[0].outstanding() != tb.ref[0].records.size()) &&
+             cycle_count < until) {
+        tb.step();
+      }
+      CHECK(tb.plan_next[0] == plan.bursts.size(), "offset %d: G0 issued %zu of %zu bursts",
+            offset, tb.plan_next[0], plan.bursts.size());
+
+      // Start G1 with ARREADY low, so its first AR waits
+      tb.prm.arready = 0.0;
+      tb.start(0x2);
+      until = cycle_count + 200;
+      while (!tb.prev_arvalid && cycle_count < until) tb.step();
+      CHECK(tb.prev_arvalid, "offset %d: G1 raised no AR", offset);
+      tb.prm.r_stall = 0.0;
+
+      // Return G0's frame, losing its last beat, and accept G1's AR at the offset
+      int countdown = -1;
+      bool dropped = false;
+      uint64_t last_beat = 0, accepted_at = 0, forgot_at[2] = {0, 0};
+      until = cycle_count + HOLD_CYCLES + 2000;
+      while (cycle_count < until && (forgot_at[0] == 0 || forgot_at[1] == 0)) {
+        tb.prm.arready = countdown == 0 ? 1.0 : 0.0;
+        tb.step();
+        if (countdown == 0) {
+          CHECK(tb.accept_layer == 1, "offset %d: G1's AR was not accepted", offset);
+          if (tb.accept_layer == 1) {
+            tb.mq[1].pop_back();
+            tb.in_flight--;
+            accepted_at = cycle_count;
+          }
+        }
+        if (countdown >= 0) countdown--;
+        for (int l = 0; l < 2; l++) {
+          if (tb.lost_now[l] && forgot_at[l] == 0) forgot_at[l] = cycle_count;
+        }
+        if (!tb.present.valid || tb.present.id != 0 || !tb.present.last || tb.present.junk) {
+          continue;
+        }
+        if (tb.mq[0].size() == 1 && tb.mq[0].front().sent == 0 && countdown < 0 &&
+            accepted_at == 0) {
+          countdown = offset;
+        } else if (tb.mq[0].empty() && !dropped) {
+          last_beat = tb.rlast_at[0];
+          tb.present.id = rng.range(4, 7);
+          tb.present.junk = true;
+          dropped = true;
+        }
+      }
+      // Wait for the registered events of the second time-out
+      tb.idle(2);
+      CHECK(dropped && accepted_at != 0, "offset %d: G0's last beat was not lost or G1 not "
+            "accepted", offset);
+      CHECK(forgot_at[0] >= last_beat + LOST_CYCLES && forgot_at[0] <= last_beat + LOST_CYCLES + 2,
+            "offset %d: G0's burst forgotten %lld cycles after its last beat", offset,
+            (long long)(forgot_at[0] - last_beat));
+      CHECK(forgot_at[1] >= accepted_at + LOST_CYCLES &&
+                forgot_at[1] <= accepted_at + LOST_CYCLES + 2,
+            "offset %d: G1's burst forgotten %lld cycles after its handshake", offset,
+            (long long)(forgot_at[1] - accepted_at));
+      CHECK(tb.errors_seen == errors + 2 && tb.hits_seen == hits + 2,
+            "offset %d: %llu bus error events and %llu hits at the time-outs, expected two each",
+            offset, (unsigned long long)(tb.errors_seen - errors),
+            (unsigned long long)(tb.hits_seen - hits));
+
+      // G1's waiting AR returns without an event, and the next frames are whole
+      tb.prm.arready = 1.0;
+      tb.wait_frames(200000);
+      tb.drain(20000);
+      tb.start(0x3);
+      tb.wait_frames(200000);
+      frames += 2;
+      for (int l = 0; l < 2; l++) {
+        CHECK(!tb.cons[l].aborted && tb.cons[l].index == tb.cons[l].plan.beats.size(),
+              "offset %d: G%d delivered %zu of %zu words in the frame after the time-out", offset,
+              l, tb.cons[l].index, tb.cons[l].plan.beats.size());
+      }
+      CHECK(tb.errors_seen == errors + 2 && tb.hits_seen == hits + 2,
+            "offset %d: %llu bus error events and %llu hits after the time-outs, expected two each",
+            offset, (unsigned long long)(tb.errors_seen - errors),
+            (unsigned long long)(tb.hits_seen - hits));
+      std::printf("memory: round %d, offset %d, G0 forgotten %llu cycles after its last beat, G1 "
+                  "%llu after its handshake, %s time-out held, %s\n", round, offset,
+                  (unsigned long long)(forgot_at[0] - last_beat),
+                  (unsigned long long)(forgot_at[1] - accepted_at),
+                  tb.time_outs_held != held ? "one" : "no",
+                  error_count == errors_before ? "as expected" : "failed");
+    }
+  }
+  CHECK(tb.time_outs_held != held_before, "the two time-outs never fell in the same cycle");
+  return frames;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2304,6 +2546,10 @@ int main(int argc, char** argv) {
     frames += test_arready_held(tb, scale);
   } else if (test == "arready_held_lost") {
     frames += test_arready_held_lost(tb, rng, scale);
+  } else if (test == "arready_at_time_out") {
+    frames += test_arready_at_time_out(tb, rng, scale);
+  } else if (test == "lost_two_layers") {
+    frames += test_lost_two_layers(tb, rng, scale);
   } else if (test == "reset_mid_traffic") {
     tb.prm.latency_min = 2;
     tb.prm.latency_max = 60;
