@@ -180,7 +180,7 @@ entry of the project's test list.
      - Minor
      - ``mdp_word_sync`` holds the word in its own source register, loaded only while the crossing is
        idle, and captures it in a destination register after the request has crossed. Both units use it,
-       and the constraints cut only the wrapper's held word.
+       and the constraints except only the wrapper's held word.
      - ``formal_word_sync``, ``formal_word_sync_any_reset``, ``lib_word_*``, ``lib_word_double_*``, every
        ``vp_*`` test, ``top_mon_*``, ``top_reset_port0``, ``top_reset_core``, ``top_reset_port0_full``,
        ``make synth TOP=mdp_vp``
@@ -457,7 +457,7 @@ entry of the project's test list.
      - Minor
      - The timing script reports setup and hold at both corners, and the report reader judges a layout
        as met only when both hold at both corners with no violation.
-     - ``make pnr`` of every unit in the README's measured results
+     - ``make pnr`` of every unit laid out in the README, section Measured results
    * - DR-55
      - A visible layer with an undefined format code failed rule 7 when its width passed ``LINE_BUDGET``,
        although such a layer uses no plane and so passes the rules on planes and budgets.

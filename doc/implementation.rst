@@ -85,13 +85,14 @@ to paths that start in another clock's domain, so a crossing that bypasses the w
      - maximum delay of 2,222 ps
      - the bits must arrive within one period of each other
    * - Paths from the storage of ``mdp_afifo`` to the read clock
-     - false path
-     - a word is stable for at least two read cycles before its pointer arrives
+     - maximum delay of 2,222 ps
+     - a word has at least two read cycles to settle before its pointer arrives, so the path is bounded
+       rather than cut, and every layout times it
    * - Paths from the held word of ``mdp_word_sync`` (``src_word_r`` of ``u_cfg_sync``, ``u_evt_sync``,
        ``u_uf_sync`` and ``u_result_sync``) to the other clock
-     - false path
+     - maximum delay of 2,222 ps
      - the word is stable while the crossing is busy and is captured only after the request has passed
-       the synchronizer
+       the synchronizer, so it has at least two cycles of the capturing clock to settle
 
 No input of ``mdp_fetch`` reaches one of its outputs without a register, so a unit layout of the fetch
 times no path through it from pin to pin. The entry ``fetch_io_paths`` of the test list checks this on the
@@ -216,21 +217,21 @@ design (256 x 256, 1920 x 60, 1024 x 12, 640 x 10, 256 x 24, 256 x 96, 480 x 384
 256 x 289 and 256 x 29) and for 480 x 448, 480 x 512, 240 x 512, 300 x 100 and 96 x 50 (one row in both
 wrappers). Each test builds both wrappers at its shape. The models give read data as the platform's own
 do, except that under Verilator, which turns an explicit x into a constant, a macro that is not enabled
-drives a new random word on every clock. The access rate changes every 500 cycles between 95 % and 5 %, so
-that the read data must hold over long runs of deselected cycles, and the test requires at least 20,000
-checks of a held word. ``make lint`` and ``make elab`` check every top both ways.
+drives a new random word on every clock. The access rate steps every 500 cycles through 70, 95, 25 and
+5 %, so that the read data must hold over long runs of deselected cycles, and the test requires at least
+20,000 checks of a held word. ``make lint`` and ``make elab`` check every top both ways.
 
 Results
 =======
 
 The table gives the figures of ``ABC_AREA=1 make synth`` on the whole design, with every unit instanced.
-The run used the RTL with the port writer's fix for long stalls but before the scaler's vertical result
-was widened from 16 to 20 bits (8 row-buffer macros of 256 x 256 bits per scaler, 227 macros in all),
-and took 50 minutes of synthesis with a peak of 10.4 GB and 4 minutes of timing. The netlist is timed at
-the slow corner (WC) before placement, with ideal clocks and no wire load, so layout will use up
-part of this slack on wires and clock skew. Slack is the worst setup slack of the unit's endpoints, in ps,
-and a dash means the unit has no endpoint on that clock. The ``(ports)`` row holds the outputs of
-``mdp_top``.
+The run used the RTL with the port writer's fix for long stalls but before the scaler's vertical result was
+widened from 16 to 20 bits (8 row-buffer macros of 256 x 256 bits per scaler, 227 macros in all) and before
+the RAM wrappers held their read word, and took 50 minutes of synthesis with a peak of 10.4 GB and 4
+minutes of timing. The netlist is timed at the slow corner (WC) before placement, with ideal clocks and no
+wire load, so layout will use up part of this slack on wires and clock skew. Slack is the worst setup slack
+of the unit's endpoints, in ps, and a dash means the unit has no endpoint on that clock. The ``(ports)``
+row holds the outputs of ``mdp_top``.
 
 .. list-table::
    :header-rows: 1
@@ -362,23 +363,23 @@ and a dash means the unit has no endpoint on that clock. The ``(ports)`` row hol
      - 2,068
      - 2,068
 
-Every endpoint meets setup on all three clocks. An earlier run, on the RTL before the reset bridge's counted acknowledgement, write-back's response
-count and the port writer's fix, gave 2,336,955 cells with the same worst slacks within 3 ps. The first
-timing of the whole design failed by 150 ps on
-the core clock, from the monitor's result holding register (``hold_r``, port clock) into its core-side
-copy. The result now crosses in an ``mdp_word_sync`` like the port's settings, events and underflow
-counts, and the constraints cut the wrapper's held word. The worst core path lies in ``u_pbuf``, and the
-worst port-clock paths are the Gray-code pointers of the port FIFO, which are bounded by 2,222 ps. The
-three unconstrained endpoints that ``check_setup`` reports are ``o_bready`` and the input-enable flags of
-the port writers, whose only inputs are the core reset. The netlist still has slew and capacitance violations on nets of high
-fanout in ``mdp_regs`` and the scalers, which are left to the layout's repair step. Hold and the fast corner were not checked.
+Every endpoint meets setup on all three clocks. An earlier run, on the RTL before the reset bridge's
+counted acknowledgement, write-back's response count and the port writer's fix, gave 2,336,955 cells with
+the same worst slacks within 3 ps. The first timing of the whole design failed by 150 ps on the core clock,
+from the monitor's result holding register (``hold_r``, port clock) into its core-side copy. The result now
+crosses in an ``mdp_word_sync`` like the port's settings, events and underflow counts, and the constraints
+bound the wrapper's held word by the core period. The worst core path lies in ``u_pbuf``, and the worst
+port-clock paths are the Gray-code pointers of the port FIFO, which are bounded by 2,222 ps. The three
+unconstrained endpoints that ``check_setup`` reports are ``o_bready`` and the input-enable flags of the
+port writers, whose only inputs are the core reset. The netlist still has slew and capacitance violations
+on nets of high fanout in ``mdp_regs`` and the scalers, which are left to the layout's repair step. Hold
+and the fast corner were not checked.
 
 The three scalers and their filter lanes make up most of the area. Because read_slang gives every instance
-its own module, ABC maps each of the 120 filter lanes and each macro tile separately. The synthesis step
-took 77 minutes of wall time on a shared machine, with a peak of 10.4 GB, and timing took 6 minutes. An
-earlier run of the same flow on the design before the scaler's row buffer was split into halves gave
-2,325,939 cells with the same slacks. The speed mapping of ``make synth`` was started on that design but
-mapped only 16 of about 490 modules in 50 minutes and was stopped. With 16-bit vertical results,
+its own module, ABC maps each of the 120 filter lanes and each macro tile separately. An earlier run of the
+same flow on the design before the scaler's row buffer was split into halves gave 2,325,939 cells with the
+same slacks. The speed mapping of ``make synth`` was started on that design but mapped only 16 of about 490
+modules in 50 minutes and was stopped. With 16-bit vertical results,
 ``ABC_AREA=1 make synth TOP=mdp_scale`` gave 398,315 cells and 32 macros (44 now) with a worst slack of
 753 ps, and ``mdp_scale_horiz`` alone 153,775 cells and 8 macros (20 now) with 821 ps.
 
@@ -405,8 +406,9 @@ run it from the repository root::
    of 200 core cycles. The data outputs are checked once at the end and reported, but do not fail the
    run. The check first makes sure that the outputs start unknown, so that it can fail at all.
 
-On the present ``mdp_vp``, with the held-word crossing and the port writer's fix for long stalls, the
-speed-mapped netlist has 35,413 cells and 4 macros, and its 6,823 flops are all ``DFFHQx4_ASAP7_75t_R``.
+On ``mdp_vp`` with the held-word crossing and the port writer's fix for long stalls, before the RAM
+wrappers held their read word and the port writer dropped a disabled output's frame, the speed-mapped
+netlist had 35,413 cells and 4 macros, and its 6,823 flops were all ``DFFHQx4_ASAP7_75t_R``.
 In the run recorded here (``make gls`` with ``GLS_JOBS=3``, on three cores of a machine that also ran a
 layout, a synthesis of the whole design and the CI suite), the 32 tests took 90 minutes, an hour of it in
 ``vp_stall_tall``. Every one of the 32 unit tests of the port passed on the netlist, with both clocks
@@ -422,16 +424,16 @@ time and the reset check.
 (``build/pnr/mdp_vp``) instead of building its own, and stops if a source is newer than it, so that the
 gate-level run and the layout check one netlist. On the netlist of the layout recorded in the section
 Layout (35,554 cells with the 4 macros, 6,823 flops), run with ``GLS_JOBS=2`` on a machine that also ran
-that layout and other agents' builds and tests, every one of the 32 unit tests of the port passed and so
+that layout and other builds and tests, every one of the 32 unit tests of the port passed and so
 did the reset check, with every control output known in every cycle after reset and every data output
 known at the end. The 32 tests took 164 minutes, 63 of them in ``vp_stall_tall``. The reset check was also
 run on its own with the same commands while the tests ran, and passed.
 
 No top-level test has been run on a synthesized netlist, and the whole design has not been started from
 an unknown state in Icarus, because of the size of its netlist (about 2.3 million cells). Only ``mdp_vp``
-is checked at gate level. The whole-design check has not been started while ``mdp_mon``, ``mdp_vp`` and the
-filter lanes were laid out again, because it needs the whole design synthesized first (50 minutes and
-10.4 GB) and a layout ran on the machine throughout.
+is checked at gate level. The whole-design check has not been started while the latest layouts ran,
+because it needs the whole design synthesized first (50 minutes and 10.4 GB) and a layout ran on the
+machine throughout.
 
 Layout
 ======

@@ -144,7 +144,7 @@ the write-back AXI master, the commit of the shadow banks and the port timing's 
 memory. The test plan, section Formal proofs, gives the size and depth of each proof, and every property
 of the proofs also runs as a simulation assertion. ``make ci`` runs the test list on
 coverage builds and then ``make coverage``. The README, section Measured results, gives every figure of
-this release with the target that measured it. Three of them are copied here.
+this release with the target that measured it. Four of them are copied here.
 
 .. list-table::
    :header-rows: 1
@@ -163,8 +163,8 @@ this release with the target that measured it. Three of them are copied here.
      - 0 underflow pixels, 4 frames of port 0 and 2 of port 1 bit-exact, every read a whole tile of its
        window
      - ``make test TESTS=top_rot_uc1``
-   * - RTL coverage over the whole suite, with 11 exclusions of 136 points (target 90% of lines and of
-       branches)
+   * - RTL coverage over the whole suite of 575 entries before the port writer's drop of a disabled
+       frame, with 11 exclusions of 136 points (target 90% of lines and of branches)
      - 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points hit
      - ``make ci`` (coverage builds of ``make test``, then ``make coverage``)
    * - Test suite
@@ -412,8 +412,8 @@ each of them has a row below.
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has
        not been started while the latest layouts ran, since it needs the whole design synthesized first.
-     - ``mdp_vp`` alone: 32 of 32 unit tests pass on the netlist of its layout, and every control output
-       is known after reset from an unknown state (``GLS_NETLIST=layout make gls``)
+     - ``mdp_vp`` alone: 32 of 32 unit tests pass on the netlist of its earlier layout, and every control
+       output is known after reset from an unknown state (``GLS_NETLIST=layout make gls``)
    * - CI time
      - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
        two processors CI misses the aim, and the last run, on two processors shared with layouts and
@@ -517,6 +517,5 @@ each of them has a row below.
      - Not run before the first reset
    * - Reference model
      - The model reports a frame as using an unwritten table entry even where the pixel is hidden, so
-       tests write whole tables. A layer with an undefined format code is given no plane, so it passes
-       rules 6 and 7 and the plane rules.
+       tests write whole tables.
      - No figure, a rule of the model rather than a target

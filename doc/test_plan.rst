@@ -1301,8 +1301,10 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
      - proved
    * - ``vp_writer_line``
      - ``mdp_vp_writer``, package sizes, line RAMs with free read data, lines of at most 1,920 beats
-     - a beat that does not end its line is never stored at the last word of the line store, so the
-       branch that holds the write address is never taken
+       in frames of enabled settings and of any length in frames of disabled settings
+     - the writer opens a frame only for enabled settings, and a beat that does not end its line is
+       never stored at the last word of the line store, so the branch that holds the write address is
+       never taken
      - smtbmc yices, k-induction
      - full
      - 3 s
@@ -1456,7 +1458,7 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
        hits its layer, and a hit or error event lands only on the layer of the beat's ID
      - abc pdr
      - full
-     - 78 s (``legal_slave``), 24 s (``any_slave``)
+     - 128 s (both tasks at once)
      - proved
    * - ``wb_axi``, task ``legal_slave``
      - ``mdp_wb_axi``
@@ -1979,9 +1981,9 @@ because a proof shows that their branch is never taken:
      - the delivery timer of the simulation checks held at 3 with the request still unseen, which only a
        delivery later than the pulse crossing's bound would reach
      - ``pulse_sync``, task ``timer``
-   * - ``mdp_vp_writer``, line 200
+   * - ``mdp_vp_writer``, line 204
      - the write address held at the last word of the line store, which only a line longer than
-       1,920 beats would reach
+       1,920 beats in a frame of enabled settings would reach
      - ``vp_writer_line``
 
 The other two, the line and the branch of ``mdp_vp_output`` at line 134, dropped an armed line when a

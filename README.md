@@ -121,7 +121,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | GO across a port start, a port reset and the end of table copies | every outcome predicted exactly by the model from the specification | `make test TESTS=top_start_`, `make test TESTS=regs_go_windows` |
 | Monitor unit tests against the testbench's own model | 13 tests pass; 16 of 16 deliberate faults on copies caught | `make test TESTS=mon_` (with the top-level monitor tests); the faults by `python3 dv/unit/mon/faults.py`, a script run outside make and not part of the mutant table |
 | Proofs of the commit of the shadow banks and of the port timing against memory (two copies, different FIFO contents) | proved by induction, 13 to 30 s per task | `make formal PROOF=regs_commit`, `make formal PROOF=vp_timing` |
-| Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes, and of the generator's luma walk at full widths | proved by induction, 118 to 192 s per reduced generator task, 103 s for the tracker, 244 s for the full-width walk and 91 s for the facts it rests on | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret`, `make formal PROOF=fetch_agen_wide`, `make formal PROOF=fetch_agen_facts` |
+| Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes, and of the generator's luma walk at full widths | proved by induction, 118 to 192 s per reduced generator task, 128 s for the tracker's two tasks together, 244 s for the full-width walk and 91 s for the facts it rests on | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret`, `make formal PROOF=fetch_agen_wide`, `make formal PROOF=fetch_agen_facts` |
 | Proofs of the held-word crossing and the port writer | proved, 16 to 18 s per task, 2 s | `make formal PROOF=word_sync`, `make formal PROOF=vp_writer` |
 | Write-back AXI master proofs with early B responses | both tasks proved, 96 s and 181 s | `make formal PROOF=wb_axi` |
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words, and a rotated plane's tiles released only by their strip's last pass) with a 4-beat staging queue, for rotated and unrotated layers in any mix | 15 tasks proved by induction and 9 cover points reached in two cover tasks (24 and 40 steps) | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
@@ -135,7 +135,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
 | RTL coverage over the whole suite of 575 entries before the port writer's drop of a disabled frame, with 11 exclusions of 136 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), held to 2 processors of an 8-core machine (`taskset -c 6,7`) while layouts and other builds ran on the machine (a load of 10 to 20), on the suite of 575 entries before the port writer's drop of a disabled frame | 572 passed, 0 failed, 3 known failures (`memory_starve_delivered`, `uc3_ffmpeg_argb4444` and `top_disable_timing`, which the port writer's fix then made pass; the 47 entries of the port's unit tests, its proofs, `top_disable_`, `top_restart`, `top_start_` and `top_smoke` pass on the final tree), coverage as above, 114.0 minutes (6,837 s) of wall time and 219.3 minutes of test CPU: 70.7 for the 147 top-level entries, 42.2 for the 35 mutant entries, 39.3 for the 55 proof entries, 55.4 for the other 338, and 11.7 for the build of the top-level testbench | `taskset -c 6,7 bash .ci/run`, `make test TESTS="vp_ top_disable top_restart top_start_ top_smoke formal_vp"` |
-| Proofs of `make formal`, as entries of the test list | 55 of 55 entries proved (every task of the proofs above, with the strip walk, the passes of rotation and the write side of rotated planes), 21.3 minutes of CPU in the CI run above | `make formal` |
+| Proofs of `make formal`, as entries of the test list | 55 of 55 entries proved (every task of the proofs above, with the strip walk, the passes of rotation and the write side of rotated planes), 39.3 minutes of CPU in the CI run above | `make formal` |
 | Test suite | 576 entries, two listed as known failures (`memory_starve_delivered` and `uc3_ffmpeg_argb4444`, see Known issues) | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
