@@ -518,7 +518,7 @@ module mdp_pbuf
         word < ring_end_r[cmd_wplane_r[c]]);
   end
 
-  // The write side as the formal proof pbuf states it (see the test plan).
+  // The write side as the formal proof pbuf states it (see the test plan, section Formal proofs).
   // Count each plane's words accepted since its flush and not yet read, and
   // the ring offset of its next beat; a flushed plane stays quiet until it
   // accepts a beat again.
