@@ -435,7 +435,7 @@ each of them has a row below.
    * - Use case 3 margin against ffmpeg
      - The margin is thin, since one NV21 pixel sits exactly at the limit.
      - 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits
-       (``make test TESTS=uc3_ffmpeg``)
+       (entry ``uc3_ffmpeg``)
    * - Resets of two domains that overlap
      - The top-level reset tests reset one domain at a time, and the error seeds reset the domains in
        turn.

@@ -106,7 +106,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | DR-17: full-size 4K RGB565 captures through 4 us write stalls | 3 captures bit-exact, no overflow | `make test TESTS=top_wb_dr17` |
 | Use case 3, scaler against a double-precision model that shares only the quantized coefficients and clamps once, at the end, all 64 phases, ratios 1/4 to 16 (target 1 LSB at 12 bits) | 0.535 LSB with scaling filters, 0.615 LSB with random normalized taps, 0.602 LSB on random full-range and high-contrast surfaces with quantized Lanczos, Catmull-Rom, linear and random taps (0.588 LSB on surfaces of 0 and 4095 alone) | `make test TESTS=uc3_scale` |
 | Use case 3, matrix against a double-precision model (target 1 LSB at 12 bits) | 0.500 LSB, and 0.500 LSB after range mapping | `make test TESTS=uc3_csc` |
-| Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | `make test TESTS=uc3_ffmpeg` |
+| Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | entry `uc3_ffmpeg` (`make test TESTS=uc3_ffmpeg` also runs `uc3_ffmpeg_rgb` and `uc3_ffmpeg_argb4444`) |
 | Use case 3, unpacking of the four ARGB8888 orders, RGB888, RGB565, ARGB1555, ARGB2101010 and the indexed format against ffmpeg, on V0 and on G0 (target 2 LSB at 8 bits) | 1 LSB for every format; ARGB4444 misses (see Known issues) | `make test TESTS=uc3_ffmpeg_rgb` |
 | Monitor CRC against an independent CRC-32 of the captured port data | 99 frame results of port 0 and 121 field results of port 1 equal, over 11 regions each | `make test TESTS=top_mon_crc` |
 | Pixel buffer rate at full AXI rate with interleaved IDs (four ARGB8888 layers 1920 wide on rings of 12 segments, 20 cycles of latency, each beat's ID drawn at random from the IDs that have a burst ready), with the reservation in flight counted by the ring | 31.7 bytes per clock in and 31.6 out (target 32, see Known issues). The rate depends on the mix of formats and on the memory's latency, and other mixes can give less | `make test TESTS=memory_dr11_rate` |
@@ -185,7 +185,7 @@ and every other block, have a row below, and the implementation guide, section L
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim, and the last run came within 6 minutes of the limit. That run shared its two processors with layouts and builds (a load of 10 to 20 on 8 cores), and the CPU time of entries that barely changed grew with it (the 55 proof entries from 21.3 to 39.3 minutes, the 35 mutant entries from 26.6 to 42.2), so most of the growth is the load. CI on two idle processors has not been measured. | 114.0 minutes on two shared processors (`taskset -c 6,7 bash .ci/run`); 78.6 minutes in the run before, beside one layout |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, ARGB4444 against ffmpeg | The interface specification widens a 4-bit component by replicating it (15 gives 255), while ffmpeg widens `rgb444le` by a shift (15 gives 240), so the two differ by up to 15 LSB and the 2 LSB target cannot be met against ffmpeg for this format. `uc3_ffmpeg_argb4444` stays in the suite as a listed known failure. | 15 LSB on V0 and G0, the port equal to the model (`make test TESTS=uc3_ffmpeg_argb4444`) |
-| Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (`make test TESTS=uc3_ffmpeg`) |
+| Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (entry `uc3_ffmpeg`) |
 | Resets of two domains that overlap | The top-level reset tests reset one domain at a time, and the error seeds reset the domains in turn. | Not run at the top level. The crossings are proved with resets of either side at any time (`make formal PROOF=afifo:any_reset`, also `pulse_sync` and `word_sync`) |
 | Lead of a commit line | The checker does not test the lead rule of the interface specification, section Frame start, because the hardware does not know the memory's latency. The rule is sufficient but not tight for the testbench's memory. | A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after it, and one 1,245 cycles short of it shows 598 underflow pixels in its first frame only (`make test TESTS=top_lead_rule_`) |
 | Video line work | Video formats of three or four bytes per pixel are read at four pixels per clock, because the buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them so. | Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes (`make test TESTS=regs_rules`) |
