@@ -509,8 +509,8 @@ each of them has a row below.
        allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap,
        which holds while the layer's input keeps up, and 64 cycles more. The top-level probes run outside
        CI, because each builds its own testbench.
-     - Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores
-       (``make probes``)
+     - Probes: 7 of 7 reported by the check each was written for, 25 minutes with two probes at a time
+       (``dv/mutants/run.py`` on the probe table with ``-j 2``)
    * - RAM wrapper assertion
      - The address assertion of ``mdp_ram_1p`` fires at the first clock edge from a random initial state,
        so the testbenches turn assertions on after the first reset.

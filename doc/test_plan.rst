@@ -539,8 +539,9 @@ or the test runs past its wall-clock limit (neither counts as a kill).
      - ``top_start_go_pending``
      - a write landed outside the window between the first commit line and the first sync
 
-Every probe is reported by its check. A top-level probe takes 6 to 13 minutes, most of it the build of its
-own top-level testbench, and the unit-level probe p03 takes 40 seconds. Only p03 runs in ``make test``.
+Every probe is reported by its check. A top-level probe takes 6 to 8 minutes, most of it the build of its
+own top-level testbench, and the unit-level probe p03 takes 55 seconds. The seven took 25 minutes with two
+at a time (``-j 2``). Only p03 runs in ``make test``.
 
 Use case 2 at the top level
 ===========================

@@ -132,7 +132,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area, before the vertical result was widened to 20 bits | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (35 rows: 28 of the first draw, two drawn again for rows whose lines left the design, and five drawn on the lines that rotation added) | 30 killed by their tests, 3 proved equivalent by eqy (m29, m31, and m35 at the graphics unpacker), 2 waived with their reasons (m05 and m07, each shown equivalent only by a SymbiYosys proof that eqy could not repeat); every mutant entry of the test list passed in the last CI run, the rotation rows run one by one on a shared machine | `make mutants` (rows up to m31), `python3 dv/mutants/run.py m32 m33 m34 m36 m37` and `python3 dv/mutants/proofs/prove.py m35` |
-| Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
+| Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 25 minutes with two probes at a time on a shared machine | `python3 dv/mutants/run.py --table dv/mutants/probes.tsv --message -j 2` (`make probes` runs them one at a time) |
 | RTL coverage over the whole suite of 575 entries before the port writer's drop of a disabled frame, with 11 exclusions of 136 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), held to 2 processors of an 8-core machine (`taskset -c 6,7`) while layouts and other builds ran on the machine (a load of 10 to 20), on the suite of 575 entries before the port writer's drop of a disabled frame | 572 passed, 0 failed, 3 known failures (`memory_starve_delivered`, `uc3_ffmpeg_argb4444` and `top_disable_timing`, which the port writer's fix then made pass; the 47 entries of the port's unit tests, its proofs, `top_disable_`, `top_restart`, `top_start_` and `top_smoke` pass on the final tree), coverage as above, 114.0 minutes (6,837 s) of wall time and 219.3 minutes of test CPU: 70.7 for the 147 top-level entries, 42.2 for the 35 mutant entries, 39.3 for the 55 proof entries, 55.4 for the other 338, and 11.7 for the build of the top-level testbench | `taskset -c 6,7 bash .ci/run`, `make test TESTS="vp_ top_disable top_restart top_start_ top_smoke formal_vp"` |
 | Proofs of `make formal`, as entries of the test list | 55 of 55 entries proved (every task of the proofs above, with the strip walk, the passes of rotation and the write side of rotated planes), 39.3 minutes of CPU in the CI run above | `make formal` |
@@ -199,6 +199,6 @@ and every other block, have a row below, and the implementation guide, section L
 | Starvation after a frame is delivered | The interface specification counts a plane as starved only while its frame is not fully delivered. The buffer learns of a beat only when the fetch pushes it, two cycles after its R handshake, and keeps a plane owed until its reserved words are released, so `o_starved` stays high 2 to 6 cycles after the beat that fully delivers the frame, and a ring that runs dry in that window counts an event the specification does not allow. Only the starvation count and flag are affected, no pixel. An exact fix (the fetch announcing each beat in its R register to the buffer) was tried on a copy, where the test passed, but it changes the interface between the fetch and the buffer and their proofs and was not made. `memory_starve_delivered` is a listed known failure. | 4 to 5 starved cycles after the delivering beat, linear and rotated planes (`make test TESTS=memory_starve_delivered`) |
 | Random and error seeds | Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. | Not run at 6 programs and 12 rounds since the video layers were added |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. | Not measurable in RTL simulation |
-| Top-level harness | The harness is stricter than the specification in two bounds, and the check that a layer reads its first frame only after the port's first commit line has not been shown to fire (see the test plan, section Port starts and table contents). The end of a write-back frame captured from a layer is allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap, which holds while the layer's input keeps up, and 64 cycles more; a layer slowed by memory at that point is given no more, since the specification states no latency from read data to write-back's input. The top-level probes run outside CI, because each builds its own testbench. | Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores (`make probes`) |
+| Top-level harness | The harness is stricter than the specification in two bounds, and the check that a layer reads its first frame only after the port's first commit line has not been shown to fire (see the test plan, section Port starts and table contents). The end of a write-back frame captured from a layer is allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap, which holds while the layer's input keeps up, and 64 cycles more; a layer slowed by memory at that point is given no more, since the specification states no latency from read data to write-back's input. The top-level probes run outside CI, because each builds its own testbench. | Probes: 7 of 7 reported by the check each was written for, 25 minutes with two probes at a time (`dv/mutants/run.py` on the probe table with `-j 2`) |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from a random initial state, so the testbenches turn assertions on after the first reset. | Not run before the first reset |
 | Reference model | The model reports a frame as using an unwritten table entry even where the pixel is hidden, so tests write whole tables. | No figure, a rule of the model rather than a target |
