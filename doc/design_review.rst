@@ -9,7 +9,7 @@ RTL and the testbenches found the cases from DR-19 to DR-29. The rotation plan w
 work, which gave DR-30 to DR-32, and so was the plan of the 3D LUT, which gave DR-33 to DR-38; those rows
 join the table with that feature. A reading of the RTL and of the known issues after rotation gave DR-39
 to DR-45, and a reading of the RTL, the constraints, the layout checks and the accuracy check gave DR-46
-to DR-56. The table gives each failing case, its severity,
+to DR-57. The table gives each failing case, its severity,
 the fix that the specification now carries, and the test or run that covers it. A test named here is an
 entry of the project's test list.
 
@@ -472,3 +472,13 @@ entry of the project's test list.
      - The writer takes ``ENABLE`` of the settings at the frame start and leaves a frame of a disabled
        output closed, so its beats are taken and dropped.
      - ``vp_disable_long_line``, ``top_disable_timing``, ``make formal PROOF=vp_writer_line``
+   * - DR-57
+     - Memory holds ``ARREADY`` low with a burst of G0 waiting, while G0's last burst lost its ``RLAST``
+       beat. When the handshake came in the last cycle of the time, or so shortly before it that no beat of
+       the burst had returned, the waiting burst was forgotten with the lost one, so its beats came back as a stray burst, a second
+       counted error and hit that could blank the layer's next frame.
+     - Minor
+     - Each accepted burst starts its layer's quiet time again, as the specification, section Errors and
+       containment, now says, so every forgotten burst has been outstanding for 8,192 cycles and a burst
+       that waited for ``ARREADY`` is never forgotten with older ones.
+     - ``memory_arready_at_time_out``, ``memory_lost_two_layers``, ``make formal PROOF=fetch_ret``

@@ -1533,11 +1533,12 @@ does not hit the layer. An error is counted once per bad burst, at its first bad
 nothing outstanding, up to and including ``RLAST``, form one stray burst, counted once. ``RID`` values 4 to
 7 name no layer; their beats are dropped and neither hit nor count.
 
-If a layer has bursts outstanding and no beat with its ID arrives for 8,192 core cycles, those bursts are
-forgotten. If any of them belongs to the current epoch, that is a counted error and a hit. This recovers a
-last beat that came back with another layer's ID. A read burst is outstanding from its AR handshake to its
-``RLAST``, so a burst whose AR still waits for ``ARREADY`` neither counts toward the time nor is forgotten.
-Frame starts do not restart the time.
+If a layer has bursts outstanding and for 8,192 core cycles neither a beat with its ID arrives nor a burst
+of it is accepted, those bursts are forgotten. If any of them belongs to the current epoch, that is a
+counted error and a hit. This recovers a last beat that came back with another layer's ID. A read burst is
+outstanding from its AR handshake to its ``RLAST``, so a burst whose AR still waits for ``ARREADY`` does not
+count toward the time, and its handshake starts the time again. Every forgotten burst has therefore been
+outstanding for 8,192 cycles. Frame starts do not restart the time.
 
 Because AXI returns no address, two faults cannot be told from good traffic: a stray beat with ``RLAST`` for
 an ID whose oldest burst has one beat, and a lost last beat followed in the same frame by a one-beat burst

@@ -45,9 +45,10 @@ start), and beats of that layer still inside the buffer are cancelled.
 After an advance the layer issues nothing until all its bursts of older epochs have returned. A burst
 whose last beat never comes back (its ``RLAST`` beat returned with another layer's ID, for example)
 would otherwise stay at the head of the record FIFO and take the first beats of the next frame as its
-own. If a layer has bursts outstanding and no beat with its ID arrives for 8,192 cycles, those bursts are
-taken as lost and forgotten. A burst is outstanding from its AR handshake, so a burst still waiting for
-``ARREADY`` is neither timed nor forgotten, and frame starts do not restart the time. When any of the
+own. If a layer has bursts outstanding and for 8,192 cycles neither a beat with its ID arrives nor a
+burst of it is accepted, those bursts are taken as lost and forgotten. A burst is outstanding from its AR
+handshake, so a burst still waiting for ``ARREADY`` is not timed, its handshake starts the time again, and
+frame starts do not restart it. When any of the
 forgotten bursts belongs to the current epoch, this is an error event and hits the layer. The time is well above the longest legal wait, which is a 4 us stall plus 1.5 us of
 latency plus 128 bursts queued ahead at the bandwidth cap.
 

@@ -47,8 +47,9 @@ This build of 1.1 also corrects the following, each with a row in the design rev
 - The proofs of the buffer's write side cover rotated and unrotated layers together (DR-44).
 - A layer whose frame starts come less than 8,192 cycles apart forgets a lost burst of an older epoch
   and reads again, since frame starts no longer restart the read time-out (DR-46).
-- A read burst is outstanding from its AR handshake, so memory that holds ``ARREADY`` low for longer
-  than the read time-out no longer raises a bus error or blanks the layer (DR-47).
+- A read burst is outstanding from its AR handshake, and each accepted burst starts its layer's read
+  time-out again, so memory that holds ``ARREADY`` low for longer than the time-out no longer raises a
+  bus error or blanks the layer (DR-47, DR-57).
 - One unbroken wait for memory counts one starvation event (DR-48).
 - A commit that disables an output with an odd ``HACT`` keeps its layers and blender aligned. The
   blender composes ceil(``HACT`` / 2) pairs a line (DR-49).

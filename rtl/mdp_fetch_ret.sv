@@ -214,9 +214,9 @@ module mdp_fetch_ret
 
   // Forget the accepted bursts of an ID that has gone quiet, one layer per
   // cycle; a lost burst of the current epoch hits the layer
-  // A burst accepted in the same cycle would be dropped with the FIFO, so
-  // the time-out waits a cycle for it. In a frame start the lost bursts
-  // belong to the epoch that ends.
+  // Each accepted burst starts the quiet time again, so a burst that waited
+  // for ARREADY is never forgotten with older quiet ones. In a frame start
+  // the lost bursts belong to the epoch that ends.
   always_comb begin
     reads_lost = '0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
@@ -256,7 +256,7 @@ module mdp_fetch_ret
           stale_r[l] <= stale_r[l] + LEVEL_W'(rec_push[l] && wait_old_r) -
               LEVEL_W'(rec_pop[l] && (stale_r[l] != '0));
         end
-        if ((rec_level[l] == '0) || beat_of[l] || lost[l]) begin
+        if ((rec_level[l] == '0) || beat_of[l] || rec_push[l] || lost[l]) begin
           quiet_r[l] <= '0;
         end else if (quiet_r[l] != QUIET_MAX) begin
           quiet_r[l] <= quiet_r[l] + 1'b1;
