@@ -47,8 +47,9 @@ This build of 1.1 also corrects the following, each with a row in the design rev
 - The proofs of the buffer's write side cover rotated and unrotated layers together (DR-44).
 - A layer whose frame starts come less than 8,192 cycles apart forgets a lost burst of an older epoch
   and reads again, since frame starts no longer restart the read time-out (DR-46).
-- A read burst is outstanding from its AR handshake, so memory that holds ``ARREADY`` low for longer
-  than the read time-out no longer raises a bus error or blanks the layer (DR-47).
+- A read burst is outstanding from its AR handshake, and each accepted burst starts its layer's read
+  time-out again, so memory that holds ``ARREADY`` low for longer than the time-out no longer raises a
+  bus error or blanks the layer (DR-47, DR-57).
 - One unbroken wait for memory counts one starvation event (DR-48).
 - A commit that disables an output with an odd ``HACT`` keeps its layers and blender aligned. The
   blender composes ceil(``HACT`` / 2) pairs a line (DR-49).
@@ -144,7 +145,7 @@ the write-back AXI master, the commit of the shadow banks and the port timing's 
 memory. The test plan, section Formal proofs, gives the size and depth of each proof, and every property
 of the proofs also runs as a simulation assertion. ``make ci`` runs the test list on
 coverage builds and then ``make coverage``. The README, section Measured results, gives every figure of
-this release with the target that measured it. Three of them are copied here.
+this release with the target that measured it. Four of them are copied here.
 
 .. list-table::
    :header-rows: 1
@@ -163,8 +164,8 @@ this release with the target that measured it. Three of them are copied here.
      - 0 underflow pixels, 4 frames of port 0 and 2 of port 1 bit-exact, every read a whole tile of its
        window
      - ``make test TESTS=top_rot_uc1``
-   * - RTL coverage over the whole suite, with 11 exclusions of 136 points (target 90% of lines and of
-       branches)
+   * - RTL coverage over the whole suite of 575 entries before the port writer's drop of a disabled
+       frame, with 11 exclusions of 136 points (target 90% of lines and of branches)
      - 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points hit
      - ``make ci`` (coverage builds of ``make test``, then ``make coverage``)
    * - Test suite
@@ -412,8 +413,8 @@ each of them has a row below.
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has
        not been started while the latest layouts ran, since it needs the whole design synthesized first.
-     - ``mdp_vp`` alone: 32 of 32 unit tests pass on the netlist of its layout, and every control output
-       is known after reset from an unknown state (``GLS_NETLIST=layout make gls``)
+     - ``mdp_vp`` alone: 32 of 32 unit tests pass on the netlist of its earlier layout, and every control
+       output is known after reset from an unknown state (``GLS_NETLIST=layout make gls``)
    * - CI time
      - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
        two processors CI misses the aim, and the last run, on two processors shared with layouts and
@@ -435,7 +436,7 @@ each of them has a row below.
    * - Use case 3 margin against ffmpeg
      - The margin is thin, since one NV21 pixel sits exactly at the limit.
      - 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits
-       (``make test TESTS=uc3_ffmpeg``)
+       (entry ``uc3_ffmpeg``)
    * - Resets of two domains that overlap
      - The top-level reset tests reset one domain at a time, and the error seeds reset the domains in
        turn.
@@ -509,14 +510,13 @@ each of them has a row below.
        allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap,
        which holds while the layer's input keeps up, and 64 cycles more. The top-level probes run outside
        CI, because each builds its own testbench.
-     - Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores
-       (``make probes``)
+     - Probes: 7 of 7 reported by the check each was written for, 25 minutes with two probes at a time
+       (``dv/mutants/run.py`` on the probe table with ``-j 2``)
    * - RAM wrapper assertion
      - The address assertion of ``mdp_ram_1p`` fires at the first clock edge from a random initial state,
        so the testbenches turn assertions on after the first reset.
      - Not run before the first reset
    * - Reference model
      - The model reports a frame as using an unwritten table entry even where the pixel is hidden, so
-       tests write whole tables. A layer with an undefined format code is given no plane, so it passes
-       rules 6 and 7 and the plane rules.
+       tests write whole tables.
      - No figure, a rule of the model rather than a target

@@ -539,8 +539,9 @@ or the test runs past its wall-clock limit (neither counts as a kill).
      - ``top_start_go_pending``
      - a write landed outside the window between the first commit line and the first sync
 
-Every probe is reported by its check. A top-level probe takes 6 to 13 minutes, most of it the build of its
-own top-level testbench, and the unit-level probe p03 takes 40 seconds. Only p03 runs in ``make test``.
+Every probe is reported by its check. A top-level probe takes 6 to 8 minutes, most of it the build of its
+own top-level testbench, and the unit-level probe p03 takes 55 seconds. The seven took 25 minutes with two
+at a time (``-j 2``). Only p03 runs in ``make test``.
 
 Use case 2 at the top level
 ===========================
@@ -1321,8 +1322,10 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
      - proved
    * - ``vp_writer_line``
      - ``mdp_vp_writer``, package sizes, line RAMs with free read data, lines of at most 1,920 beats
-     - a beat that does not end its line is never stored at the last word of the line store, so the
-       branch that holds the write address is never taken
+       in frames of enabled settings and of any length in frames of disabled settings
+     - the writer opens a frame only for enabled settings, and a beat that does not end its line is
+       never stored at the last word of the line store, so the branch that holds the write address is
+       never taken
      - smtbmc yices, k-induction
      - full
      - 3 s
@@ -1476,7 +1479,7 @@ keeps for a synchronizer that resolves late is therefore argued, not proved.
        hits its layer, and a hit or error event lands only on the layer of the beat's ID
      - abc pdr
      - full
-     - 78 s (``legal_slave``), 24 s (``any_slave``)
+     - 128 s (both tasks at once)
      - proved
    * - ``wb_axi``, task ``legal_slave``
      - ``mdp_wb_axi``
@@ -1999,9 +2002,9 @@ because a proof shows that their branch is never taken:
      - the delivery timer of the simulation checks held at 3 with the request still unseen, which only a
        delivery later than the pulse crossing's bound would reach
      - ``pulse_sync``, task ``timer``
-   * - ``mdp_vp_writer``, line 200
+   * - ``mdp_vp_writer``, line 204
      - the write address held at the last word of the line store, which only a line longer than
-       1,920 beats would reach
+       1,920 beats in a frame of enabled settings would reach
      - ``vp_writer_line``
 
 The other two, the line and the branch of ``mdp_vp_output`` at line 134, dropped an armed line when a

@@ -106,7 +106,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | DR-17: full-size 4K RGB565 captures through 4 us write stalls | 3 captures bit-exact, no overflow | `make test TESTS=top_wb_dr17` |
 | Use case 3, scaler against a double-precision model that shares only the quantized coefficients and clamps once, at the end, all 64 phases, ratios 1/4 to 16 (target 1 LSB at 12 bits) | 0.535 LSB with scaling filters, 0.615 LSB with random normalized taps, 0.602 LSB on random full-range and high-contrast surfaces with quantized Lanczos, Catmull-Rom, linear and random taps (0.588 LSB on surfaces of 0 and 4095 alone) | `make test TESTS=uc3_scale` |
 | Use case 3, matrix against a double-precision model (target 1 LSB at 12 bits) | 0.500 LSB, and 0.500 LSB after range mapping | `make test TESTS=uc3_csc` |
-| Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | `make test TESTS=uc3_ffmpeg` |
+| Use case 3, unpacking and BT.709 conversion of NV12, NV21, UYVY, YUY2 and P010 against ffmpeg (target 2 LSB at 8 bits) | 2 LSB (one NV21 pixel), the other formats within 1 LSB | entry `uc3_ffmpeg` (`make test TESTS=uc3_ffmpeg` also runs `uc3_ffmpeg_rgb` and `uc3_ffmpeg_argb4444`) |
 | Use case 3, unpacking of the four ARGB8888 orders, RGB888, RGB565, ARGB1555, ARGB2101010 and the indexed format against ffmpeg, on V0 and on G0 (target 2 LSB at 8 bits) | 1 LSB for every format; ARGB4444 misses (see Known issues) | `make test TESTS=uc3_ffmpeg_rgb` |
 | Monitor CRC against an independent CRC-32 of the captured port data | 99 frame results of port 0 and 121 field results of port 1 equal, over 11 regions each | `make test TESTS=top_mon_crc` |
 | Pixel buffer rate at full AXI rate with interleaved IDs (four ARGB8888 layers 1920 wide on rings of 12 segments, 20 cycles of latency, each beat's ID drawn at random from the IDs that have a burst ready), with the reservation in flight counted by the ring | 31.7 bytes per clock in and 31.6 out (target 32, see Known issues). The rate depends on the mix of formats and on the memory's latency, and other mixes can give less | `make test TESTS=memory_dr11_rate` |
@@ -121,7 +121,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | GO across a port start, a port reset and the end of table copies | every outcome predicted exactly by the model from the specification | `make test TESTS=top_start_`, `make test TESTS=regs_go_windows` |
 | Monitor unit tests against the testbench's own model | 13 tests pass; 16 of 16 deliberate faults on copies caught | `make test TESTS=mon_` (with the top-level monitor tests); the faults by `python3 dv/unit/mon/faults.py`, a script run outside make and not part of the mutant table |
 | Proofs of the commit of the shadow banks and of the port timing against memory (two copies, different FIFO contents) | proved by induction, 13 to 30 s per task | `make formal PROOF=regs_commit`, `make formal PROOF=vp_timing` |
-| Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes, and of the generator's luma walk at full widths | proved by induction, 118 to 192 s per reduced generator task, 103 s for the tracker, 244 s for the full-width walk and 91 s for the facts it rests on | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret`, `make formal PROOF=fetch_agen_wide`, `make formal PROOF=fetch_agen_facts` |
+| Proofs of the fetch address generator (bursts inside the surface window and one 128-byte block) and read return tracker (read limit, beat crediting, error containment) at reduced sizes, and of the generator's luma walk at full widths | proved by induction, 118 to 192 s per reduced generator task, 128 s for the tracker's two tasks together, 244 s for the full-width walk and 91 s for the facts it rests on | `make formal PROOF=fetch_agen`, `make formal PROOF=fetch_ret`, `make formal PROOF=fetch_agen_wide`, `make formal PROOF=fetch_agen_facts` |
 | Proofs of the held-word crossing and the port writer | proved, 16 to 18 s per task, 2 s | `make formal PROOF=word_sync`, `make formal PROOF=vp_writer` |
 | Write-back AXI master proofs with early B responses | both tasks proved, 96 s and 181 s | `make formal PROOF=wb_axi` |
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words, and a rotated plane's tiles released only by their strip's last pass) with a 4-beat staging queue, for rotated and unrotated layers in any mix | 15 tasks proved by induction and 9 cover points reached in two cover tasks (24 and 40 steps) | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
@@ -132,10 +132,10 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area, before the vertical result was widened to 20 bits | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (35 rows: 28 of the first draw, two drawn again for rows whose lines left the design, and five drawn on the lines that rotation added) | 30 killed by their tests, 3 proved equivalent by eqy (m29, m31, and m35 at the graphics unpacker), 2 waived with their reasons (m05 and m07, each shown equivalent only by a SymbiYosys proof that eqy could not repeat); every mutant entry of the test list passed in the last CI run, the rotation rows run one by one on a shared machine | `make mutants` (rows up to m31), `python3 dv/mutants/run.py m32 m33 m34 m36 m37` and `python3 dv/mutants/proofs/prove.py m35` |
-| Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 60 minutes on two cores | `make probes` |
+| Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 25 minutes with two probes at a time on a shared machine | `python3 dv/mutants/run.py --table dv/mutants/probes.tsv --message -j 2` (`make probes` runs them one at a time) |
 | RTL coverage over the whole suite of 575 entries before the port writer's drop of a disabled frame, with 11 exclusions of 136 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
 | CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), held to 2 processors of an 8-core machine (`taskset -c 6,7`) while layouts and other builds ran on the machine (a load of 10 to 20), on the suite of 575 entries before the port writer's drop of a disabled frame | 572 passed, 0 failed, 3 known failures (`memory_starve_delivered`, `uc3_ffmpeg_argb4444` and `top_disable_timing`, which the port writer's fix then made pass; the 47 entries of the port's unit tests, its proofs, `top_disable_`, `top_restart`, `top_start_` and `top_smoke` pass on the final tree), coverage as above, 114.0 minutes (6,837 s) of wall time and 219.3 minutes of test CPU: 70.7 for the 147 top-level entries, 42.2 for the 35 mutant entries, 39.3 for the 55 proof entries, 55.4 for the other 338, and 11.7 for the build of the top-level testbench | `taskset -c 6,7 bash .ci/run`, `make test TESTS="vp_ top_disable top_restart top_start_ top_smoke formal_vp"` |
-| Proofs of `make formal`, as entries of the test list | 55 of 55 entries proved (every task of the proofs above, with the strip walk, the passes of rotation and the write side of rotated planes), 21.3 minutes of CPU in the CI run above | `make formal` |
+| Proofs of `make formal`, as entries of the test list | 55 of 55 entries proved (every task of the proofs above, with the strip walk, the passes of rotation and the write side of rotated planes), 39.3 minutes of CPU in the CI run above | `make formal` |
 | Test suite | 576 entries, two listed as known failures (`memory_starve_delivered` and `uc3_ffmpeg_argb4444`, see Known issues) | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
@@ -185,7 +185,7 @@ and every other block, have a row below, and the implementation guide, section L
 | CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim, and the last run came within 6 minutes of the limit. That run shared its two processors with layouts and builds (a load of 10 to 20 on 8 cores), and the CPU time of entries that barely changed grew with it (the 55 proof entries from 21.3 to 39.3 minutes, the 35 mutant entries from 26.6 to 42.2), so most of the growth is the load. CI on two idle processors has not been measured. | 114.0 minutes on two shared processors (`taskset -c 6,7 bash .ci/run`); 78.6 minutes in the run before, beside one layout |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, ARGB4444 against ffmpeg | The interface specification widens a 4-bit component by replicating it (15 gives 255), while ffmpeg widens `rgb444le` by a shift (15 gives 240), so the two differ by up to 15 LSB and the 2 LSB target cannot be met against ffmpeg for this format. `uc3_ffmpeg_argb4444` stays in the suite as a listed known failure. | 15 LSB on V0 and G0, the port equal to the model (`make test TESTS=uc3_ffmpeg_argb4444`) |
-| Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (`make test TESTS=uc3_ffmpeg`) |
+| Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (entry `uc3_ffmpeg`) |
 | Resets of two domains that overlap | The top-level reset tests reset one domain at a time, and the error seeds reset the domains in turn. | Not run at the top level. The crossings are proved with resets of either side at any time (`make formal PROOF=afifo:any_reset`, also `pulse_sync` and `word_sync`) |
 | Lead of a commit line | The checker does not test the lead rule of the interface specification, section Frame start, because the hardware does not know the memory's latency. The rule is sufficient but not tight for the testbench's memory. | A commit 4 cycles inside the rule shows 0 underflow pixels in its first frame and the three after it, and one 1,245 cycles short of it shows 598 underflow pixels in its first frame only (`make test TESTS=top_lead_rule_`) |
 | Video line work | Video formats of three or four bytes per pixel are read at four pixels per clock, because the buffer delivers at most 64 bytes per four cycles to one plane. The checker's rule 7 counts them so. | Not measured as a rate. Rule 7 at four pixels per cycle for a four-byte format passes (`make test TESTS=regs_rules`) |
@@ -199,6 +199,6 @@ and every other block, have a row below, and the implementation guide, section L
 | Starvation after a frame is delivered | The interface specification counts a plane as starved only while its frame is not fully delivered. The buffer learns of a beat only when the fetch pushes it, two cycles after its R handshake, and keeps a plane owed until its reserved words are released, so `o_starved` stays high 2 to 6 cycles after the beat that fully delivers the frame, and a ring that runs dry in that window counts an event the specification does not allow. Only the starvation count and flag are affected, no pixel. An exact fix (the fetch announcing each beat in its R register to the buffer) was tried on a copy, where the test passed, but it changes the interface between the fetch and the buffer and their proofs and was not made. `memory_starve_delivered` is a listed known failure. | 4 to 5 starved cycles after the delivering beat, linear and rotated planes (`make test TESTS=memory_starve_delivered`) |
 | Random and error seeds | Each random seed runs 4 programs instead of 6 and each error seed 8 rounds instead of 12, to keep the run time of the suite. | Not run at 6 programs and 12 rounds since the video layers were added |
 | Port line count with the frame-start event | Ignoring the count carried with the commit-line event passes every test, since in RTL simulation the gray-coded count always lands before the event. It is kept for real synchronizers. | Not measurable in RTL simulation |
-| Top-level harness | The harness is stricter than the specification in two bounds, and the check that a layer reads its first frame only after the port's first commit line has not been shown to fire (see the test plan, section Port starts and table contents). The end of a write-back frame captured from a layer is allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap, which holds while the layer's input keeps up, and 64 cycles more; a layer slowed by memory at that point is given no more, since the specification states no latency from read data to write-back's input. The top-level probes run outside CI, because each builds its own testbench. | Probes: 7 of 7 reported by the check each was written for, 60 minutes on two cores (`make probes`) |
+| Top-level harness | The harness is stricter than the specification in two bounds, and the check that a layer reads its first frame only after the port's first commit line has not been shown to fire (see the test plan, section Port starts and table contents). The end of a write-back frame captured from a layer is allowed the scaler's bound for the rows taken and dropped after the last output row's newest tap, which holds while the layer's input keeps up, and 64 cycles more; a layer slowed by memory at that point is given no more, since the specification states no latency from read data to write-back's input. The top-level probes run outside CI, because each builds its own testbench. | Probes: 7 of 7 reported by the check each was written for, 25 minutes with two probes at a time (`dv/mutants/run.py` on the probe table with `-j 2`) |
 | RAM wrapper assertion | The address assertion of `mdp_ram_1p` fires at the first clock edge from a random initial state, so the testbenches turn assertions on after the first reset. | Not run before the first reset |
 | Reference model | The model reports a frame as using an unwritten table entry even where the pixel is hidden, so tests write whole tables. | No figure, a rule of the model rather than a target |
