@@ -930,12 +930,13 @@ while R beats flow. The harness follows a burst whose last beat it returned that
      - In the memory testbench, G0 (ARGB8888, 1024 x 8) has a few bursts accepted, and the last beat of the
        last one returns with RID 4 to 7 while G0's next AR waits for ``ARREADY``. ``ARREADY`` returns for
        one cycle, from two cycles before the time-out to two cycles after it, one offset per round.
-     - one bus error event and one hit at the time-out, and the next frame whole. A burst accepted
-       before the time-out is forgotten with the lost one, so its beats count a second event as a
-       stray burst. A burst accepted in the cycle of the time-out or later is kept and its beats are
-       dropped as an older epoch's, with no event. The entry is a listed known failure on the present
-       RTL, which holds the time-out for a cycle when a burst of the layer is accepted in its cycle and
-       then forgets that burst too, so the hit comes a cycle late and its beats count a second event.
+     - Exactly one bus error event and one hit in every offset, and the next frame whole. A handshake
+       before or in the cycle of the time-out starts the quiet time again, so nothing is forgotten
+       then. The waiting burst's first beat is taken as the lost burst's last one, a late RLAST, and
+       the event and hit come two cycles after its R handshake. The waiting burst, then of an older
+       epoch, is forgotten a quiet time later with no event. A handshake after the time-out finds the
+       lost burst forgotten with the event and hit a cycle after it, and the waiting burst's beats are
+       dropped as an older epoch's.
    * - ``memory_lost_two_layers``
      - In the memory testbench, G0 (ARGB8888, 60 x 4 from one beat into a 128-byte block) ends its frame
        with a one-beat burst whose beat returns with RID 4 to 7, while G1's first AR waits for

@@ -749,7 +749,7 @@ class Bench {
     if (accepted_prev.valid) classify(accepted_prev, hit_next, error_next);
     for (int l = 0; l < NUM_LAYERS; l++) {
       bool beat_of = accepted_prev.valid && accepted_prev.id == l;
-      if (records_begin[l] == 0 || beat_of || lost_now[l]) {
+      if (records_begin[l] == 0 || beat_of || accept_layer == l || lost_now[l]) {
         ref[l].quiet = 0;
       } else if (ref[l].quiet < LOST_CYCLES - 1) {
         ref[l].quiet++;
@@ -1144,19 +1144,16 @@ class Bench {
     return false;
   }
 
-  // Outstanding bursts of an ID that returns nothing for LOST_CYCLES are
-  // forgotten, one layer per cycle; a lost burst of the current epoch hits
-  // the layer. A burst still waiting for ARREADY is kept, and so is a burst
-  // accepted in the cycle of the time-out, which is outstanding only from
-  // the next cycle. In a frame start the lost bursts belong to the epoch
-  // that ends.
+  // Outstanding bursts of an ID that neither returns a beat nor has a burst
+  // accepted for LOST_CYCLES are forgotten, one layer per cycle; a lost burst
+  // of the current epoch hits the layer. A burst still waiting for ARREADY
+  // is not outstanding, and its handshake starts the time again, even in the
+  // last cycle. In a frame start the lost bursts belong to the epoch that
+  // ends.
   bool lost_now[NUM_LAYERS] = {};
   uint64_t lost_events = 0;
   uint64_t time_outs_held = 0;
   int accept_layer = -1;
-
-  // Set by a test whose memory holds a burst through its layer's time-out
-  bool forget_held = false;
 
   void forget_lost(unsigned& hit_next, unsigned& error_next) {
     bool taken = false;
@@ -1164,7 +1161,7 @@ class Bench {
       LayerRef& r = ref[l];
       bool beat_of = accepted_prev.valid && accepted_prev.id == l;
       bool starting = start_mask >> l & 1;
-      bool due = r.quiet == LOST_CYCLES - 1 && !beat_of;
+      bool due = r.quiet == LOST_CYCLES - 1 && !beat_of && accept_layer != l;
       lost_now[l] = due && !taken;
       if (due && taken) time_outs_held++;
       if (!lost_now[l]) continue;
@@ -1182,8 +1179,7 @@ class Bench {
           r.epoch++;
         }
       }
-      size_t kept = accept_layer == l ? 1 : 0;
-      CHECK(forget_held || (mq[l].size() == kept && !(present.valid && present.id == l)),
+      CHECK(mq[l].empty() && !(present.valid && present.id == l),
             "layer %d forgot bursts the memory still holds", l);
       while (!r.records.empty() && r.records.front().accepted) r.records.pop_front();
       r.count = 0;
@@ -1806,14 +1802,18 @@ int test_arready_held_lost(Bench& tb, Rng& rng, int scale) {
 // G0's next AR waits for ARREADY while its last accepted burst, whose last
 // beat came back with RID 4 to 7, runs into the time-out. ARREADY returns
 // for one cycle at an offset of -2 to 2 cycles from the time-out, one offset
-// per round. A burst accepted before the time-out is outstanding at it and
-// is forgotten with the lost one, so its beats come back as a stray burst
-// with an event of their own. A burst accepted in the cycle of the time-out
-// or later is outstanding only after it and is kept. The hit makes it a
-// burst of an older epoch, so its beats are dropped with no event.
+// per round. A handshake up to the time-out cycle starts the quiet time
+// again, so nothing is forgotten then. The waiting burst's first beat is
+// taken as the lost burst's last one, a late RLAST, which counts one event and
+// hits G0, and its later beats belong to the same bad burst. Its own record
+// is then of an older epoch and is forgotten a quiet time later without an
+// event. A handshake after the time-out finds the lost burst forgotten with
+// one event and a hit, and the waiting burst, now of an older epoch, returns
+// with no event. Every offset costs exactly one event and one hit.
 int test_arready_at_time_out(Bench& tb, Rng& rng, int scale) {
   const int LEAD = 8;
   const int OFFSETS[] = {-2, -1, 0, 1, 2};
+  const int NONE = 1000;
   only_g0(tb, wide_g0());
   tb.prm.latency_min = 5;
   tb.prm.latency_max = 50;
@@ -1822,7 +1822,7 @@ int test_arready_at_time_out(Bench& tb, Rng& rng, int scale) {
     for (int offset : OFFSETS) {
       tb.drain(20000);
       int errors_before = error_count;
-      uint64_t errors = tb.errors_seen, hits = tb.hits_seen;
+      uint64_t errors = tb.errors_seen, hits = tb.hits_seen, forgets = tb.lost_events;
 
       // Stop accepting ARs after a few of the frame's bursts
       tb.prm.arready = 1.0;
@@ -1850,43 +1850,76 @@ int test_arready_at_time_out(Bench& tb, Rng& rng, int scale) {
       }
       CHECK(dropped, "offset %d: G0's last beat was never sent with another ID", offset);
 
+      // Step, noting in offsets from the time-out the handshake, the forget,
+      // the waiting burst's first beat and the layer's event and hit
+      int i = 0, accepted_at = NONE, forgot_at = NONE, first_beat_at = NONE;
+      int error_at = NONE, hit_at = NONE;
+      auto watch = [&]() {
+        uint64_t errors_then = tb.errors_seen, hits_then = tb.hits_seen;
+        tb.step();
+        int now = i - LEAD;
+        if (tb.accept_layer == 0 && accepted_at == NONE) accepted_at = now;
+        if (tb.lost_now[0] && forgot_at == NONE) forgot_at = now;
+        if (accepted_at != NONE && first_beat_at == NONE && tb.accepted_prev.valid &&
+            tb.accepted_prev.id == 0) {
+          first_beat_at = now;
+        }
+        if (tb.errors_seen != errors_then && error_at == NONE) error_at = now;
+        if (tb.hits_seen != hits_then && hit_at == NONE) hit_at = now;
+        i++;
+      };
+
       // Run to LEAD cycles before the time-out, then let one AR through
       until = cycle_count + 2 * LOST_CYCLES;
       while (tb.ref[0].quiet < LOST_CYCLES - 1 - LEAD && cycle_count < until) tb.step();
-      tb.forget_held = offset < 0;
-      int accepted_at = -1, forgot_at = -1;
       bool waiting = false;
-      for (int i = 0; i <= LEAD + 4; i++) {
+      while (i <= LEAD + 4) {
         bool release = i == LEAD + offset;
         if (release) waiting = tb.prev_arvalid;
         tb.prm.arready = release ? 1.0 : 0.0;
-        tb.step();
-        if (tb.accept_layer == 0) accepted_at = i - LEAD;
-        if (tb.lost_now[0]) forgot_at = i - LEAD;
+        watch();
       }
-      tb.forget_held = false;
       CHECK(waiting && accepted_at == offset,
             "offset %d: G0's waiting AR was accepted at offset %d", offset, accepted_at);
-      CHECK(forgot_at == 0, "offset %d: the time-out came at offset %d", offset, forgot_at);
 
-      // The accepted burst returns; the next frame is whole
+      // Keep ARREADY low until the layer is hit
+      until = cycle_count + 2000;
+      while (hit_at == NONE && cycle_count < until) watch();
+
+      // Expected by the quiet-time rule
+      auto text = [&](int at) { return at == NONE ? std::string("none") : std::to_string(at); };
+      bool restarted = offset <= 0;
+      int want_forgot = restarted ? NONE : 0;
+      int want_hit = !restarted ? 1 : first_beat_at == NONE ? NONE : first_beat_at + 2;
+      const char* cause = restarted ? "late RLAST" : "time-out";
+      CHECK(forgot_at == want_forgot, "offset %d: the time-out came at offset %s, expected %s",
+            offset, text(forgot_at).c_str(), text(want_forgot).c_str());
+      CHECK(!restarted || first_beat_at != NONE,
+            "offset %d: the waiting burst returned no beat before the hit", offset);
+      CHECK(hit_at == want_hit && error_at == want_hit,
+            "offset %d: event at offset %s and hit at offset %s, expected both at %s (%s)", offset,
+            text(error_at).c_str(), text(hit_at).c_str(), text(want_hit).c_str(), cause);
+
+      // The remaining burst returns and is forgotten; the next frame is whole
       tb.prm.arready = 1.0;
       tb.wait_frames(200000);
       tb.drain(20000);
-      uint64_t stray = offset < 0 ? 1 : 0;
-      CHECK(tb.errors_seen == errors + 1 + stray && tb.hits_seen == hits + 1,
-            "offset %d: %llu bus error events and %llu hits, expected %llu and 1", offset,
-            (unsigned long long)(tb.errors_seen - errors),
-            (unsigned long long)(tb.hits_seen - hits), (unsigned long long)(1 + stray));
       tb.start(0x1);
       tb.wait_frames(200000);
       frames += 2;
       CHECK(!tb.cons[0].aborted && tb.cons[0].index == tb.cons[0].plan.beats.size(),
             "offset %d: G0 delivered %zu of %zu words in the frame after the time-out", offset,
             tb.cons[0].index, tb.cons[0].plan.beats.size());
-      std::printf("memory: round %d, AR accepted at offset %d from the time-out, %llu bus error "
-                  "events, %llu hits, %s\n", round, offset,
-                  (unsigned long long)(tb.errors_seen - errors),
+      CHECK(tb.errors_seen == errors + 1 && tb.hits_seen == hits + 1 &&
+                tb.lost_events == forgets + 1,
+            "offset %d: %llu bus error events, %llu hits and %llu time-outs, expected one each",
+            offset, (unsigned long long)(tb.errors_seen - errors),
+            (unsigned long long)(tb.hits_seen - hits),
+            (unsigned long long)(tb.lost_events - forgets));
+      std::printf("memory: round %d, AR accepted at offset %d from the time-out, time-out at %s, "
+                  "hit at %s, expected by %s at %s, %llu bus error events, %llu hits, %s\n", round,
+                  offset, text(forgot_at).c_str(), text(hit_at).c_str(), cause,
+                  text(want_hit).c_str(), (unsigned long long)(tb.errors_seen - errors),
                   (unsigned long long)(tb.hits_seen - hits),
                   error_count == errors_before ? "as expected" : "failed");
     }
