@@ -904,7 +904,8 @@ These directed tests cover the time-out of outstanding reads, the count of one u
 and a disabling commit whose timing the checker does not test. The AXI model can return a burst's last
 beat with an RID of 4 to 7 (``Fault::kOtherId``), which the design drops, and can hold ``ARREADY`` low
 while R beats flow. The harness follows a burst whose last beat it returned that way: it is forgotten
-8,192 cycles after its layer's last beat, and it hits nothing when a frame start of its layer came first.
+once its layer has had neither a beat nor an AR handshake for 8,192 cycles, and it hits nothing when a
+frame start of its layer came first.
 
 .. list-table::
    :header-rows: 1

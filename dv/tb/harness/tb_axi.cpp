@@ -169,6 +169,7 @@ void AxiMemory::pre_edge(const CoreOut& out, uint64_t now_ps, uint64_t cycle) {
     burst.qos = out.arqos;
     burst.accept_ps = now_ps;
     burst.accept_cycle = cycle;
+    last_ar_cycle_[burst.id] = cycle;
     burst.ready_ps = now_ps + uint64_t((rng_.uniform(cfg.latency_min_ns, cfg.latency_max_ns) +
                                         cfg.extra_latency_ns[burst.id & 7]) * 1000.0);
     if (burst.beats > 4) burst.beats = 4;

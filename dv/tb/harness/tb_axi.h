@@ -152,6 +152,8 @@ class AxiMemory {
   bool id_in_flight(uint32_t id) const { return id < 8 && !queues_[id].empty(); }
   // Cycle of the latest R handshake whose beat carried this RID
   uint64_t last_beat_cycle(uint32_t rid) const { return last_beat_cycle_[rid & 7]; }
+  // Cycle of the latest AR handshake with this ARID
+  uint64_t last_ar_cycle(uint32_t arid) const { return last_ar_cycle_[arid & 7]; }
   bool quiet() const { return in_flight_ == 0 && !presented_ && stray_requests_.empty(); }
   uint64_t beats_delivered() const { return beats_delivered_; }
   uint64_t ars_accepted() const { return ars_accepted_; }
@@ -192,6 +194,7 @@ class AxiMemory {
   uint64_t arready_hold_until_ps_ = 0;
   uint64_t next_beat_ps_ = 0;
   std::array<uint64_t, 8> last_beat_cycle_{};
+  std::array<uint64_t, 8> last_ar_cycle_{};
   int current_id_ = -1;  // burst being returned when not interleaving
   std::deque<uint32_t> stray_requests_;
 

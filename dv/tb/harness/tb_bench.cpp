@@ -1729,7 +1729,7 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
     if (burst->fault.rid < 4 || burst->fault.rid > 7)
       log().error("the harness follows a lost last beat only with an RID of 4 to 7, not %u", burst->fault.rid);
     uint64_t serial = (burst->tag & kTagValid) ? tag_serial(burst->tag) : 0;
-    lost_.push_back({layer, serial, std::max(axi.last_beat_cycle(id), burst->accept_cycle), 0});
+    lost_.push_back({layer, serial, std::max(axi.last_beat_cycle(id), axi.last_ar_cycle(id)), 0});
     log().info("last beat of the burst at 0x%08x of layer %d, frame %" PRIu64 ", returned with RID %u", burst->addr,
                layer, serial, burst->fault.rid);
     return;
@@ -1819,13 +1819,19 @@ void Bench::on_fault(const ReadBurst* burst, Fault kind, uint32_t id, uint64_t c
   irq_event(10 + layer, cycle, kIrqLatency, count_certain);
 }
 
-// A burst whose last beat was lost is forgotten once no beat of its layer has
-// come for kLostCycles. It belongs to an older epoch when a frame start of the
-// layer came before that; otherwise it is a counted error and a hit, which
-// the harness takes as possible only.
+// A burst whose last beat was lost is forgotten once its layer has had
+// neither a beat nor an AR handshake for kLostCycles. It belongs to an older
+// epoch when a frame start of the layer came before that; otherwise it is a
+// counted error and a hit, which the harness takes as possible only.
 void Bench::lost_pre_edge() {
   for (auto it = lost_.begin(); it != lost_.end();) {
-    uint64_t quiet_from = std::max(it->quiet_from, axi.last_beat_cycle(uint32_t(it->layer)));
+    // Restart the time at each beat or handshake of the layer until it runs
+    // out. A layer held by an older epoch issues within a few cycles of the
+    // time-out, and that request must not start it again.
+    uint32_t id = uint32_t(it->layer);
+    uint64_t latest = std::max(axi.last_beat_cycle(id), axi.last_ar_cycle(id));
+    if (latest > it->quiet_from && latest <= it->quiet_from + kLostCycles) it->quiet_from = latest;
+    uint64_t quiet_from = it->quiet_from;
     if (cycle_ <= quiet_from + kLostCycles + kLostSlack) {
       ++it;
       continue;

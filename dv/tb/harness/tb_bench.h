@@ -596,7 +596,7 @@ class Bench : public SinkListener {
   struct LostBeat {
     int layer;
     uint64_t serial;
-    uint64_t quiet_from;  // the layer's latest beat, or the burst's AR
+    uint64_t quiet_from;  // the layer's latest beat or AR handshake before the time ran out
     uint64_t next_start;  // latest cycle of the layer's next frame start, 0 before it
   };
   std::vector<LostBeat> lost_;
