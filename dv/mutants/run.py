@@ -53,6 +53,8 @@ def run_command(command, cwd, log, timeout):
     log.flush()
     # Keep mutated copies out of the coverage data
     env = {key: value for key, value in os.environ.items() if key != "MDP_COVERAGE"}
+    # Share the work tree's Verilator runtime objects, which read no file of the repository
+    env.setdefault("MDP_RUNTIME_CACHE", str(ROOT / "build" / "verilated"))
     return run_session(["bash", "-c", command], cwd, log, timeout, env)
 
 

@@ -1,4 +1,4 @@
-# Coverage options of the testbench scripts
+# Coverage and build options of the testbench scripts
 # Sourced after $root is set. With MDP_COVERAGE=1 the build gets line, branch
 # and cover-property points and a folder of its own (the suffix), and every
 # run writes its points into build/coverage/, named after the test.
@@ -11,3 +11,6 @@ if [ "${MDP_COVERAGE:-0}" = 1 ]; then
   mkdir -p "$root/build/coverage"
   coverage_run=("+verilator+coverage+file+$root/build/coverage/${MDP_TEST_NAME:-run}.$$.dat")
 fi
+
+# Compile the Verilator runtime once for every build with the same flags
+export OBJCACHE="$root/dv/scripts/runtime_cache.sh"
