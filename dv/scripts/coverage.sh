@@ -12,5 +12,9 @@ if [ "${MDP_COVERAGE:-0}" = 1 ]; then
   coverage_run=("+verilator+coverage+file+$root/build/coverage/${MDP_TEST_NAME:-run}.$$.dat")
 fi
 
+# Optimize a C++ testbench build at -O2 apart from the model's cold code
+# (construction, coverage registration, the first settle), which runs once
+cxx_options=(-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2")
+
 # Compile the Verilator runtime once for every build with the same flags
 export OBJCACHE="$root/dv/scripts/runtime_cache.sh"

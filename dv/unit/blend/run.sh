@@ -17,7 +17,7 @@ mkdir -p "$build"
 # Build under a lock
 echo "blend: building OUTPUT_INDEX=$output"
 flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
-  --x-assign unique --x-initial unique -O2 -CFLAGS -O2 \
+  --x-assign unique --x-initial unique -O2 "${cxx_options[@]}" \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_blend_top \
   -GOUTPUT_INDEX="$output" -o tb_blend \
   rtl/mdp_pkg.sv rtl/mdp_fifo.sv rtl/mdp_blend_walk.sv rtl/mdp_blend_source.sv \

@@ -13,11 +13,13 @@ source "$root/dv/scripts/coverage.sh"
 build=build/layer/$top$coverage_suffix
 mkdir -p "$build"
 
-# Build under a lock
+# Build under a lock, without C++ optimization. The testbench's initial block
+# becomes one coroutine of some 300,000 lines, which gcc takes minutes to
+# optimize, and every run takes seconds.
 echo "layer: building $top"
 flock "$build.lock" verilator "${coverage_build[@]}" --binary --timing --assert \
   --x-assign unique --x-initial unique \
-  --build-jobs 2 -j 2 -Wno-fatal \
+  --build-jobs 2 -j 2 -Wno-fatal -MAKEFLAGS OPT_FAST=-O0 \
   -Mdir "$build" --top-module "$top" \
   rtl/mdp_lint.vlt -f "dv/unit/layer/$top.f" >"$build.build.log" 2>&1 || {
   cat "$build.build.log"

@@ -13,7 +13,7 @@ cpp_bench_build() {
   # shellcheck disable=SC2086
   flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
     --x-assign unique --x-initial unique -O2 \
-    -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model" \
+    -CFLAGS "-std=c++17 -I$root/dv/tb/model" "${cxx_options[@]}" \
     --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module "$top" -o "$binary" -y rtl \
     $packages "$@" \
     "$root/dv/tb/model/mdp_model.cpp" "$root/dv/tb/model/mdp_pixel.cpp" "$root/dv/tb/model/mdp_port.cpp" \

@@ -14,7 +14,7 @@ mkdir -p "$build"
 echo "memory: building tb_memory"
 flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
   --x-assign unique --x-initial unique \
-  --build-jobs 2 -j 2 -O2 -CFLAGS -O2 \
+  --build-jobs 2 -j 2 -O2 "${cxx_options[@]}" \
   -Mdir "$build" --top-module tb_memory \
   rtl/mdp_lint.vlt -f dv/unit/memory/tb_memory.f dv/unit/memory/tb_memory.cpp \
   >"$build.build.log" 2>&1 || {

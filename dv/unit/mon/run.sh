@@ -16,7 +16,7 @@ mkdir -p "$build"
 # Build under a lock
 echo "mon: building"
 flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
-  --x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17" \
+  --x-assign unique --x-initial unique -O2 -CFLAGS -std=c++17 "${cxx_options[@]}" \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_mon_top -o tb_mon \
   -f rtl/mdp_top.f dv/unit/mon/tb_mon_top.sv dv/unit/mon/tb_mon.cpp \
   >"$build.build.log" 2>&1 || {

@@ -15,7 +15,7 @@ mkdir -p "$build"
 # Build under a lock
 echo "post: building"
 flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
-  --x-assign unique --x-initial unique -O2 -CFLAGS -O2 \
+  --x-assign unique --x-initial unique -O2 "${cxx_options[@]}" \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_post_top -o tb_post \
   rtl/mdp_pkg.sv rtl/mdp_fifo.sv rtl/mdp_ram_1p.sv rtl/mdp_post_matrix.sv \
   rtl/mdp_post_gamma.sv rtl/mdp_post.sv dv/unit/post/tb_post_top.sv \

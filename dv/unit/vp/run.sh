@@ -12,7 +12,7 @@ mkdir -p "$build"
   flock 9
   cd "$root"
   verilator "${coverage_build[@]}" --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -O3 -CFLAGS "-O2 -std=c++17" \
+    -Wno-fatal -O3 -CFLAGS -std=c++17 "${cxx_options[@]}" \
     --top-module tb_vp --Mdir "$build/obj" -o Vtb_vp \
     rtl/mdp_pkg.sv rtl/mdp_sync.sv rtl/mdp_reset_sync.sv rtl/mdp_pulse_sync.sv rtl/mdp_word_sync.sv \
     rtl/mdp_afifo.sv rtl/mdp_ram_1p.sv rtl/mdp_vp_timing.sv rtl/mdp_vp_output.sv \

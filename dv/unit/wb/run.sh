@@ -15,7 +15,7 @@ mkdir -p "$build"
 # Build under a lock, with the reference model for the scaler and the matrix
 echo "wb: building"
 flock "$build.lock" verilator "${coverage_build[@]}" --cc --exe --build --assert \
-  --x-assign unique --x-initial unique -O2 -CFLAGS "-O2 -std=c++17 -I$root/dv/tb/model" \
+  --x-assign unique --x-initial unique -O2 -CFLAGS "-std=c++17 -I$root/dv/tb/model" "${cxx_options[@]}" \
   --build-jobs 2 -Wno-fatal -Mdir "$build" --top-module tb_wb_top -o tb_wb \
   -f rtl/mdp_top.f dv/unit/wb/tb_wb_top.sv dv/unit/wb/tb_wb.cpp \
   dv/tb/model/mdp_model.cpp dv/tb/model/mdp_pixel.cpp dv/tb/model/mdp_port.cpp \
