@@ -536,7 +536,8 @@ slew, capacitance and fanout violations and no failing endpoint for setup or hol
 ``syn/pnr_report.py`` reports its sign-off as met. Cells are counted on the finished layout, without tap
 and filler cells. A unit with both clocks has a slack for each. The runs shared a machine of 8 cores with
 other layouts and the test suite (a load of 10 to 20), so their run times are longer than on a quiet
-machine.
+machine. Where a run time gives minutes held, the detailed routing of that unit was stopped for them,
+to leave the machine's memory to a larger layout.
 
 .. list-table::
    :header-rows: 1
@@ -549,6 +550,22 @@ machine.
      - Setup at BC
      - Hold at BC
      - Run time, peak memory
+   * - ``mdp_layer``, graphics layer G0 (``make pnr TOP=mdp_layer``)
+     - 24,308, 2
+     - 99.5 x 99.4 um, 41.4 %
+     - +364.5 ps
+     - +69.8 ps
+     - +795.5 ps
+     - +25.4 ps
+     - 202 min (54 of them held), 7.9 GB
+   * - ``mdp_vp`` (``make pnr TOP=mdp_vp``)
+     - 36,593, 4
+     - 215.6 x 215.5 um, 40.7 %
+     - +455.6 ps (core), +976.6 ps (port)
+     - +59.4 ps (core), +85.2 ps (port)
+     - +993.3 ps (core), +1,625.3 ps (port)
+     - +2.1 ps (core), +40.7 ps (port)
+     - 110 min, 15.2 GB
    * - ``mdp_mon`` (``make pnr TOP=mdp_mon``)
      - 4,939, none
      - 40.7 x 40.5 um, 43.8 %
@@ -574,21 +591,21 @@ machine.
      - +33.9 ps
      - 60 min, 3.4 GB
    * - ``mdp_scale_fir``, one vertical filter lane (``MDP_VARIANT=vert make pnr TOP=mdp_scale_fir``)
-     - 3,755, none
+     - 3,753, none
      - 33.9 x 33.8 um, 43.1 %
-     - +1,084.0 ps
-     - +95.4 ps
-     - +1,480.7 ps
-     - +43.8 ps
-     - 38 min, 1.8 GB
+     - +1,073.3 ps
+     - +96.4 ps
+     - +1,482.3 ps
+     - +43.1 ps
+     - 22 min, 3.1 GB
    * - ``mdp_scale_fir``, one horizontal filter lane (``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``)
-     - 9,434, none
-     - 53.7 x 53.5 um, 42.8 %
-     - +800.4 ps
-     - +87.3 ps
-     - +1,467.6 ps
-     - +39.6 ps
-     - 42 min, 3.1 GB
+     - 9,376, none
+     - 53.5 x 53.5 um, 42.7 %
+     - +820.0 ps
+     - +90.1 ps
+     - +1,470.1 ps
+     - +43.1 ps
+     - 49 min, 3.1 GB
    * - ``mdp_post_matrix``, one lane of post's matrix (``MDP_VARIANT=post make pnr TOP=mdp_post_matrix``)
      - 15,365, none
      - 69.0 x 68.8 um, 40.6 %
@@ -674,8 +691,9 @@ Units laid out on an earlier RTL
 --------------------------------
 
 The units below were routed and finished on an earlier RTL or constraints, with setup checked at WC and
-hold at BC only, and have not been laid out again on the present RTL. Their figures are those of that
-run.
+hold at BC only. Their layouts on the present RTL had not finished when these figures were written, since
+each had to wait for the memory that the larger layouts held in detailed routing. Their figures are those
+of the earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -684,15 +702,9 @@ run.
      - Changed since
      - Figures of the earlier layout
    * - ``mdp_fetch`` (``make pnr TOP=mdp_fetch``)
-     - the read time-out counts only accepted bursts and runs across frame starts; its layout on the
-       present RTL had reached detailed routing, with no figure yet
+     - the read time-out counts only accepted bursts, runs across frame starts and starts again at each
+       accepted burst
      - 57,067 cells, no macro, 134.8 x 134.7 um at 42.2 %; setup at WC +73.8 ps, hold at BC +34.2 ps; 0 DRC, slew, capacitance and fanout violations
-   * - ``mdp_layer``, graphics layer G0 (``make pnr TOP=mdp_layer``)
-     - the RAM wrappers hold their read word (the CLUT macro)
-     - 24,256 cells, 2 macros, 98.8 x 98.5 um at 41.7 %; setup at WC +239.3 ps, hold at BC +18.8 ps; 0 DRC, slew, capacitance and fanout violations
-   * - ``mdp_vp`` (``make pnr TOP=mdp_vp``)
-     - the RAM wrappers hold their read word (four line-buffer macros), the port writer drops the frame of a disabled output, and the crossing data paths are bounded instead of cut
-     - 35,990 cells, 4 macros, 215.2 x 214.9 um at 40.7 %; setup at WC +505.4 ps (core) and +1,331.2 ps (port), hold at BC +35.4 ps and +38.9 ps; 0 DRC violations, 1 slew violation (330 ps against the limit of 320 ps on the pixel input ``i_beat[29]`` at the first line buffer)
    * - ``mdp_csc_upsample`` (``make pnr TOP=mdp_csc_upsample``)
      - the RAM wrappers hold their read word (four line-store macros)
      - 14,007 cells, 4 macros, 132.8 x 132.6 um at 40.9 %; setup at WC +9.6 ps, on a path from the input ``i_odd_x`` to the output ``o_cb`` without a register, hold at BC +24.9 ps; 0 DRC, slew, capacitance and fanout violations
@@ -713,7 +725,8 @@ from utilization (IFP-0002), and on its own die the clock-tree repair stopped at
 register. The zero hold margin of ``mdp_wb_axi`` has not been tried for it.
 
 The other units are past what the flow handles in one run, so their best figures are the slacks of the
-area-mapped synthesis of the whole design (see the section Results above). ``mdp_regs`` (114,687 cells in the
+area-mapped synthesis of the whole design (see the table of the section Results that comes
+before the section Layout). ``mdp_regs`` (114,687 cells in the
 synthesis of the unit alone) is laid out by its parts: the banks (``mdp_regs_bank``, 53,207 cells) and the
 checker (``mdp_regs_check``, 50,961 cells) have not been laid out. The video layers (about 548,000 cells
 each, with ``mdp_scale``), ``mdp_blend`` (127,409), ``mdp_post`` (62,123) and ``mdp_wb`` (552,509) are cut

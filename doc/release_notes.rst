@@ -101,8 +101,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Built, with unit and top-level tests.
    * - ``mdp_layer``, graphics
      - G0 and G1, with fill on error
-     - Built, with unit and top-level tests. G0 was laid out at 450 MHz, routed and finished, on the RTL
-       before the RAM wrappers held their read word.
+     - Built, with unit and top-level tests. G0 is laid out at 450 MHz, routed and finished, meeting
+       setup and hold at both corners.
    * - ``mdp_layer``, video
      - V0 and V1, with a 4-tap vertical and 6-tap horizontal polyphase scaler (ratios 1/4 to 16), range
        mapping and matrix after the scaler, fill on error
@@ -122,10 +122,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
      - Progressive and interlaced timing, underflow fill and per-line recovery, settings handshake,
        resets of each domain
      - Built, with unit and top-level tests. The port writer, the held-word crossing and the port
-       timing's independence from memory are proved. On the RTL before the RAM wrappers held their read
-       word and the port writer dropped a disabled output's frame, the unit was synthesized alone, its
-       netlist passed its unit tests at gate level, and it was laid out at 450 MHz core and 297 MHz port,
-       routed and finished, with every endpoint met and one net 10 ps over the slew limit.
+       timing's independence from memory are proved. The unit is laid out at 450 MHz core and 297 MHz
+       port, routed and finished, meeting setup and hold at both corners with no violation.
    * - ``mdp_mon``
      - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
      - Built, with unit and top-level tests. The monitor and the starvation counter are laid out,
@@ -328,12 +326,12 @@ listed as known failures in this release, ``uc3_ffmpeg_argb4444`` and ``memory_s
 rows below give their reasons.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. On the present RTL and constraints, one blender stage, the monitor, the starvation
-counter, one filter lane of each side of the scaler, one lane of post's matrix, post's gamma stage,
-write-back's downsampler, packer and AXI master, and four parts of the register file are routed and
-finished with no violation and meet setup and hold at both corners. ``mdp_fetch``, ``mdp_layer`` (G0),
-``mdp_vp``, the chroma upsampler and the video layers' matrix lane were laid out only on an earlier RTL
-or check (see below).
+of constraints. On the present RTL and constraints, graphics layer G0, the port unit, one blender stage,
+the monitor, the starvation counter, one filter lane of each side of the scaler, one lane of post's
+matrix, post's gamma stage, write-back's downsampler, packer and AXI master, and four parts of the
+register file are routed and finished with no violation and meet setup and hold at both corners.
+``mdp_fetch``, the chroma upsampler and the video layers' matrix lane were laid out only on an earlier
+RTL or check (see below).
 The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
 each of them has a row below.
 
@@ -351,16 +349,13 @@ each of them has a row below.
      - Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
    * - Layouts on an earlier RTL
-     - ``mdp_fetch``, ``mdp_layer`` (G0), ``mdp_vp``, ``mdp_csc_upsample`` and the video layers' matrix
-       lane were routed and finished with no failing endpoint on an earlier RTL or check, with setup
-       checked at WC and hold at BC only, and have not been laid out again since the read time-out's
-       correction (fetch), the RAM wrappers' held read word (layer, port unit, upsampler), the port
-       writer's drop of a disabled frame and the bounded crossing paths (port unit), and the check at both
-       corners (matrix lane). The earlier layout of ``mdp_vp`` also left the pixel input ``i_beat[29]``
-       10 ps over the slew limit at the first line buffer.
-     - The implementation guide, section Layout, gives the earlier figures, for example ``mdp_vp`` setup
-       at WC +505.4 ps (core), hold at BC +35.4 ps, one slew violation of -10.1 ps (``make pnr
-       TOP=mdp_vp``)
+     - ``mdp_fetch``, ``mdp_csc_upsample`` and the video layers' matrix lane were routed and finished
+       with no failing endpoint on an earlier RTL or check, with setup checked at WC and hold at BC only.
+       Since then the read time-out changed (fetch), the RAM wrappers hold their read word (upsampler)
+       and the check covers both corners (matrix lane). Their layouts on the present RTL had not
+       finished when these figures were written.
+     - The implementation guide, section Layout, gives the earlier figures, for example ``mdp_fetch``
+       setup at WC +73.8 ps, hold at BC +34.2 ps (``make pnr TOP=mdp_fetch``)
    * - Layout of ``mdp_pbuf``
      - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
        routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and
@@ -377,8 +372,8 @@ each of them has a row below.
        did not route in two runs (its macro did not fit the die from utilization, then the clock-tree
        step stopped at the repair step's buffer limit). The banks (53,207 cells) and the checker (50,961
        cells) have not been laid out.
-     - Worst setup slack +699 ps in synthesis (``ABC_AREA=1 make synth``); parts +403.8 to +1,145.3 ps
-       setup at WC and +31.5 to +38.5 ps hold at BC (``make pnr TOP=mdp_regs_apb``, ``TOP=mdp_regs_status``,
+     - Worst setup slack +699 ps in synthesis (``ABC_AREA=1 make synth``); parts +403.8 to +1,145.5 ps
+       setup and +24.2 to +38.5 ps hold, the worst of both corners (``make pnr TOP=mdp_regs_apb``, ``TOP=mdp_regs_status``,
        ``TOP=mdp_regs_scoef``, ``MDP_VARIANT=gamma make pnr TOP=mdp_regs_table``)
    * - Layout of the video layers (``mdp_layer`` with ``IS_VIDEO``, with ``mdp_scale``)
      - Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The
@@ -386,11 +381,10 @@ each of them has a row below.
        sample. Of the color converter ``mdp_csc`` (77,321 cells), the matrix is laid out at one of its
        two pixel lanes and the chroma upsampler ``mdp_csc_upsample`` whole.
      - Worst setup slack +799 ps in synthesis (``ABC_AREA=1 make synth``), ``mdp_scale`` alone 398,315
-       cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``); one filter lane +1,197.2 ps setup at WC
-       and +44.1 ps hold at BC (vertical) and +971.1 ps and +41.6 ps (horizontal) (``MDP_VARIANT=vert make
+       cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``); one filter lane +1,073.3 ps setup and
+       +43.1 ps hold (vertical) and +820.0 ps and +43.1 ps (horizontal), the worst of both corners (``MDP_VARIANT=vert make
        pnr TOP=mdp_scale_fir``, ``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``); ``mdp_csc_upsample``
-       +9.6 ps setup and +24.9 ps hold (``make pnr TOP=mdp_csc_upsample``); one matrix lane +34.0 ps
-       setup and +36.0 ps hold (``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``)
+       and one matrix lane on an earlier RTL or check (see Layouts on an earlier RTL)
    * - Layout of ``mdp_blend`` as a whole
      - Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender
        stage has been laid out.
@@ -400,14 +394,14 @@ each of them has a row below.
      - Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix is
        laid out at one of its two pixel lanes and its gamma stage whole, both with no violation.
      - Worst setup slack +1,170 ps in synthesis (``ABC_AREA=1 make synth``); matrix lane +53.1 ps setup
-       and +36.3 ps hold (``MDP_VARIANT=post make pnr TOP=mdp_post_matrix``), gamma stage +1,176.2 ps and
-       +5.8 ps (``make pnr TOP=mdp_post_gamma``)
+       and +36.3 ps hold (``MDP_VARIANT=post make pnr TOP=mdp_post_matrix``), gamma stage +983.3 ps and
+       +20.2 ps (``make pnr TOP=mdp_post_gamma``), the worst of both corners
    * - Layout of ``mdp_wb``
      - Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its
        scaler. Its own logic, the downsampler, the packer and the AXI master, is laid out with no
        violation.
-     - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``); ``mdp_wb_down`` +683.7 ps
-       setup and +1.7 ps hold, ``mdp_wb_pack`` +302.3 and +35.4 ps, ``mdp_wb_axi`` +585.7 and +3.1 ps
+     - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``); ``mdp_wb_down`` +575.6 ps
+       setup and +6.2 ps hold, ``mdp_wb_pack`` +302.3 and +35.4 ps, ``mdp_wb_axi`` +585.7 and +3.1 ps
        (``make pnr TOP=mdp_wb_down``, ``TOP=mdp_wb_pack``, ``TOP=mdp_wb_axi``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
