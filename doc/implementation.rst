@@ -422,12 +422,14 @@ time and the reset check.
 
 ``GLS_NETLIST=layout make gls`` takes the netlist that the synthesis step of ``make pnr TOP=mdp_vp`` wrote
 (``build/pnr/mdp_vp``) instead of building its own, and stops if a source is newer than it, so that the
-gate-level run and the layout check one netlist. On the netlist of the layout recorded in the section
-Layout (35,554 cells with the 4 macros, 6,823 flops), run with ``GLS_JOBS=2`` on a machine that also ran
-that layout and other builds and tests, every one of the 32 unit tests of the port passed and so
-did the reset check, with every control output known in every cycle after reset and every data output
-known at the end. The 32 tests took 164 minutes, 63 of them in ``vp_stall_tall``. The reset check was also
-run on its own with the same commands while the tests ran, and passed.
+gate-level run and the layout check one netlist. On the netlist of the layout of ``mdp_vp`` in the
+section Layout, run with ``GLS_JOBS=2`` on a machine that also ran other layouts and the test suite,
+every one of the 35 unit tests of the port passed, in 194 minutes. The reset check did not build: Icarus
+13 rejects the loop over the two planes in the package function that gives the sizes of the pixel formats
+(``rtl/mdp_pkg.sv``, line 220), which was written after the last reset check that passed, so ``make gls``
+ends with an error. On the netlist of the earlier layout (35,554 cells with the 4 macros, 6,823 flops),
+before that function, the reset check passed with every control output known in every cycle after reset
+and every data output known at the end.
 
 No top-level test has been run on a synthesized netlist, and the whole design has not been started from
 an unknown state in Icarus, because of the size of its netlist (about 2.3 million cells). Only ``mdp_vp``

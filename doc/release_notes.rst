@@ -123,7 +123,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
        resets of each domain
      - Built, with unit and top-level tests. The port writer, the held-word crossing and the port
        timing's independence from memory are proved. The unit is laid out at 450 MHz core and 297 MHz
-       port, routed and finished, meeting setup and hold at both corners with no violation.
+       port, routed and finished, meeting setup and hold at both corners with no violation, and the
+       netlist of that layout passes the unit's 35 tests at gate level.
    * - ``mdp_mon``
      - CRC-32 over a region per frame or field, expected-value check, frozen-frame detection
      - Built, with unit and top-level tests. The monitor and the starvation counter are laid out,
@@ -162,12 +163,12 @@ this release with the target that measured it. Four of them are copied here.
      - 0 underflow pixels, 4 frames of port 0 and 2 of port 1 bit-exact, every read a whole tile of its
        window
      - ``make test TESTS=top_rot_uc1``
-   * - RTL coverage over the whole suite of 575 entries before the port writer's drop of a disabled
-       frame, with 11 exclusions of 136 points (target 90% of lines and of branches)
-     - 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points hit
+   * - RTL coverage over the whole suite of 578 entries, with 11 exclusions of 143 points (target 90% of
+       lines and of branches)
+     - 100.0% of lines (4,168 of 4,168), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points hit
      - ``make ci`` (coverage builds of ``make test``, then ``make coverage``)
    * - Test suite
-     - 576 entries, two listed as known failures (``memory_starve_delivered``, ``uc3_ffmpeg_argb4444``)
+     - 578 entries, two listed as known failures (``memory_starve_delivered``, ``uc3_ffmpeg_argb4444``)
      - ``make test``
 
 Rules for driver writers
@@ -407,13 +408,17 @@ each of them has a row below.
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has
        not been started while the latest layouts ran, since it needs the whole design synthesized first.
-     - ``mdp_vp`` alone: 32 of 32 unit tests pass on the netlist of its earlier layout, and every control
-       output is known after reset from an unknown state (``GLS_NETLIST=layout make gls``)
+     - ``mdp_vp`` alone: 35 of 35 unit tests pass on the netlist of its present layout; the reset check
+       from an unknown state does not build in Icarus 13, which rejects the loop of the package function
+       of format sizes (``GLS_NETLIST=layout make gls``)
    * - CI time
      - The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On
-       two processors CI misses the aim, and the last run, on two processors shared with layouts and
-       builds, came within 6 minutes of the limit.
-     - 114.0 minutes on two shared processors (``taskset -c 6,7 bash .ci/run``)
+       two processors CI misses the aim, and the last run held to two processors of a loaded machine
+       went 3.7 minutes past the limit. The builds have since been made lighter (the Verilator runtime
+       compiled once, cold model code with less optimization), and CI on two processors has not been
+       run again.
+     - 123.7 minutes on two shared processors before the build changes (``taskset -c 6,7 bash
+       .ci/run``); 38.7 minutes on 8 shared cores after them (``nice -n 15 bash .ci/run``)
    * - Use case 2
      - A few cases are kept out of the error seeds because the harness cannot place them (see the test
        plan, section Cases not reached yet). About half of the first frames after a commit break the lead
@@ -462,10 +467,8 @@ each of them has a row below.
      - Every task proved (``make formal``)
    * - Coverage
      - Verilator measures procedural lines and the outcomes of ``if`` and ``?:`` only, so continuous
-       assignments, expressions, toggles and state machines are not measured. One branch of
-       ``mdp_fetch_ret`` is not reached: the time-out held for a cycle because a burst of the same layer
-       is accepted in the cycle it expires.
-     - 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points
+       assignments, expressions, toggles and state machines are not measured.
+     - 100.0% of lines (4,168 of 4,168), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points
        (``make ci``)
    * - Commit point of a disabled output
      - While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span

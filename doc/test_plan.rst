@@ -23,10 +23,9 @@ Running the suite
 
 ``make test`` runs every entry of the test list in parallel, and ``make ci`` runs them once on coverage
 builds and then ``make coverage``. The README, section Measured results, gives the time of ``make ci``. In
-the last two-processor run (114.0 minutes of wall time, on two processors shared with layouts and builds),
-the 147 top-level entries took 70.7 minutes of CPU, the 35 mutant entries 42.2, since each mutant builds
-its own testbench, the 55 proof entries 39.3, the other 338 entries 55.4 and the build of the top-level
-testbench 11.7. The background test writes only
+the last run (38.7 minutes of wall time, on 8 cores shared with a layout), the 147 top-level entries took
+70.5 minutes of CPU, the 35 mutant entries 39.1, since each mutant builds its own testbench, the 55 proof
+entries 39.0, the other 340 entries 42.5 and the build of the top-level testbench 10.9. The background test writes only
 the gamma entries that the background looks up, the random test counts each program's frames on both
 ports from the same cycle, and the ten settled error seeds run only in their own entries. To keep the time
 down, each random seed runs 4 programs and each error seed 8 rounds, where 6 and 12 ran before the video
@@ -1895,12 +1894,11 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` after ``make test`` on coverage builds (``make ci``)
-of the suite of 575 entries, before the port writer's drop of a disabled frame, with the eleven
-exclusions of the list (136 points), and are the per-file table of that report summed by unit. The mutants
-run on mutated copies of the design and write no coverage. Every counted line is reached, and every
-branch but one: the ``else`` of the quiet counter of ``mdp_fetch_ret`` (line 261), taken when the read
-time-out is held for a cycle because a burst of the same layer is accepted in the cycle it expires. No
-test aims an AR handshake at that cycle.
+of the suite of 578 entries, with the eleven exclusions of the list (143 points), and are the per-file
+table of that report summed by unit. The mutants run on mutated copies of the design and write no
+coverage. Every counted line and every branch is reached. The ``else`` of the quiet counter of
+``mdp_fetch_ret``, taken when two layers run out of their read time in the same cycle and the second
+waits a cycle, is reached only by ``memory_lost_two_layers``.
 
 .. list-table::
    :header-rows: 1
@@ -1913,12 +1911,12 @@ test aims an AR handshake at that cycle.
      - 306 of 306
    * - Fetch and pixel buffer
      - 818 of 818
-     - 277 of 278
+     - 278 of 278
    * - Unpacker and chroma upsampling
      - 409 of 409
      - 84 of 84
    * - Layers, scaler and layer matrix
-     - 525 of 525
+     - 523 of 523
      - 148 of 148
    * - Blenders
      - 188 of 188
@@ -1939,8 +1937,8 @@ test aims an AR handshake at that cycle.
      - 213 of 213
      - 93 of 93
    * - Total
-     - 4,170 of 4,170 (100.0%)
-     - 1,311 of 1,312 (99.9%)
+     - 4,168 of 4,168 (100.0%)
+     - 1,312 of 1,312 (100.0%)
 
 The run of the suite of 545 entries before these figures left eight points unreached. The line and the
 branch of ``mdp_vp_output`` at line 134 were removed with the fix of the port restart after a held frame

@@ -126,17 +126,17 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Write-back AXI master proofs with early B responses | both tasks proved, 96 s and 181 s | `make formal PROOF=wb_axi` |
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words, and a rotated plane's tiles released only by their strip's last pass) with a 4-beat staging queue, for rotated and unrotated layers in any mix | 15 tasks proved by induction and 9 cover points reached in two cover tasks (24 and 40 steps) | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement, on the RTL before the RAM wrappers held their read word and the port writer dropped a disabled output's frame | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
-| Gate-level simulation of `mdp_vp` on the netlist of its earlier layout (speed-mapped, with the held-word crossing and the port writer's fix for long stalls, before the RAM wrappers held their read word, 35,554 cells with the 4 macros, ASAP7 cell models) | 32 of 32 unit tests of the port pass on both clocks; from an unknown state every control output is known in every cycle after reset; 164 minutes with two tests at a time on a shared machine | `GLS_NETLIST=layout make gls` |
+| Gate-level simulation of `mdp_vp` on the netlist that the synthesis step of its layout on the present RTL wrote (speed-mapped, ASAP7 cell models, macro models that give unknown read data while not enabled) | 35 of 35 unit tests of the port pass on both clocks, 194 minutes with two tests at a time on a shared machine; the reset check from an unknown state did not build (see Known issues) | `GLS_NETLIST=layout make gls` |
 | Layouts on ASAP7 at 450 MHz core and 297 MHz port, on the present RTL and constraints, routed and finished, setup and hold checked at WC and BC: `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` | every endpoint meets setup and hold at both corners, with 0 DRC, slew, capacitance and fanout violations; worst setup slack +53.1 ps at WC (`mdp_post_matrix` lane of post), worst hold slack +2.1 ps at BC (`mdp_vp`) and +6.6 ps at WC (`mdp_wb_axi`); the implementation guide, section Layout, gives each unit's figures | `make pnr TOP=<unit>`, with `MDP_VARIANT` for the lanes and the gamma table |
 | Synthesis of the whole design mapped for area, slow corner, before placement, on the RTL before the scaler's vertical result was widened to 20 bits (227 macros then, 263 now) and before the RAM wrappers held their read word (17,180 flops more now) | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area, before the vertical result was widened to 20 bits | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (35 rows: 28 of the first draw, two drawn again for rows whose lines left the design, and five drawn on the lines that rotation added) | 30 killed by their tests, 3 proved equivalent by eqy (m29, m31, and m35 at the graphics unpacker), 2 waived with their reasons (m05 and m07, each shown equivalent only by a SymbiYosys proof that eqy could not repeat); every mutant entry of the test list passed in the last CI run, the rotation rows run one by one on a shared machine | `make mutants` (rows up to m31), `python3 dv/mutants/run.py m32 m33 m34 m36 m37` and `python3 dv/mutants/proofs/prove.py m35` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 25 minutes with two probes at a time on a shared machine | `python3 dv/mutants/run.py --table dv/mutants/probes.tsv --message -j 2` (`make probes` runs them one at a time) |
-| RTL coverage over the whole suite of 575 entries before the port writer's drop of a disabled frame, with 11 exclusions of 136 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
-| CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), held to 2 processors of an 8-core machine (`taskset -c 6,7`) while layouts and other builds ran on the machine (a load of 10 to 20), on the suite of 575 entries before the port writer's drop of a disabled frame | 572 passed, 0 failed, 3 known failures (`memory_starve_delivered`, `uc3_ffmpeg_argb4444` and `top_disable_timing`, which the port writer's fix then made pass; the 47 entries of the port's unit tests, its proofs, `top_disable_`, `top_restart`, `top_start_` and `top_smoke` pass on the final tree), coverage as above, 114.0 minutes (6,837 s) of wall time and 219.3 minutes of test CPU: 70.7 for the 147 top-level entries, 42.2 for the 35 mutant entries, 39.3 for the 55 proof entries, 55.4 for the other 338, and 11.7 for the build of the top-level testbench | `taskset -c 6,7 bash .ci/run`, `make test TESTS="vp_ top_disable top_restart top_start_ top_smoke formal_vp"` |
-| Proofs of `make formal`, as entries of the test list | 55 of 55 entries proved (every task of the proofs above, with the strip walk, the passes of rotation and the write side of rotated planes), 39.3 minutes of CPU in the CI run above | `make formal` |
-| Test suite | 576 entries, two listed as known failures (`memory_starve_delivered` and `uc3_ffmpeg_argb4444`, see Known issues) | `make test` |
+| RTL coverage over the whole suite of 578 entries, with 11 exclusions of 143 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (4,168 of 4,168), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
+| CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), on the 8 cores of a machine that also ran the layout of `mdp_fetch` on 6 threads and other builds (CI at `nice -n 15`) | 576 passed, 0 failed, 2 known failures (`memory_starve_delivered` and `uc3_ffmpeg_argb4444`), coverage as above, 38.7 minutes of wall time and 201.9 minutes of test CPU: 70.5 for the 147 top-level entries, 39.1 for the 35 mutant entries, 39.0 for the 55 proof entries, 42.5 for the other 340, and 10.9 for the build of the top-level testbench | `nice -n 15 bash .ci/run` |
+| Proofs of `make formal`, as entries of the test list | 55 of 55 entries proved (every task of the proofs above, with the strip walk, the passes of rotation and the write side of rotated planes), 39.0 minutes of CPU in the CI run above | `make formal` |
+| Test suite | 578 entries, two listed as known failures (`memory_starve_delivered` and `uc3_ffmpeg_argb4444`, see Known issues) | `make test` |
 
 Per unit, from the same `ABC_AREA=1 make synth` run (slack in ps at the slow corner, before placement; the
 implementation guide has every instance):
@@ -181,8 +181,9 @@ and every other block, have a row below, and the implementation guide, section L
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup and +33.9 ps hold, the worst of both corners (`make pnr TOP=mdp_blend_stage`) |
 | Layout of `mdp_post` | Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix `mdp_post_matrix` (55,548 cells) is laid out at one of its two pixel lanes and its gamma stage `mdp_post_gamma` whole, both with no violation; the dither and the unit's control are not modules of their own. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); matrix lane +53.1 ps setup and +36.3 ps hold, gamma stage +983.3 ps and +20.2 ps, the worst of both corners (`MDP_VARIANT=post make pnr TOP=mdp_post_matrix`, `make pnr TOP=mdp_post_gamma`) |
 | Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its scaler, whose filter lanes are laid out as samples of `mdp_scale`. Its own logic is laid out: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi`, each with no violation. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_down` +575.6 ps setup and +6.2 ps hold, `mdp_wb_pack` +302.3 and +35.4 ps, `mdp_wb_axi` +585.7 and +3.1 ps, the worst of both corners (`make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
-| Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has not been started while the latest layouts ran, since it needs the whole design synthesized first (50 minutes, 10.4 GB). The gate-level run of `mdp_vp` is of its earlier layout; `make gls` now synthesizes the unit again, and the macro models give unknown read data while a macro is not enabled. | `mdp_vp` alone, on its earlier layout: 32 of 32 unit tests pass on the netlist, and every control output is known after reset from an unknown state (`GLS_NETLIST=layout make gls`) |
-| CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim, and the last run came within 6 minutes of the limit. That run shared its two processors with layouts and builds (a load of 10 to 20 on 8 cores), and the CPU time of entries that barely changed grew with it (the 55 proof entries from 21.3 to 39.3 minutes, the 35 mutant entries from 26.6 to 42.2), so most of the growth is the load. CI on two idle processors has not been measured. | 114.0 minutes on two shared processors (`taskset -c 6,7 bash .ci/run`); 78.6 minutes in the run before, beside one layout |
+| Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has not been started while the latest layouts ran, since it needs the whole design synthesized first (50 minutes, 10.4 GB). | `mdp_vp` alone, on the netlist of its present layout: 35 of 35 unit tests pass (`GLS_NETLIST=layout make gls`) |
+| Gate-level reset check of `mdp_vp` | `make gls` ends with an error, because Icarus 13 does not build the reset check: it rejects the loop over the two planes in the package function that gives the sizes of the pixel formats (`rtl/mdp_pkg.sv`, line 220, "A reference to a net or variable (`p') is not allowed in a constant expression"). The function was written after the last reset check that passed. Writing out the loop's two iterations would let Icarus build it; that RTL change has not been made, so the present netlist has not been started from an unknown state. | Every control output known in every cycle after reset from an unknown state, on the netlist of the earlier layout of `mdp_vp` (`GLS_NETLIST=layout make gls`) |
+| CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim, and the last run held to two processors went past the limit: 123.7 minutes, with 237.8 minutes of test CPU, while layouts, builds and tests of other work loaded the other six cores (a load of about 11). Since that run every build compiles the Verilator runtime once per set of flags and the model's cold code with less optimization; the full run on 8 shared cores that followed took 201.9 minutes of test CPU. CI on two idle processors has not been measured, and the suite has not been run on two processors since. | 123.7 minutes on two shared processors before the build changes (`taskset -c 6,7 bash .ci/run`); 38.7 minutes on 8 shared cores after them (`nice -n 15 bash .ci/run`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, ARGB4444 against ffmpeg | The interface specification widens a 4-bit component by replicating it (15 gives 255), while ffmpeg widens `rgb444le` by a shift (15 gives 240), so the two differ by up to 15 LSB and the 2 LSB target cannot be met against ffmpeg for this format. `uc3_ffmpeg_argb4444` stays in the suite as a listed known failure. | 15 LSB on V0 and G0, the port equal to the model (`make test TESTS=uc3_ffmpeg_argb4444`) |
 | Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (entry `uc3_ffmpeg`) |
@@ -193,7 +194,7 @@ and every other block, have a row below, and the implementation guide, section L
 | Write-back | A scaled capture of a blender at full rate can overflow when the scaler produces more pixels than the FIFO drains, as the specification allows. The random and error seeds send no B response before a burst's last W beat. | Full-size 4K RGB565 captures through 4 us write stalls: 3 captures bit-exact, no overflow (`make test TESTS=top_wb_dr17`) |
 | Rotation proofs | The strip walk is proved for crops of up to 128 surface columns, 512 rows and pitches below 32 tiles, and the passes for a buffer of 16 words with walks of at most 3 strips of 3 tiles. | Every task proved (`make formal PROOF=fetch_agen_strip`, `make formal PROOF=pbuf_pass`) |
 | Formal proofs | The proofs run at reduced sizes and model no metastability, and the read side of `mdp_pbuf` is checked in simulation only. The test plan, section Formal proofs, gives each proof's sizes and what it leaves out. | Every task proved (`make formal`) |
-| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Every counted line is reached, and every branch but one: the read return tracker's time-out held for a cycle because a burst of the same layer is accepted in the cycle it expires (`mdp_fetch_ret`, line 261). No test aims an AR handshake at that cycle. The 11 exclusions and their reasons are in the test plan, section Coverage. | 100.0% of lines (4,170 of 4,170), 99.9% of branches (1,311 of 1,312), 90 of 90 cover points (`make ci`) |
+| Coverage | Verilator measures procedural lines and the outcomes of `if` and `?:` only, so continuous assignments, expressions, toggles and state machines are not measured. Every counted line and branch is reached. The 11 exclusions and their reasons are in the test plan, section Coverage. | 100.0% of lines (4,168 of 4,168), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points (`make ci`) |
 | Commit point of a disabled output | While an output's active bank is disabled, a GO whose verdict turns ready within the crossing span of a change of the port's running level may meet either kind of commit point, as the interface specification, section Commit point, allows. | Every outcome of GO across a port start, a port reset and the end of table copies predicted exactly by the model (`make test TESTS=top_start_`, `make test TESTS=regs_go_windows`) |
 | Starvation counts | They depend on memory timing, so only `top_starve` checks them at the top level, within ranges. | No event with ample bandwidth, and on the starved layer only between one event and one per returned burst and frame start (`make test TESTS=top_starve`) |
 | Starvation after a frame is delivered | The interface specification counts a plane as starved only while its frame is not fully delivered. The buffer learns of a beat only when the fetch pushes it, two cycles after its R handshake, and keeps a plane owed until its reserved words are released, so `o_starved` stays high 2 to 6 cycles after the beat that fully delivers the frame, and a ring that runs dry in that window counts an event the specification does not allow. Only the starvation count and flag are affected, no pixel. An exact fix (the fetch announcing each beat in its R register to the buffer) was tried on a copy, where the test passed, but it changes the interface between the fetch and the buffer and their proofs and was not made. `memory_starve_delivered` is a listed known failure. | 4 to 5 starved cycles after the delivering beat, linear and rotated planes (`make test TESTS=memory_starve_delivered`) |
