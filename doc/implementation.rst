@@ -552,6 +552,14 @@ to leave the machine's memory to a larger layout.
      - Setup at BC
      - Hold at BC
      - Run time, peak memory
+   * - ``mdp_fetch`` (``make pnr TOP=mdp_fetch``)
+     - 57,632, none
+     - 134.8 x 134.7 um, 42.5 %
+     - +72.1 ps
+     - +67.1 ps
+     - +719.3 ps
+     - +29.4 ps
+     - 183 min, 16.9 GB
    * - ``mdp_layer``, graphics layer G0 (``make pnr TOP=mdp_layer``)
      - 24,308, 2
      - 99.5 x 99.4 um, 41.4 %
@@ -703,10 +711,6 @@ of the earlier run.
    * - Unit (make target)
      - Changed since
      - Figures of the earlier layout
-   * - ``mdp_fetch`` (``make pnr TOP=mdp_fetch``)
-     - the read time-out counts only accepted bursts, runs across frame starts and starts again at each
-       accepted burst
-     - 57,067 cells, no macro, 134.8 x 134.7 um at 42.2 %; setup at WC +73.8 ps, hold at BC +34.2 ps; 0 DRC, slew, capacitance and fanout violations
    * - ``mdp_csc_upsample`` (``make pnr TOP=mdp_csc_upsample``)
      - the RAM wrappers hold their read word (four line-store macros)
      - 14,007 cells, 4 macros, 132.8 x 132.6 um at 40.9 %; setup at WC +9.6 ps, on a path from the input ``i_odd_x`` to the output ``o_cb`` without a register, hold at BC +24.9 ps; 0 DRC, slew, capacitance and fanout violations

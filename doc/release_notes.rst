@@ -86,8 +86,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
        layer, the strip walk of rotated planes
      - Built, with unit and top-level tests. The address generator with its strip walk and the read
        return tracker are proved at reduced sizes, and the generator's walk of a luma plane also at full
-       widths. It was laid out at 450 MHz, routed and finished with no violation, on the RTL before the
-       read time-out counted only accepted bursts; its layout on the present RTL has no figure yet.
+       widths. It is laid out at 450 MHz, routed and finished, meeting setup and hold at both corners
+       with no violation.
    * - ``mdp_pbuf``
      - 96 KB in twelve macros, rings, thresholds, urgency, staging queue, read grants, starvation events
        per layer, passes over the strips of rotated planes
@@ -327,12 +327,12 @@ listed as known failures in this release, ``uc3_ffmpeg_argb4444`` and ``memory_s
 rows below give their reasons.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. On the present RTL and constraints, graphics layer G0, the port unit, one blender stage,
+of constraints. On the present RTL and constraints, the fetch, graphics layer G0, the port unit, one blender stage,
 the monitor, the starvation counter, one filter lane of each side of the scaler, one lane of post's
 matrix, post's gamma stage, write-back's downsampler, packer and AXI master, and four parts of the
-register file are routed and finished with no violation and meet setup and hold at both corners.
-``mdp_fetch``, the chroma upsampler and the video layers' matrix lane were laid out only on an earlier
-RTL or check (see below).
+register file are routed and finished with no violation and meet setup and hold at both corners. The
+chroma upsampler and the video layers' matrix lane were laid out only on an earlier RTL or check (see
+below).
 The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
 each of them has a row below.
 
@@ -350,13 +350,12 @@ each of them has a row below.
      - Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
    * - Layouts on an earlier RTL
-     - ``mdp_fetch``, ``mdp_csc_upsample`` and the video layers' matrix lane were routed and finished
-       with no failing endpoint on an earlier RTL or check, with setup checked at WC and hold at BC only.
-       Since then the read time-out changed (fetch), the RAM wrappers hold their read word (upsampler)
-       and the check covers both corners (matrix lane). Their layouts on the present RTL had not
-       finished when these figures were written.
-     - The implementation guide, section Layout, gives the earlier figures, for example ``mdp_fetch``
-       setup at WC +73.8 ps, hold at BC +34.2 ps (``make pnr TOP=mdp_fetch``)
+     - ``mdp_csc_upsample`` and the video layers' matrix lane were routed and finished with no failing
+       endpoint on an earlier RTL or check, with setup checked at WC and hold at BC only. Since then the
+       RAM wrappers hold their read word (upsampler) and the check covers both corners (matrix lane).
+       Their layouts on the present RTL had not finished when these figures were written.
+     - The implementation guide, section Layout, gives the earlier figures, for example
+       ``mdp_csc_upsample`` setup at WC +9.6 ps, hold at BC +24.9 ps (``make pnr TOP=mdp_csc_upsample``)
    * - Layout of ``mdp_pbuf``
      - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
        routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and
