@@ -624,6 +624,14 @@ to leave the machine's memory to a larger layout.
      - +852.3 ps
      - +36.3 ps
      - 118 min, 4.7 GB
+   * - ``mdp_post_matrix``, one lane of the video layers' matrix (``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``)
+     - 18,794, none
+     - 75.8 x 75.6 um, 40.9 %
+     - +34.0 ps
+     - +76.3 ps
+     - +843.4 ps
+     - +36.0 ps
+     - 140 min (84 of them held), 5.5 GB
    * - ``mdp_post_gamma`` (``make pnr TOP=mdp_post_gamma``)
      - 1,888, 24
      - 135.9 x 105.8 um, 31.2 %
@@ -700,10 +708,10 @@ the horizontal lane takes 20-bit signed samples and clamps its result.
 Units laid out on an earlier RTL
 --------------------------------
 
-The units below were routed and finished on an earlier RTL or constraints, with setup checked at WC and
-hold at BC only. Their layouts on the present RTL had not finished when these figures were written, since
-each had to wait for the memory that the larger layouts held in detailed routing. Their figures are those
-of the earlier run.
+The unit below was routed and finished on an earlier RTL, with setup checked at WC and hold at BC only.
+Its layout on the present RTL was still in detailed routing when these figures were written, since its
+routing had been held for the memory that the layout of ``mdp_fetch`` took. Its figures are those of the
+earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -714,9 +722,6 @@ of the earlier run.
    * - ``mdp_csc_upsample`` (``make pnr TOP=mdp_csc_upsample``)
      - the RAM wrappers hold their read word (four line-store macros)
      - 14,007 cells, 4 macros, 132.8 x 132.6 um at 40.9 %; setup at WC +9.6 ps, on a path from the input ``i_odd_x`` to the output ``o_cb`` without a register, hold at BC +24.9 ps; 0 DRC, slew, capacitance and fanout violations
-   * - ``mdp_post_matrix``, one lane of the video layers' matrix (``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``)
-     - no change of its RTL; setup and hold were checked at one corner each
-     - 18,794 cells, no macro, 75.8 x 75.6 um at 40.9 %; setup at WC +34.0 ps, hold at BC +36.0 ps; 0 DRC, slew, capacitance and fanout violations
 
 Units without a routed figure
 -----------------------------

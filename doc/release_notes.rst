@@ -108,8 +108,8 @@ channels. The table gives each unit as far as it has been built, tested, proved 
        mapping and matrix after the scaler, fill on error
      - Built, with unit and top-level tests. ``mdp_scale`` is synthesized alone, and one filter lane of
        each of its sides is laid out at 450 MHz, routed and finished, meeting setup and hold at both
-       corners. The chroma upsampler and one pixel lane of the color matrix were laid out on an earlier
-       RTL or check.
+       corners, and so is one pixel lane of the color matrix. The chroma upsampler was laid out on an
+       earlier RTL.
    * - ``mdp_blend``
      - Z-order, keys, global, per-pixel and combined alpha, straight and premultiplied color
      - Built, with unit and top-level tests. One blender stage (``mdp_blend_stage``) is laid out at
@@ -331,8 +331,8 @@ of constraints. On the present RTL and constraints, the fetch, graphics layer G0
 the monitor, the starvation counter, one filter lane of each side of the scaler, one lane of post's
 matrix, post's gamma stage, write-back's downsampler, packer and AXI master, and four parts of the
 register file are routed and finished with no violation and meet setup and hold at both corners. The
-chroma upsampler and the video layers' matrix lane were laid out only on an earlier RTL or check (see
-below).
+video layers' matrix lane also meets both corners. The chroma upsampler was laid out only on an earlier
+RTL (see below).
 The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
 each of them has a row below.
 
@@ -350,10 +350,9 @@ each of them has a row below.
      - Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
    * - Layouts on an earlier RTL
-     - ``mdp_csc_upsample`` and the video layers' matrix lane were routed and finished with no failing
-       endpoint on an earlier RTL or check, with setup checked at WC and hold at BC only. Since then the
-       RAM wrappers hold their read word (upsampler) and the check covers both corners (matrix lane).
-       Their layouts on the present RTL had not finished when these figures were written.
+     - ``mdp_csc_upsample`` was routed and finished with no failing endpoint on an earlier RTL, with
+       setup checked at WC and hold at BC only. Since then the RAM wrappers hold their read word. Its
+       layout on the present RTL had not finished when these figures were written.
      - The implementation guide, section Layout, gives the earlier figures, for example
        ``mdp_csc_upsample`` setup at WC +9.6 ps, hold at BC +24.9 ps (``make pnr TOP=mdp_csc_upsample``)
    * - Layout of ``mdp_pbuf``
@@ -383,8 +382,9 @@ each of them has a row below.
      - Worst setup slack +799 ps in synthesis (``ABC_AREA=1 make synth``), ``mdp_scale`` alone 398,315
        cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``); one filter lane +1,073.3 ps setup and
        +43.1 ps hold (vertical) and +820.0 ps and +43.1 ps (horizontal), the worst of both corners (``MDP_VARIANT=vert make
-       pnr TOP=mdp_scale_fir``, ``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``); ``mdp_csc_upsample``
-       and one matrix lane on an earlier RTL or check (see Layouts on an earlier RTL)
+       pnr TOP=mdp_scale_fir``, ``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``); one matrix lane +34.0 ps
+       and +36.0 ps, the worst of both corners (``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``);
+       ``mdp_csc_upsample`` on an earlier RTL (see Layouts on an earlier RTL)
    * - Layout of ``mdp_blend`` as a whole
      - Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender
        stage has been laid out.

@@ -44,7 +44,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the passes of a rotated plane, the fetch address generator with its strip walk and the read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 55 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 with setup and hold checked at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` have been taken through routing on the present RTL, and `mdp_csc_upsample` and `mdp_post_matrix` lane of the video layers' matrix on an earlier RTL (see Known issues) |
+| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 with setup and hold checked at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` have been taken through routing on the present RTL, and `mdp_csc_upsample` on an earlier RTL (see Known issues) |
 
 ## Layout
 
@@ -127,7 +127,7 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words, and a rotated plane's tiles released only by their strip's last pass) with a 4-beat staging queue, for rotated and unrotated layers in any mix | 15 tasks proved by induction and 9 cover points reached in two cover tasks (24 and 40 steps) | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement, on the RTL before the RAM wrappers held their read word and the port writer dropped a disabled output's frame | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Gate-level simulation of `mdp_vp` on the netlist that the synthesis step of its layout on the present RTL wrote (speed-mapped, ASAP7 cell models, macro models that give unknown read data while not enabled) | 35 of 35 unit tests of the port pass on both clocks, 194 minutes with two tests at a time on a shared machine; the reset check from an unknown state did not build (see Known issues) | `GLS_NETLIST=layout make gls` |
-| Layouts on ASAP7 at 450 MHz core and 297 MHz port, on the present RTL and constraints, routed and finished, setup and hold checked at WC and BC: `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` | every endpoint meets setup and hold at both corners, with 0 DRC, slew, capacitance and fanout violations; worst setup slack +53.1 ps at WC (`mdp_post_matrix` lane of post), worst hold slack +2.1 ps at BC (`mdp_vp`) and +6.6 ps at WC (`mdp_wb_axi`); the implementation guide, section Layout, gives each unit's figures | `make pnr TOP=<unit>`, with `MDP_VARIANT` for the lanes and the gamma table |
+| Layouts on ASAP7 at 450 MHz core and 297 MHz port, on the present RTL and constraints, routed and finished, setup and hold checked at WC and BC: `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` | every endpoint meets setup and hold at both corners, with 0 DRC, slew, capacitance and fanout violations; worst setup slack +34.0 ps at WC (`mdp_post_matrix` lane of the video layers' matrix), worst hold slack +2.1 ps at BC (`mdp_vp`) and +6.6 ps at WC (`mdp_wb_axi`); the implementation guide, section Layout, gives each unit's figures | `make pnr TOP=<unit>`, with `MDP_VARIANT` for the lanes and the gamma table |
 | Synthesis of the whole design mapped for area, slow corner, before placement, on the RTL before the scaler's vertical result was widened to 20 bits (227 macros then, 263 now) and before the RAM wrappers held their read word (17,180 flops more now) | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area, before the vertical result was widened to 20 bits | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
@@ -167,17 +167,17 @@ that has been measured, named by the make target that measured it. A test that f
 suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it, with its reason.
 
 The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. On the present RTL and constraints, `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` are routed and finished with no violation and
+of constraints. On the present RTL and constraints, `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` are routed and finished with no violation and
 meet setup and hold at both corners (see Measured results). The units laid out only on an earlier RTL,
 and every other block, have a row below, and the implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run, and only on the RTL before the scaler's 20-bit vertical result and the RAM wrappers' held word; it has not been run again, since it needs 10.4 GB beside the layouts. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
-| Layouts on an earlier RTL | `mdp_csc_upsample` and `mdp_post_matrix` lane of the video layers' matrix were routed and finished with no failing endpoint on an earlier RTL or check, with setup checked at WC and hold at BC only. What changed since: `mdp_csc_upsample`: the RAM wrappers, which now hold their read word (its four line stores); the video layers' matrix lane (`MDP_VARIANT=csc` of `mdp_post_matrix`): only the check, which now covers both corners. Their layouts on the present RTL had not finished when these figures were written; each waits for the memory that the larger layouts hold in detailed routing. | Earlier figures, setup at WC and hold at BC: `mdp_csc_upsample` +9.6 ps and +24.9 ps (`make pnr TOP=mdp_csc_upsample`); the matrix lane +34.0 ps and +36.0 ps (`MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`); the implementation guide, section Layout, gives each in full |
+| Layouts on an earlier RTL | `mdp_csc_upsample` was routed and finished with no failing endpoint on an earlier RTL, with setup checked at WC and hold at BC only. What changed since: `mdp_csc_upsample`: the RAM wrappers, which now hold their read word (its four line stores). Its layout on the present RTL was still in detailed routing when these figures were written, after its routing had been held 86 minutes for the memory of the `mdp_fetch` layout. | Earlier figures, setup at WC and hold at BC: `mdp_csc_upsample` +9.6 ps and +24.9 ps (`make pnr TOP=mdp_csc_upsample`); the implementation guide, section Layout, gives each in full |
 | Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The layout configuration therefore builds half of the buffer (`WORDS` 1,536, six macros, a parameter that only it sets; the shipped build keeps 3,072 words). A run of that half was started and stopped in placement, to keep memory for another layout and the tests, and has no figure yet. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
 | Layout of `mdp_regs` | Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow handles in one run, so it is laid out by its parts. The APB decoder, the status block and the gamma and scaler-coefficient staging tables are routed with no violation and meet setup and hold at both corners. The CLUT staging table did not route in two runs: its macro did not fit the die from utilization (IFP-0002), and on a die sized for it the clock-tree step stopped at the repair step's buffer limit (RSZ-0060) repairing hold into the macro's data pins; a zero hold margin, as for `mdp_wb_axi`, was not tried. The banks `mdp_regs_bank` (53,207 cells) and the checker `mdp_regs_check` (50,961 cells, of which `mdp_regs_check_layer` has 30,163) have not been laid out. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`); parts routed with +403.8 to +1,145.5 ps setup and +24.2 to +38.5 ps hold, the worst of both corners (`make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `TOP=mdp_regs_scoef`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`); CLUT table no routed figure (`MDP_VARIANT=clut make pnr TOP=mdp_regs_table`) |
-| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,073.3 ps setup and +43.1 ps hold (vertical) and +820.0 ps and +43.1 ps (horizontal), the worst of both corners (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); `mdp_csc_upsample` and one matrix lane routed on an earlier RTL or check (see Layouts on an earlier RTL) |
+| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,073.3 ps setup and +43.1 ps hold (vertical) and +820.0 ps and +43.1 ps (horizontal), the worst of both corners (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); one matrix lane +34.0 ps and +36.0 ps (`MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`); `mdp_csc_upsample` routed on an earlier RTL or check (see Layouts on an earlier RTL) |
 | Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup and +33.9 ps hold, the worst of both corners (`make pnr TOP=mdp_blend_stage`) |
 | Layout of `mdp_post` | Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix `mdp_post_matrix` (55,548 cells) is laid out at one of its two pixel lanes and its gamma stage `mdp_post_gamma` whole, both with no violation; the dither and the unit's control are not modules of their own. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); matrix lane +53.1 ps setup and +36.3 ps hold, gamma stage +983.3 ps and +20.2 ps, the worst of both corners (`MDP_VARIANT=post make pnr TOP=mdp_post_matrix`, `make pnr TOP=mdp_post_gamma`) |
 | Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its scaler, whose filter lanes are laid out as samples of `mdp_scale`. Its own logic is laid out: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi`, each with no violation. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_down` +575.6 ps setup and +6.2 ps hold, `mdp_wb_pack` +302.3 and +35.4 ps, `mdp_wb_axi` +585.7 and +3.1 ps, the worst of both corners (`make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
