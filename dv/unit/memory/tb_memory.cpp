@@ -1452,6 +1452,34 @@ void only_g0(Bench& tb, const LayerCfg& g0) {
   tb.apply_cfg();
 }
 
+// Start G0's frame and hold ARREADY low once a few of its bursts, drawn
+// into target, are accepted; returns the number accepted
+int accept_then_hold(Bench& tb, Rng& rng, int& target) {
+  tb.prm.arready = 1.0;
+  tb.start(0x1);
+  target = rng.range(4, 12);
+  int accepted = 0;
+  uint64_t until = cycle_count + 20000;
+  while (accepted < target && cycle_count < until) {
+    tb.step();
+    if (tb.prev_ar_fire) accepted++;
+  }
+  tb.prm.arready = 0.0;
+  return accepted;
+}
+
+// Send G0's presented beat with an ID of no layer when it is the RLAST of the
+// last burst in G0's queue
+bool lose_last_beat(Bench& tb, Rng& rng) {
+  if (!tb.present.valid || tb.present.id != 0 || !tb.present.last || tb.present.junk ||
+      !tb.mq[0].empty()) {
+    return false;
+  }
+  tb.present.id = rng.range(4, 7);
+  tb.present.junk = true;
+  return true;
+}
+
 // One memory stall in mid-frame counts one starvation event. G0 shows 128
 // pixels of ARGB8888 on 24 lines from a ring of one segment (LOW 1, HIGH 2,
 // URGENT 1), with a memory latency of 20 cycles. Its layer takes a word in
@@ -1615,11 +1643,8 @@ int test_lost_short_frames(Bench& tb, Rng& rng, int scale) {
         tb.step();
 
         // Send the frame's last beat with an ID of no layer
-        if (f == lose_in && !dropped && tb.present.valid && tb.present.id == 0 &&
-            tb.present.last && !tb.present.junk && tb.mq[0].empty() &&
-            tb.plan_next[0] == plan.bursts.size()) {
-          tb.present.id = rng.range(4, 7);
-          tb.present.junk = true;
+        if (f == lose_in && !dropped && tb.plan_next[0] == plan.bursts.size() &&
+            lose_last_beat(tb, rng)) {
           dropped = true;
           last_beat = tb.rlast_at[0];
         }
@@ -1745,15 +1770,9 @@ int test_arready_held_lost(Bench& tb, Rng& rng, int scale) {
     uint64_t errors = tb.errors_seen, hits = tb.hits_seen, lost = tb.lost_events;
 
     // Stop accepting ARs after a few of the frame's bursts
-    tb.start(0x1);
-    int accepted = 0, target = rng.range(4, 12);
-    uint64_t until = cycle_count + 20000;
-    while (accepted < target && cycle_count < until) {
-      tb.step();
-      if (tb.prev_ar_fire) accepted++;
-    }
+    int target = 0;
+    int accepted = accept_then_hold(tb, rng, target);
     CHECK(accepted == target, "round %d: only %d of G0's bursts accepted", round, accepted);
-    tb.prm.arready = 0.0;
 
     // Lose the last beat of the last accepted burst and wait through the time-out
     uint64_t held = cycle_count, last_beat = 0, forgot_at = 0;
@@ -1761,12 +1780,7 @@ int test_arready_held_lost(Bench& tb, Rng& rng, int scale) {
     while (cycle_count < held + HOLD_CYCLES) {
       tb.step();
       if (tb.accepted_prev.valid && tb.accepted_prev.id == 0) last_beat = cycle_count;
-      if (!dropped && tb.present.valid && tb.present.id == 0 && tb.present.last &&
-          !tb.present.junk && tb.mq[0].empty()) {
-        tb.present.id = rng.range(4, 7);
-        tb.present.junk = true;
-        dropped = true;
-      }
+      if (!dropped && lose_last_beat(tb, rng)) dropped = true;
       if (!forgotten && tb.lost_events != lost) {
         forgotten = true;
         forgot_at = cycle_count;
@@ -1825,28 +1839,16 @@ int test_arready_at_time_out(Bench& tb, Rng& rng, int scale) {
       uint64_t errors = tb.errors_seen, hits = tb.hits_seen, forgets = tb.lost_events;
 
       // Stop accepting ARs after a few of the frame's bursts
-      tb.prm.arready = 1.0;
-      tb.start(0x1);
-      int accepted = 0, target = rng.range(4, 12);
-      uint64_t until = cycle_count + 20000;
-      while (accepted < target && cycle_count < until) {
-        tb.step();
-        if (tb.prev_ar_fire) accepted++;
-      }
+      int target = 0;
+      int accepted = accept_then_hold(tb, rng, target);
       CHECK(accepted == target, "offset %d: only %d of G0's bursts accepted", offset, accepted);
-      tb.prm.arready = 0.0;
 
       // Lose the last beat of the last accepted burst
       bool dropped = false;
-      until = cycle_count + 2000;
+      uint64_t until = cycle_count + 2000;
       while (!dropped && cycle_count < until) {
         tb.step();
-        if (tb.present.valid && tb.present.id == 0 && tb.present.last && !tb.present.junk &&
-            tb.mq[0].empty()) {
-          tb.present.id = rng.range(4, 7);
-          tb.present.junk = true;
-          dropped = true;
-        }
+        dropped = lose_last_beat(tb, rng);
       }
       CHECK(dropped, "offset %d: G0's last beat was never sent with another ID", offset);
 
@@ -2019,10 +2021,8 @@ int test_lost_two_layers(Bench& tb, Rng& rng, int scale) {
         if (tb.mq[0].size() == 1 && tb.mq[0].front().sent == 0 && countdown < 0 &&
             accepted_at == 0) {
           countdown = offset;
-        } else if (tb.mq[0].empty() && !dropped) {
+        } else if (!dropped && lose_last_beat(tb, rng)) {
           last_beat = tb.rlast_at[0];
-          tb.present.id = rng.range(4, 7);
-          tb.present.junk = true;
           dropped = true;
         }
       }
