@@ -104,9 +104,10 @@ TOP ?= mdp_top
 synth:
 	@syn/synth.sh $(TOP)
 
-# Layout of one unit on ASAP7, outside CI
+# Layouts of the plan syn/pnr_plan.txt on ASAP7, or of one unit when TOP is
+# given; outside CI
 pnr:
-	@syn/pnr.sh $(TOP)
+	@syn/pnr.sh $(if $(filter command line environment,$(origin TOP)),$(TOP))
 
 # Unit tests on the synthesized netlist (mdp_vp), outside CI
 gls:

@@ -59,7 +59,17 @@ export ABC_AREA ?= 0
 # A unit may set its own die size, utilization or macro placement here, each
 # with its reason. Parameters pick the variant that mdp_top instances.
 ifeq ($(MDP_TOP),mdp_layer)
-  export VERILOG_TOP_PARAMS = LAYER_INDEX 0 IS_VIDEO 0
+  ifeq ($(MDP_VARIANT),video)
+    export VERILOG_TOP_PARAMS = LAYER_INDEX 2 IS_VIDEO 1
+  else
+    export VERILOG_TOP_PARAMS = LAYER_INDEX 0 IS_VIDEO 0
+  endif
+endif
+
+# The unpacker of a video layer, at eight pixels per clock and with its chroma
+# upsampler; the graphics variant is laid out inside graphics layer G0.
+ifeq ($(MDP_TOP)$(MDP_VARIANT),mdp_unpackvideo)
+  export VERILOG_TOP_PARAMS = OUT_PPC 8
 endif
 
 # The pixel buffer's twelve 256x256 macros leave narrow channels: at 40%

@@ -5,8 +5,12 @@ set -euo pipefail
 # The body is one function, so that bash has read all of it before a long
 # run starts and an edit of this file cannot change a run in progress.
 main() {
+  if [ $# -eq 0 ]; then
+    plan
+    return
+  fi
   tool=pnr
-  top=${1:?usage: pnr.sh <module>}
+  top=$1
   default_cores=3
   source "$(dirname "$0")/flow_setup.sh"
 
@@ -53,6 +57,29 @@ main() {
 
   # Summarize
   python3 "$root/syn/pnr_report.py" "$build"
+}
+
+# Lay out every entry of the layout plan, one after another, and judge them all
+plan() {
+  local root module variant status=0 count=0 failed=()
+  root=$(cd "$(dirname "$0")/.." && pwd)
+  export NUM_CORES=${NUM_CORES:-$(nproc)}
+  echo "pnr: the layout plan, syn/pnr_plan.txt, on $NUM_CORES cores"
+  while read -r module variant; do
+    count=$((count + 1))
+    if ! MDP_VARIANT=$variant "$root/syn/pnr.sh" "$module" </dev/null; then
+      failed+=("$module${variant:+ ($variant)}")
+      status=1
+    fi
+  done < <(grep -v -E '^\s*(#|$)' "$root/syn/pnr_plan.txt")
+
+  # Judge every planned layout again, so that a missing report also fails
+  echo "pnr: summary of the $count layouts of the plan"
+  python3 "$root/syn/pnr_report.py" --plan "$root/syn/pnr_plan.txt" || status=1
+  if [ ${#failed[@]} -gt 0 ]; then
+    echo "pnr: failed: ${failed[*]}"
+  fi
+  return $status
 }
 
 # The call and the exit share one line, so that bash reads nothing more of

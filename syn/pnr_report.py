@@ -3,8 +3,9 @@
 
 Reads, in each build folder made by `make pnr`, the run's step times
 (run.rpt), the timing script's pnr_timing.rpt and the flow's detailed-route
-metrics (logs/asap7/TOP/base/5_2_route.json). With no folder given, every
-unit under build/pnr is read.
+metrics (logs/asap7/TOP/base/5_2_route.json). With --plan, the folders of
+every layout of the plan are read, and a missing one fails. With no folder
+and no plan, every unit under build/pnr is read.
 """
 
 import argparse
@@ -64,6 +65,8 @@ def read_timing(build):
             design[fields[0]] = int(number(fields[1], path, index))
         elif fields[0].endswith("_um2") and len(fields) == 2:
             design[fields[0]] = number(fields[1], path, index)
+        elif fields[0] == "unrouted_nets" and len(fields) == 2:
+            design[fields[0]] = int(number(fields[1], path, index))
         elif fields[0] == "core_size_um" and len(fields) == 3:
             design[fields[0]] = (number(fields[1], path, index), number(fields[2], path, index))
         elif fields[0] == "drv" and len(fields) == 3 and fields[1] in DRV:
@@ -75,7 +78,7 @@ def read_timing(build):
         else:
             raise ReportError(f"{path} line {index} cannot be parsed: {line!r}")
     for key in ("cells", "macros", "cell_area_um2", "macro_area_um2", "core_area_um2",
-                "core_size_um"):
+                "core_size_um", "unrouted_nets"):
         if key not in design:
             raise ReportError(f"{path} has no {key} line")
     for corner, check in CHECKS:
@@ -121,13 +124,15 @@ def report(build):
             wns, tns, failing = entry
             print(f"  {check:<5} {corner} {clock:<9} WNS {figure(wns):>6} ps"
                   f"  TNS {figure(tns):>8} ps  failing endpoints {failing}")
-    print(f"  DRC {drc}, max slew {drv['max_slew']}, max capacitance {drv['max_capacitance']},"
+    print(f"  unrouted nets {design['unrouted_nets']}, DRC {drc}, max slew {drv['max_slew']}, max capacitance {drv['max_capacitance']},"
           f" max fanout {drv['max_fanout']}")
     print(f"  run time {seconds / 60:.0f} min, peak memory {peak:.1f} GB")
 
     # Judge the layout: every net routed without DRC, no negative slack at either corner
     misses = [f"{check} at {corner}" for corner, check in CHECKS
               if timing[(corner, check, "(all)")][2] > 0]
+    if design["unrouted_nets"] > 0:
+        misses.append(f"{design['unrouted_nets']} unrouted nets")
     if drc > 0:
         misses.append(f"{drc} DRC violations")
     misses += [f"{count} {name.replace('_', ' ')} violations" for name, count in drv.items() if count > 0]
@@ -135,23 +140,44 @@ def report(build):
     return not misses
 
 
+def planned(plan):
+    builds = []
+    for index, line in enumerate(read(plan), 1):
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) > 2:
+            raise ReportError(f"{plan} line {index} cannot be parsed: {line!r}")
+        builds.append(ROOT / "build" / "pnr" / "_".join(fields))
+    if not builds:
+        raise ReportError(f"{plan} names no layout")
+    return builds
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("builds", type=pathlib.Path, nargs="*", help="build folders of units")
+    parser.add_argument("--plan", type=pathlib.Path, help="judge the layouts of this plan")
     args = parser.parse_args()
-    builds = args.builds or sorted(p for p in (ROOT / "build" / "pnr").glob("*") if p.is_dir())
+    try:
+        builds = args.builds + (planned(args.plan) if args.plan else [])
+    except ReportError as error:
+        print(f"pnr_report: {error}")
+        return 1
+    if not builds:
+        builds = sorted(p for p in (ROOT / "build" / "pnr").glob("*") if p.is_dir())
     if not builds:
         print("pnr_report: no layout build found")
         return 1
-    status = 0
+    met = 0
     for build in builds:
         try:
-            if not report(build):
-                status = 1
+            if report(build):
+                met += 1
         except ReportError as error:
             print(f"pnr_report: {build.name}: {error}")
-            status = 1
-    return status
+    print(f"pnr_report: {met} of {len(builds)} layouts met sign-off")
+    return 0 if met == len(builds) else 1
 
 
 if __name__ == "__main__":

@@ -69,6 +69,20 @@ puts $out [format "core_area_um2 %.1f" $core_area]
 puts $out [format "core_size_um %.2f %.2f" [expr {double([$core dx]) / $microns}] \
   [expr {double([$core dy]) / $microns}]]
 
+# Count the signal nets that join two or more pins but have no routed wire
+puts "pnr_timing: counting unrouted nets"
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "unrouted_nets $unrouted"
+
 # Setup and hold at both corners
 puts $out "# corner check clock wns_ps tns_ps failing_endpoints"
 foreach {corner delay check} {WC max setup WC min hold BC max setup BC min hold} {
