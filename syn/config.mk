@@ -208,3 +208,14 @@ ifeq ($(MDP_TOP),mdp_regs_scoef)
   export DIE_AREA  = 0 0 60 60
   export CORE_AREA = 2 2 58 58
 endif
+
+# The register banks (14,730 pins, every shadow and active field) and the
+# checker (14,219 pins, every shadow field and its verdicts) need a die edge
+# of about 1,414 um for their pins at the placer's spacing (PPL-0024 in the
+# first run of the banks), far more than utilization gives, so their dies are
+# sized for the pins.
+ifneq ($(filter mdp_regs_bank mdp_regs_check,$(MDP_TOP)),)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 370 370
+  export CORE_AREA = 2 2 368 368
+endif
