@@ -219,3 +219,12 @@ ifneq ($(filter mdp_regs_bank mdp_regs_check,$(MDP_TOP)),)
   export DIE_AREA  = 0 0 370 370
   export CORE_AREA = 2 2 368 368
 endif
+
+# The commit sequencer has about 100 cells but 9,807 pins, since it takes both
+# the shadow and the active settings of every layer (PPL-0024 in its first
+# run), so its die is sized for the pins.
+ifeq ($(MDP_TOP),mdp_regs_commit)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 250 250
+  export CORE_AREA = 2 2 248 248
+endif
