@@ -72,25 +72,20 @@ ifeq ($(MDP_TOP)$(MDP_VARIANT),mdp_unpackvideo)
   export VERILOG_TOP_PARAMS = OUT_PPC 8
 endif
 
-# The pixel buffer's twelve 256x256 macros leave narrow channels: at 40%
-# utilization and a 2 um halo, global routing needed 26 extra iterations to
-# remove its overflow, and detailed placement could not place 6 of the
-# buffers that repair inserted beside a macro tile (DPL-0036). A lower
-# utilization and a wider halo give those channels room; no constraint is
-# eased.
-ifeq ($(MDP_TOP),mdp_pbuf)
-  export CORE_UTILIZATION = 30
-  export MACRO_PLACE_HALO = 6 6
-endif
-
-# Half of the pixel buffer (mdp_pbuf), six of its twelve 256x256 macros, as
-# the sample of a buffer whose whole could not be routed: detailed routing of
-# the full unit (40,249 cells) grew to the 22 GB of the layout machine. WORDS
-# is set only here, and the ring addresses follow it one bit narrower; the
-# shipped build keeps the package's 3,072 words. The utilization and halo of
-# the block above still apply.
+# Half of the pixel buffer (mdp_pbuf), six of its twelve 256x256 macros, is
+# laid out as the sample of the buffer, since detailed routing of the whole
+# unit (40,249 cells) grew to the 22 GB of the layout machine. WORDS is set
+# only here, and the ring addresses follow it one bit narrower; the shipped
+# build keeps the package's 3,072 words. The macros are most of its area. At
+# 30% utilization and a 6 um halo, the settings that let the whole buffer
+# place its repair buffers beside the macro tiles (DPL-0036 at 40% and 2 um),
+# detailed routing of the half took 16.8 GB on a die of 279 um, mostly for the
+# shapes of the power grid over the die, and ran out of memory beside other
+# layouts. The half therefore runs at 50% utilization with a 4 um halo.
 ifeq ($(MDP_TOP),mdp_pbuf)
   export VERILOG_TOP_PARAMS = WORDS 1536
+  export CORE_UTILIZATION   = 50
+  export MACRO_PLACE_HALO   = 4 4
 endif
 
 # The starvation counter has under a thousand cells but 4,816 pins, more than the edge of
@@ -209,22 +204,27 @@ ifeq ($(MDP_TOP),mdp_regs_scoef)
   export CORE_AREA = 2 2 58 58
 endif
 
-# The register banks (14,730 pins, every shadow and active field) and the
-# checker (14,219 pins, every shadow field and its verdicts) need a die edge
-# of about 1,414 um for their pins at the placer's spacing (PPL-0024 in the
-# first run of the banks), far more than utilization gives, so their dies are
-# sized for the pins.
+# The register banks (14,730 pins, every shadow and active field), the checker
+# (14,219 pins, every shadow field and its verdicts) and the commit sequencer
+# (about 100 cells but 9,807 pins, the shadow and active settings of every
+# layer) have more pins than the edge of their dies can place at the placer's
+# spacing of two tracks on M4 and M5 (PPL-0024: the banks needed a die edge of
+# about 1,414 um). A die sized for that spacing was 370 um wide, and detailed
+# routing needs memory in proportion to the die's area (10 GB for a 180 um die
+# of 4,500 cells), so their pins are placed one track apart on M4 to M7
+# instead, and their dies are sized for their cells.
+ifneq ($(filter mdp_regs_bank mdp_regs_check mdp_regs_commit,$(MDP_TOP)),)
+  export IO_PLACER_H     = M4 M6
+  export IO_PLACER_V     = M5 M7
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 ifneq ($(filter mdp_regs_bank mdp_regs_check,$(MDP_TOP)),)
   export CORE_UTILIZATION =
-  export DIE_AREA  = 0 0 370 370
-  export CORE_AREA = 2 2 368 368
+  export DIE_AREA  = 0 0 155 155
+  export CORE_AREA = 2 2 153 153
 endif
-
-# The commit sequencer has about 100 cells but 9,807 pins, since it takes both
-# the shadow and the active settings of every layer (PPL-0024 in its first
-# run), so its die is sized for the pins.
 ifeq ($(MDP_TOP),mdp_regs_commit)
   export CORE_UTILIZATION =
-  export DIE_AREA  = 0 0 250 250
-  export CORE_AREA = 2 2 248 248
+  export DIE_AREA  = 0 0 80 80
+  export CORE_AREA = 2 2 78 78
 endif

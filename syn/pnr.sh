@@ -71,7 +71,7 @@ plan() {
       failed+=("$module${variant:+ ($variant)}")
       status=1
     fi
-  done < <(grep -v -E '^\s*(#|$)' "$root/syn/pnr_plan.txt")
+  done < <(grep -v -E '^\s*(#|!|$)' "$root/syn/pnr_plan.txt")
 
   # Judge every planned layout again, so that a missing report also fails
   echo "pnr: summary of the $count layouts of the plan"

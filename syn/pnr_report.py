@@ -4,8 +4,9 @@
 Reads, in each build folder made by `make pnr`, the run's step times
 (run.rpt), the timing script's pnr_timing.rpt and the flow's detailed-route
 metrics (logs/asap7/TOP/base/5_2_route.json). With --plan, the folders of
-every layout of the plan are read, and a missing one fails. With no folder
-and no plan, every unit under build/pnr is read.
+every layout of the plan are read, and a missing one fails, as does a line of
+the plan that names logic laid out by no entry. With no folder and no plan,
+every unit under build/pnr is read.
 """
 
 import argparse
@@ -142,16 +143,21 @@ def report(build):
 
 def planned(plan):
     builds = []
+    gaps = []
     for index, line in enumerate(read(plan), 1):
-        fields = line.split("#", 1)[0].split()
-        if not fields:
+        text = line.split("#", 1)[0].strip()
+        if not text:
             continue
+        if text.startswith("!"):
+            gaps.append(text[1:].strip())
+            continue
+        fields = text.split()
         if len(fields) > 2:
             raise ReportError(f"{plan} line {index} cannot be parsed: {line!r}")
         builds.append(ROOT / "build" / "pnr" / "_".join(fields))
     if not builds:
         raise ReportError(f"{plan} names no layout")
-    return builds
+    return builds, gaps
 
 
 def main():
@@ -159,11 +165,15 @@ def main():
     parser.add_argument("builds", type=pathlib.Path, nargs="*", help="build folders of units")
     parser.add_argument("--plan", type=pathlib.Path, help="judge the layouts of this plan")
     args = parser.parse_args()
-    try:
-        builds = args.builds + (planned(args.plan) if args.plan else [])
-    except ReportError as error:
-        print(f"pnr_report: {error}")
-        return 1
+    gaps = []
+    builds = args.builds
+    if args.plan:
+        try:
+            planned_builds, gaps = planned(args.plan)
+        except ReportError as error:
+            print(f"pnr_report: {error}")
+            return 1
+        builds = builds + planned_builds
     if not builds:
         builds = sorted(p for p in (ROOT / "build" / "pnr").glob("*") if p.is_dir())
     if not builds:
@@ -177,7 +187,9 @@ def main():
         except ReportError as error:
             print(f"pnr_report: {build.name}: {error}")
     print(f"pnr_report: {met} of {len(builds)} layouts met sign-off")
-    return 0 if met == len(builds) else 1
+    for gap in gaps:
+        print(f"pnr_report: not laid out: {gap}")
+    return 0 if met == len(builds) and not gaps else 1
 
 
 if __name__ == "__main__":
