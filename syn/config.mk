@@ -228,3 +228,9 @@ ifeq ($(MDP_TOP),mdp_regs_commit)
   export DIE_AREA  = 0 0 250 250
   export CORE_AREA = 2 2 248 248
 endif
+
+# Write-back's input buffer, at the depth with which write-back instances it
+# (SOURCE_DEPTH).
+ifeq ($(MDP_TOP),mdp_wb_source)
+  export VERILOG_TOP_PARAMS = DEPTH 24
+endif
