@@ -234,3 +234,19 @@ endif
 ifeq ($(MDP_TOP),mdp_wb_source)
   export VERILOG_TOP_PARAMS = DEPTH 24
 endif
+
+# Write-back's frame control has about 3,700 cells but 7,142 pins, since it
+# takes the settings of every output and layer. The placer needs about 690 um
+# of die perimeter for them (PPL-0024 gave 941 um for the 9,807 pins of the
+# commit sequencer), far more than utilization gives, so its die is sized for
+# the pins. On this die the 1,420 pins with a sink lie 70 um and more from the
+# cells at the centre, and detailed routing of their 110 mm of wire grew past
+# 10 GB and was killed, so the unit has no finished layout. A die of 330 x 36 um
+# of about the same perimeter kept the wires short, but spread the registers
+# over 127 um, and the clock tree's skew of about 100 ps left hold repair short
+# of buffers (RSZ-0060).
+ifeq ($(MDP_TOP),mdp_wb_ctrl)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 180 180
+  export CORE_AREA = 2 2 178 178
+endif
