@@ -250,3 +250,21 @@ ifeq ($(MDP_TOP),mdp_wb_ctrl)
   export DIE_AREA  = 0 0 180 180
   export CORE_AREA = 2 2 178 178
 endif
+
+# The write FIFO's twelve fakeregfile_128x64 macros have a hold time of 50 ps
+# at their write pins, which the unit's inputs reach through a single buffer.
+# With the placer's macros spread along the die's edges, their clock tree had
+# long leaf wires and reached a macro up to 53 ps after the register that the
+# port delays refer to. Hold at BC missed by up to 70 ps, 824 endpoints were
+# short of the 40 ps margin, and repair ran out of buffers (RSZ-0060 after
+# 1,271). syn/macro_rows.tcl places the macros in two rows with their clock
+# pins facing the cells between them, on a die sized for those rows. Hold then
+# misses by at most 21 ps before repair and is met with 13 ps to spare, but
+# the repair still runs out of buffers (RSZ-0060 after 1,273) short of the
+# 40 ps margin, so the unit has no finished layout.
+ifeq ($(MDP_TOP),mdp_wb_fifo)
+  export MACRO_PLACEMENT_TCL = $(MDP_ROOT)/syn/macro_rows.tcl
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 82 106
+  export CORE_AREA = 2 2 80 104
+endif
