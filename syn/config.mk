@@ -228,3 +228,43 @@ ifeq ($(MDP_TOP),mdp_regs_commit)
   export DIE_AREA  = 0 0 80 80
   export CORE_AREA = 2 2 78 78
 endif
+
+# Write-back's input buffer, at the depth with which write-back instances it
+# (SOURCE_DEPTH).
+ifeq ($(MDP_TOP),mdp_wb_source)
+  export VERILOG_TOP_PARAMS = DEPTH 24
+endif
+
+# Write-back's frame control has about 3,700 cells but 7,142 pins, since it
+# takes the settings of every output and layer. The placer needs about 690 um
+# of die perimeter for them (PPL-0024 gave 941 um for the 9,807 pins of the
+# commit sequencer), far more than utilization gives, so its die is sized for
+# the pins. On this die the 1,420 pins with a sink lie 70 um and more from the
+# cells at the centre, and detailed routing of their 110 mm of wire grew past
+# 10 GB and was killed, so the unit has no finished layout. A die of 330 x 36 um
+# of about the same perimeter kept the wires short, but spread the registers
+# over 127 um, and the clock tree's skew of about 100 ps left hold repair short
+# of buffers (RSZ-0060).
+ifeq ($(MDP_TOP),mdp_wb_ctrl)
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 180 180
+  export CORE_AREA = 2 2 178 178
+endif
+
+# The write FIFO's twelve fakeregfile_128x64 macros have a hold time of 50 ps
+# at their write pins, which the unit's inputs reach through a single buffer.
+# With the placer's macros spread along the die's edges, their clock tree had
+# long leaf wires and reached a macro up to 53 ps after the register that the
+# port delays refer to. Hold at BC missed by up to 70 ps, 824 endpoints were
+# short of the 40 ps margin, and repair ran out of buffers (RSZ-0060 after
+# 1,271). syn/macro_rows.tcl places the macros in two rows with their clock
+# pins facing the cells between them, on a die sized for those rows. Hold then
+# misses by at most 21 ps before repair and is met with 13 ps to spare, but
+# the repair still runs out of buffers (RSZ-0060 after 1,273) short of the
+# 40 ps margin, so the unit has no finished layout.
+ifeq ($(MDP_TOP),mdp_wb_fifo)
+  export MACRO_PLACEMENT_TCL = $(MDP_ROOT)/syn/macro_rows.tcl
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 82 106
+  export CORE_AREA = 2 2 80 104
+endif
