@@ -8,8 +8,8 @@ reading of the plan found five more cases (DR-14 to DR-18), and later reviews of
 RTL and the testbenches found the cases from DR-19 to DR-29. The rotation plan was reviewed in the same way before its design
 work, which gave DR-30 to DR-32, and so was the plan of the 3D LUT, which gave DR-33 to DR-38; those rows
 join the table with that feature. A reading of the RTL and of the known issues after rotation gave DR-39
-to DR-45, and a reading of the RTL, the constraints, the layout checks and the accuracy check gave DR-46
-to DR-57. The table gives each failing case, its severity,
+to DR-45, a reading of the RTL, the constraints, the layout checks and the accuracy check gave DR-46
+to DR-57, and a run of the layout flow from a clean checkout gave DR-58. The table gives each failing case, its severity,
 the fix that the specification now carries, and the test or run that covers it. A test named here is an
 entry of the project's test list.
 
@@ -482,3 +482,13 @@ entry of the project's test list.
        containment, now says, so every forgotten burst has been outstanding for 8,192 cycles and a burst
        that waited for ``ARREADY`` is never forgotten with older ones.
      - ``memory_arready_at_time_out``, ``memory_lost_two_layers``, ``make formal PROOF=fetch_ret``
+   * - DR-58
+     - ``make pnr`` without ``TOP`` laid out the whole design, which is far past what the flow handles in
+       one run: it stopped in the floorplan (PDN-0179) after 85 minutes of synthesis. The layouts of single
+       units left the register banks, the checker, the commit sequencer and most units of write-back
+       without a layout, and nothing reported which logic of a block no layout held.
+     - Minor
+     - ``make pnr`` lays out every layout of a plan, judges them all at the end and fails on a missed
+       sign-off, a missing report, an unrouted net or logic that no layout of the plan holds. The
+       implementation guide, section Layout, gives the plan and its coverage of every block.
+     - ``make pnr``, the layouts of the implementation guide, section Layout

@@ -441,19 +441,40 @@ Layout
 ======
 
 The whole design, at about 2.3 million cells, is far past what the flow can place and route on this
-platform within a few hours (about 30,000 cells route in an hour, and 60,000 cells take 18 GB). Layout is
-therefore run unit by unit, from the same ``syn/config.mk`` and ``syn/mdp_top.sdc`` as synthesis, and the
-whole design stays at synthesis and slow-corner timing. You lay out one unit from the repository root::
+platform in one run (detailed routing of 57,000 cells takes about 17 GB). ``make pnr`` therefore lays out
+the layout plan ``syn/pnr_plan.txt``, from the same ``syn/config.mk`` and ``syn/mdp_top.sdc`` as synthesis.
+The plan takes every block of ``mdp_top`` whole where the flow can (the blocks under 40,000 cells, and
+``mdp_fetch``), and the others by their units: each module that such a block instances is laid out on its
+own, once for all its instances with the same parameters. Two units are laid out at reduced sizes that
+only the layout configuration sets: half of the pixel buffer (``WORDS`` 1,536, six of its twelve macros)
+and one of the two pixel lanes of each color matrix (``LANES`` 1). The logic that a block holds outside
+its units, its own statements, is in no layout, and neither is the glue of ``mdp_top``. The plan names
+that logic in lines that begin with ``!``, and ``make pnr`` fails while any such line is left (see the
+section Coverage).
 
-   make pnr TOP=mdp_layer
+You run the plan, or one unit, from the repository root::
 
-``syn/pnr.sh`` runs the stock flow of OpenROAD-flow-scripts in ``build/pnr/<top>`` through synthesis with
-the speed mapping, floorplan, placement, clock tree, routing and finish, on three cores (``NUM_CORES``
-overrides this). Each step is logged in ``<step>.log`` with its run time and peak memory in
-``<step>.time``. The run stops with an error at the first failed step, and ``syn/pnr.sh`` shares its set-up
-with ``syn/synth.sh`` through ``syn/flow_setup.sh``. A unit may set only its die size, utilization or macro
-placement, each in its own block at the end of ``syn/config.mk`` with its reason. Parameters in that block
-select the variant that ``mdp_top`` instances (``mdp_layer`` is built as graphics layer G0).
+   make pnr                                      # every layout of the plan, then the summary
+   make pnr TOP=mdp_layer                        # one unit
+   MDP_VARIANT=vert make pnr TOP=mdp_scale_fir   # one variant of a unit
+
+``make pnr`` runs ``syn/pnr.sh`` on each layout of the plan in turn, on every core (``NUM_CORES``
+overrides this), and carries on past a layout that fails. It ends with
+``python3 syn/pnr_report.py --plan syn/pnr_plan.txt``, which prints the figures of every layout of the
+plan and fails when a layout missed sign-off or has no report, or when the plan names logic that no
+layout holds. The layouts of the plan that have finished took about 29 hours of run time together, on a
+shared machine with one to three threads each, and the largest ones that have not finished will add
+several hours each, so expect a plain ``make pnr`` to run for more than a day.
+
+``syn/pnr.sh`` runs the stock flow of OpenROAD-flow-scripts in ``build/pnr/<top>`` (``<top>_<variant>``
+for a variant) through synthesis with the speed mapping, floorplan, placement, clock tree, routing and
+finish, on three cores when you lay out one unit. Each step is logged in ``<step>.log`` with its run time
+and peak memory in ``<step>.time``. The run stops with an error at the first failed step, and
+``syn/pnr.sh`` shares its set-up with ``syn/synth.sh`` through ``syn/flow_setup.sh``. A unit may set only
+its die size, utilization, pin placement, macro placement or hold repair margin, each in its own block
+at the end of ``syn/config.mk`` with its reason. Parameters in that block select the variant that
+``mdp_top`` instances (``mdp_layer`` is built as graphics layer G0, and ``MDP_VARIANT=video`` gives the
+unpacker of a video layer).
 
 Two settings of the constraint file apply only to layout, and ``syn/pnr.sh`` sets both:
 
@@ -467,22 +488,103 @@ Two settings of the constraint file apply only to layout, and ``syn/pnr.sh`` set
 
 Setup and hold are both checked at the slow corner (WC) and at the fast corner (BC), and the flow's repair
 steps work on both corners. After the finish step, ``syn/pnr_timing.tcl`` reads the final database and its
-extracted parasitics and writes ``pnr_timing.rpt``: cells and macros, core and cell area, the worst slack,
-the total negative slack and the failing endpoints of each clock for setup and hold at each corner, and the
-slew, capacitance and fanout violations. ``syn/pnr_report.py`` then prints, per unit, these figures with
-the remaining detailed-route DRC violations of the flow's metrics and the run time, and a sign-off line
-that reads ``met`` only when no endpoint fails setup or hold at either corner and there is no DRC, slew,
-capacitance or fanout violation. It exits with an error on a missed sign-off, and when a report or a section
-of one is missing or a line cannot be read. You can run it on its own::
+extracted parasitics and writes ``pnr_timing.rpt``: cells and macros, core and cell area, the signal nets
+of two or more pins that have no routed wire, the worst slack, the total negative slack and the failing
+endpoints of each clock for setup and hold at each corner, and the slew, capacitance and fanout
+violations. ``syn/pnr_report.py`` then prints, per unit, these figures with the remaining detailed-route
+DRC violations of the flow's metrics and the run time, and a sign-off line that reads ``met`` only when
+no endpoint fails setup or hold at either corner and there is no unrouted net and no DRC, slew,
+capacitance or fanout violation. It exits with an error on a missed sign-off, and when a report or a
+section of one is missing or a line cannot be read. You can run it on its own::
 
-   python3 syn/pnr_report.py                      # every unit in build/pnr
+   python3 syn/pnr_report.py                                # every unit in build/pnr
    python3 syn/pnr_report.py build/pnr/mdp_layer
+   python3 syn/pnr_report.py --plan syn/pnr_plan.txt        # the layouts of the plan
+
+Coverage
+--------
+
+The table gives, for every block of ``mdp_top``, the layouts of the plan that hold its logic and the logic
+that no layout holds. Cell counts are from ``ABC_AREA=1 make synth TOP=<block>`` (the video layer with
+``MDP_VARIANT=video``), the count in parentheses being the logic of the block outside its units. A unit
+laid out once stands for each of its instances with the same parameters: the 32 vertical and 8
+horizontal filter lanes of a scaler, the four sources and stages of a blender, both post units, both
+video ports and both monitors, both graphics layers, and the units of the video layers that write-back
+instances again (its scaler's lanes and its color converter's matrix).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 40 30
+
+   * - Block
+     - Cells
+     - Layouts
+     - In no layout
+   * - ``mdp_regs``
+     - 115,305
+     - ``mdp_regs_apb``, ``mdp_regs_status``, ``mdp_regs_commit``, ``mdp_regs_bank``, ``mdp_regs_check``,
+       ``mdp_regs_table`` (gamma and CLUT staging tables), ``mdp_regs_scoef``
+     - its own logic (4,322): the read decoder, write strobes and GO and start pulses
+   * - ``mdp_fetch``
+     - 46,462
+     - whole
+     - \-
+   * - ``mdp_pbuf``
+     - 40,249
+     - half of it (``WORDS`` 1,536)
+     - \-
+   * - ``mdp_layer``, graphics (G0, G1)
+     - 22,378
+     - whole (G0)
+     - \-
+   * - ``mdp_layer``, video (V0, V1)
+     - 623,773
+     - ``mdp_unpack`` (video), ``mdp_layer_gearbox``, ``mdp_scale_fir`` (a vertical and a horizontal
+       lane), ``mdp_post_matrix`` (one lane, ``MDP_VARIANT=csc``); its FIFOs and output stage as in G0
+     - the layer's own logic (5,862), the scaler's (42,842) and that of its sides outside their lanes
+       (about 81,000 horizontal and 21,000 vertical, with their RAM macros), the color converter's (8,788)
+   * - ``mdp_blend``
+     - 128,762
+     - ``mdp_blend_source``, ``mdp_blend_stage``, ``mdp_blend_walk``
+     - its own logic (10,468), its output FIFO (8,400) and skid buffers
+   * - ``mdp_post``
+     - 64,618
+     - ``mdp_post_matrix`` (one lane, ``MDP_VARIANT=post``), ``mdp_post_gamma``
+     - its own logic (6,183: dither and control) and its output FIFO (768)
+   * - ``mdp_vp``
+     - 38,104
+     - whole
+     - \-
+   * - ``mdp_mon``
+     - 5,271
+     - whole
+     - \-
+   * - ``mdp_mon_starve``
+     - 930
+     - whole
+     - \-
+   * - ``mdp_wb``
+     - 627,424
+     - ``mdp_wb_ctrl``, ``mdp_wb_source``, ``mdp_wb_crop``, ``mdp_wb_widen``, ``mdp_wb_down``,
+       ``mdp_wb_pack``, ``mdp_wb_fifo``, ``mdp_wb_axi``; the lanes and matrix as in the video layers
+     - its own logic (2,229), the own logic of its scaler with two coefficient copies (79,350) and of
+       its sides, and that of its color converter (8,838)
+   * - top-level glue
+     - 3,477
+     - \-
+     - all of it
+
+About 580,000 of the design's 2.3 million cells are in no layout, most of them in the three scalers outside their filter lanes. The
+own logic of a block is not a module, so the flow cannot take it without the block's units, and each
+block with its units is past what the flow handles in one run. Their best figures are the slacks of the
+synthesis of the whole design (see the section Results that comes before this one).
 
 Unit settings
 -------------
 
 A few units need settings of their own, each set in a block at the end of ``syn/config.mk`` with its reason.
-Every other unit keeps the configuration's 40 % core utilization, 2 um macro halo and 40 ps hold margin.
+Every other unit keeps the configuration's 40 % core utilization, 2 um macro halo, the flow's pin placement
+(two tracks apart on M4 and M5) and 40 ps hold margin.
 The repair steps of the clock tree and of global routing aim at that margin because the wires of detailed
 routing take part of it afterwards and the flow repairs no hold after detailed routing.
 
@@ -496,10 +598,32 @@ routing take part of it afterwards and the flow repairs no hold after detailed r
      - ``LAYER_INDEX`` 0, ``IS_VIDEO`` 0
      - graphics layer G0, the variant that ``mdp_top`` instances first
    * - ``mdp_pbuf``
-     - 30 % utilization, 6 um macro halo, ``WORDS`` 1,536
-     - its twelve 256 x 256 macros leave narrow channels, and detailed routing of the whole buffer grew
-       past the machine's memory, so half of it (six macros) is laid out as the sample; the shipped
-       build keeps 3,072 words
+     - ``WORDS`` 1,536, 50 % utilization, 4 um macro halo
+     - detailed routing of the whole buffer grew past the machine's memory, so half of it (six macros) is
+       laid out as the sample; the shipped build keeps 3,072 words. The macros are most of its area, and
+       at 30 % utilization on a die of 279 um detailed routing of the half ran out of memory at 16.8 GB
+   * - ``mdp_unpack`` (``MDP_VARIANT=video``)
+     - ``OUT_PPC`` 8
+     - the unpacker of a video layer, with its chroma upsampler
+   * - ``mdp_regs_bank``, ``mdp_regs_check``, ``mdp_regs_commit``, ``mdp_wb_ctrl``
+     - pins one track apart on M4 to M7 and dies of 155 x 155 um (banks, checker) and 70 x 70 um (frame
+       control); the commit sequencer keeps two tracks on four layers on a die of 145 x 145 um
+     - 14,730, 14,219, 9,807 and 7,142 pins, more than the edge of a die sized for their cells places at
+       the flow's spacing (PPL-0024). A die sized for that spacing would be 370 um wide for the banks, and
+       detailed routing of write-back's frame control on such a die (180 um) took over 10 GB. At one track,
+       the commit sequencer's clock pin ended beside another pin with two spacing violations
+   * - ``mdp_wb_source``
+     - ``DEPTH`` 24
+     - the depth with which ``mdp_wb`` instances it
+   * - ``mdp_wb_fifo``
+     - ``syn/macro_rows.tcl`` places its twelve ``fakeregfile_128x64`` macros in two rows, die of 82 x 106 um
+     - with the macros spread along the die's edges their clock reached them up to 53 ps after the register
+       that the port delays refer to, and hold into their write pins missed by up to 70 ps
+   * - ``mdp_wb_fifo``, ``mdp_wb_crop``, ``mdp_layer_gearbox``
+     - hold margin 10 ps
+     - they register wide input buses with no logic between pin and register or macro, and hold repair
+       reached its limit of buffers (20 % of the unit's instances, RSZ-0060) at +13.1, +14.9 and +18.8 ps,
+       after hold was met. Hold is still signed off at zero slack at both corners
    * - ``mdp_mon_starve``
      - die of 124 x 124 um
      - 4,816 pins, more than the edge of a die sized by utilization can place
@@ -540,6 +664,10 @@ and filler cells. A unit with both clocks has a slack for each. The runs shared 
 other layouts and the test suite (a load of 10 to 20), so their run times are longer than on a quiet
 machine. Where a run time gives minutes held, the detailed routing of that unit was stopped for them,
 to leave the machine's memory to a larger layout.
+The rows from ``mdp_csc_upsample`` on were run with the present scripts, which also count the unrouted
+nets (none in any of them). The rows above them are of earlier runs on the same RTL and constraints,
+before the timing script counted unrouted nets; each of those finished detailed routing with no DRC
+violation, and they have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -697,6 +825,71 @@ to leave the machine's memory to a larger layout.
      - +35.7 ps
      - 26 min, 1.4 GB
 
+   * - ``mdp_csc_upsample`` (``make pnr TOP=mdp_csc_upsample``)
+     - 14,613, 4
+     - 135.2 x 135.0 um, 40.4 %
+     - +69.2 ps
+     - +69.3 ps
+     - +491.2 ps
+     - +29.4 ps
+     - 77 min, 6.9 GB
+   * - ``mdp_regs_table``, CLUT staging table (``MDP_VARIANT=clut make pnr TOP=mdp_regs_table``)
+     - 699, 1
+     - 45.9 x 55.6 um, 16.8 %
+     - +1,073.2 ps
+     - +73.3 ps
+     - +1,247.8 ps
+     - +28.4 ps
+     - 9 min, 1.1 GB
+   * - ``mdp_blend_source``, the source terms of one z-order slot (``make pnr TOP=mdp_blend_source``)
+     - 8,763, none
+     - 52.4 x 52.1 um, 42.0 %
+     - +203.6 ps
+     - +77.2 ps
+     - +925.0 ps
+     - +39.1 ps
+     - 27 min, 3.0 GB
+   * - ``mdp_blend_walk`` (``make pnr TOP=mdp_blend_walk``)
+     - 1,924, none
+     - 21.6 x 21.6 um, 50.4 %
+     - +895.2 ps
+     - +75.8 ps
+     - +1,252.1 ps
+     - +37.0 ps
+     - 18 min, 1.1 GB
+   * - ``mdp_layer_gearbox`` (``make pnr TOP=mdp_layer_gearbox``)
+     - 2,385, none
+     - 26.9 x 26.7 um, 45.1 %
+     - +671.6 ps
+     - +34.2 ps
+     - +791.4 ps
+     - +15.6 ps
+     - 24 min, 1.2 GB
+   * - ``mdp_wb_source`` (``make pnr TOP=mdp_wb_source``)
+     - 14,357, none
+     - 70.8 x 70.7 um, 40.9 %
+     - +476.7 ps
+     - +84.6 ps
+     - +682.0 ps
+     - +36.5 ps
+     - 100 min, 4.7 GB
+   * - ``mdp_wb_crop`` (``make pnr TOP=mdp_wb_crop``)
+     - 995, none
+     - 17.1 x 17.0 um, 46.6 %
+     - +571.2 ps
+     - +19.8 ps
+     - +835.6 ps
+     - +10.1 ps
+     - 14 min, 0.9 GB
+   * - ``mdp_wb_widen`` (``make pnr TOP=mdp_wb_widen``)
+     - 3,752, none
+     - 36.1 x 35.9 um, 43.6 %
+     - +760.2 ps
+     - +78.3 ps
+     - +829.1 ps
+     - +34.8 ps
+     - 39 min, 3.0 GB
+
 ``mdp_fetch`` is above the 40,000 cells at which the other units are cut, and it is laid out whole.
 ``mdp_blend_stage`` is the datapath of one z-order slot of ``mdp_blend`` (two pixels per clock, keys and
 alpha), laid out as the sample of the blender. The monitor's inputs from the port's clock domain
@@ -705,43 +898,56 @@ timed against ``vp_clk0`` and referred to one of its own port registers, and its
 its word crossing on ``core_clk``. The vertical filter lane gives its 20-bit signed result unclamped, and
 the horizontal lane takes 20-bit signed samples and clamps its result.
 
-Units laid out on an earlier RTL
---------------------------------
-
-The unit below was routed and finished on an earlier RTL, with setup checked at WC and hold at BC only.
-Its layout on the present RTL was still in detailed routing when these figures were written, since its
-routing had been held for the memory that the layout of ``mdp_fetch`` took. Its figures are those of the
-earlier run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (make target)
-     - Changed since
-     - Figures of the earlier layout
-   * - ``mdp_csc_upsample`` (``make pnr TOP=mdp_csc_upsample``)
-     - the RAM wrappers hold their read word (four line-store macros)
-     - 14,007 cells, 4 macros, 132.8 x 132.6 um at 40.9 %; setup at WC +9.6 ps, on a path from the input ``i_odd_x`` to the output ``o_cb`` without a register, hold at BC +24.9 ps; 0 DRC, slew, capacitance and fanout violations
-
-Units without a routed figure
+Layouts of the plan that miss
 -----------------------------
 
-The buffer unit ``mdp_pbuf`` did not route in two layouts of the whole unit: the first stopped in detailed
-placement (DPL-0036) because 6 of the buffers that repair had added beside a macro tile could not be
-placed, and the second, at 30 % utilization and a 6 um halo, grew to 22.3 GB in detailed routing, the
-machine's memory, with 11,050 violations open. The half-size layout that ``syn/config.mk`` now sets has
-not been run to the end. The CLUT staging table did not route in two runs: its macro did not fit the die
-from utilization (IFP-0002), and on its own die the clock-tree repair stopped at its buffer limit
-(RSZ-0060) repairing hold into the macro's write-data pins, which the unit's inputs reach with no
-register. The zero hold margin of ``mdp_wb_axi`` has not been tried for it.
+The layouts below are in the plan but have not met sign-off, so ``make pnr`` fails on them as well as on the
+logic that no layout holds (see the section Coverage).
 
-The other units are past what the flow handles in one run, so their best figures are the slacks of the
-area-mapped synthesis of the whole design (see the table of the section Results that comes
-before the section Layout). ``mdp_regs`` (114,687 cells in the
-synthesis of the unit alone) is laid out by its parts: the banks (``mdp_regs_bank``, 53,207 cells) and the
-checker (``mdp_regs_check``, 50,961 cells) have not been laid out. The video layers (about 548,000 cells
-each, with ``mdp_scale``), ``mdp_blend`` (127,409), ``mdp_post`` (62,123) and ``mdp_wb`` (552,509) are cut
-into the sub-units below.
+* ``mdp_pbuf``: The plan lays out half of the buffer, six of its twelve macros. At 30% utilization on a die
+  of 279 um, its detailed routing ran out of memory at 16.8 GB beside other layouts. At 50% utilization, on
+  a die of 216 um, it was placed, given its clock tree and globally routed with no overflow, and its
+  detailed routing was stopped at 17.6 GB, 60% into the first pass with 6,207 violations open, to leave
+  memory to the register file's layouts. Two earlier layouts of the whole buffer did not route either
+  (DPL-0036 in detailed placement, then 22.3 GB in detailed routing). Best figure: no routed figure. After
+  global routing of the half, worst setup slack +2.5 ps at WC (``make pnr TOP=mdp_pbuf``).
+* ``mdp_regs_bank``: Placed on a die of 155 um with its 14,730 pins one track apart on M4 to M7, with clock
+  tree and global routing. Its detailed routing ran out of memory twice beside other layouts (11.8 and 12.8
+  GB). After global routing the worst setup path runs from the input ``i_read_unit`` to the output
+  ``o_read_word`` through the read multiplexer of every field with no register, a path that the unit's port
+  delays leave 40% of the period; in the design it runs from the APB decoder's registers. A register on the
+  read word would change the APB read timing and has not been added. Since pins one track apart left a clock
+  pin with spacing violations in two other units, the configuration now places the pins two tracks apart on
+  a die of 210 um, which has not been run. Best figure: no routed figure. After global routing, worst setup
+  slack -17.2 ps at WC (``make pnr TOP=mdp_regs_bank``).
+* ``mdp_regs_check``: Placed on a die of 155 um with its 14,219 pins one track apart on M4 to M7, with clock
+  tree and global routing. Its detailed routing had 5,929 violations open 80% into the first pass when the
+  layouts were stopped. The configuration now places its pins two tracks apart on a die of 210 um, as for
+  the banks, which has not been run. Best figure: no routed figure. After global routing, worst setup slack
+  +710.6 ps at WC (``make pnr TOP=mdp_regs_check``).
+* ``mdp_regs_commit``: On a die of 80 um with its 9,807 pins one track apart on M4 to M7, setup and hold
+  were met at both corners, but its clock pin ended beside an unused input pin on M4 with two spacing
+  violations that detailed routing could not remove. Its layout with the pins two tracks apart on a die of
+  145 um, as the configuration now sets, was still in detailed routing when the layouts were stopped. Best
+  figure: Two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (``make pnr
+  TOP=mdp_regs_commit``).
+* ``mdp_wb_ctrl``: On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10
+  GB and was stopped. On a die of 70 um with the pins one track apart on M4 to M7, its clock pin ended
+  beside an input pin on M4, and two spacing violations there were still open after 40 iterations of
+  detailed routing, when the layouts were stopped. The configuration now places the pins two tracks apart on
+  M4 to M7 on a die of 105 um, which has not been run. Best figure: no finished figure. Two DRC violations
+  after 40 iterations of detailed routing on the die of 70 um; after global routing, worst setup slack
+  +505.5 ps at WC (``make pnr TOP=mdp_wb_ctrl``).
+* ``mdp_wb_fifo``: Routed and finished with no DRC violation and no unrouted net, but one endpoint misses
+  hold at BC by 1.3 ps. Hold repair aims at 10 ps for this unit, since at 40 ps it ran out of buffers
+  (RSZ-0060), and detailed routing took the rest. Best figure: Hold -1.3 ps at BC on one endpoint, setup
+  +964.7 ps at WC (``make pnr TOP=mdp_wb_fifo``).
+* the video layers' unpacker: ``mdp_unpack`` with ``MDP_VARIANT=video`` (43,518 cells in synthesis, with the
+  chroma upsampler) was placed and globally routed, and its detailed routing was stopped after 80 minutes at
+  14.8 GB with 7,581 violations after the first pass, to leave memory to the register file's layouts. The
+  chroma upsampler alone is routed with no violation. Best figure: no routed figure. Worst setup slack +337
+  ps in synthesis (``MDP_VARIANT=video ABC_AREA=1 make synth TOP=mdp_unpack``); ``mdp_csc_upsample`` +69.2
+  ps setup and +29.4 ps hold, the worst of both corners (``make pnr TOP=mdp_csc_upsample``).
 
 The sub-units of the scaler, the color converter, post and write-back were sized one by one with
 ``ABC_AREA=1 make synth TOP=<module>`` (``MDP_VARIANT=vert`` or ``horiz`` for the filter lane), and a unit

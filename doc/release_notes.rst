@@ -58,6 +58,10 @@ This build of 1.1 also corrects the following, each with a row in the design rev
 - The RAM wrappers hold their read data while their macros are not enabled, as the platform's macros
   require (DR-52).
 - The checker judges line work (rule 7) only for a layer whose format uses a plane (DR-55).
+- ``make pnr`` lays out the layout plan ``syn/pnr_plan.txt``, every block of the design whole or by its
+  units, and fails on a layout that misses sign-off, on an unrouted net and on logic that no layout of
+  the plan holds, instead of starting the whole design, which the flow cannot lay out in one run
+  (DR-58).
 - The port writer drops the frame that a disabling commit starts, so a disabled output may carry a
   ``HACT`` above 3840 (DR-56).
 - The constraints bound the data paths of the clock crossings instead of cutting them, and every layout
@@ -326,15 +330,7 @@ the test list and is listed as a known failure, so it runs in CI without failing
 listed as known failures in this release, ``uc3_ffmpeg_argb4444`` and ``memory_starve_delivered``, and the
 rows below give their reasons.
 
-The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. On the present RTL and constraints, the fetch, graphics layer G0, the port unit, one blender stage,
-the monitor, the starvation counter, one filter lane of each side of the scaler, one lane of post's
-matrix, post's gamma stage, write-back's downsampler, packer and AXI master, and four parts of the
-register file are routed and finished with no violation and meet setup and hold at both corners. The
-video layers' matrix lane also meets both corners. The chroma upsampler was laid out only on an earlier
-RTL (see below).
-The other blocks have not passed ``make pnr``, so this release does not yet meet the layout sign-off, and
-each of them has a row below.
+The whole design, at about 2.3 million cells, is laid out by the plan of ``make pnr``, every block whole or by its units, from one configuration and one set of constraints. On the present RTL and constraints, the fetch, graphics layer G0, the port unit, the monitor, the starvation counter, one blender stage and a blender's source terms and walk, one filter lane of each side of the scaler, the chroma upsampler and the gearbox of the video layers, one lane of each color matrix, post's gamma stage, write-back's input buffer, crop, widener, downsampler, packer and AXI master, and the register file's APB decoder, status block and staging tables are routed and finished with no violation and meet setup and hold at both corners. The layouts of the plan that miss, and the logic that no layout of the plan holds, have rows below, so this release does not yet meet the layout sign-off.
 
 .. list-table::
    :header-rows: 1
@@ -349,60 +345,76 @@ each of them has a row below.
        about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement.
      - Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement
        (``ABC_AREA=1 make synth``)
-   * - Layouts on an earlier RTL
-     - ``mdp_csc_upsample`` was routed and finished with no failing endpoint on an earlier RTL, with
-       setup checked at WC and hold at BC only. Since then the RAM wrappers hold their read word. Its
-       layout on the present RTL had not finished when these figures were written.
-     - The implementation guide, section Layout, gives the earlier figures, for example
-       ``mdp_csc_upsample`` setup at WC +9.6 ps, hold at BC +24.9 ps (``make pnr TOP=mdp_csc_upsample``)
+   * - Layout coverage
+     - The blocks past 40,000 cells are laid out by their units (``mdp_regs``, the video layers,
+       ``mdp_blend``, ``mdp_post``, ``mdp_wb``), and the logic that each holds outside its units is
+       not a module, so the flow cannot take it without the whole block. That is about 580,000 of the
+       2.3 million cells, most of them in the three scalers outside their filter lanes, with the own
+       logic of each of these blocks and the glue of ``mdp_top``. The plan names this logic in its
+       lines that begin with ``!``, and ``make pnr`` fails on them. The implementation guide, section
+       Layout, gives the table per block.
+     - Worst setup slack in synthesis, mapped for area, at the slow corner before placement:
+       ``mdp_regs`` +633 ps, video layer +495 ps, ``mdp_scale`` +791 ps, ``mdp_csc`` +735 ps,
+       ``mdp_blend`` +686 ps, ``mdp_post`` +745 ps, ``mdp_wb`` +860 ps (``ABC_AREA=1 make synth
+       TOP=<block>``, with ``MDP_VARIANT=video`` for the video layer)
    * - Layout of ``mdp_pbuf``
-     - Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global
-       routing. The second, at 30 % utilization with a 6 um macro halo, passed global routing and
-       repair, but its detailed routing grew to 22.3 GB, the machine's memory, at 80 % of the first pass
-       and was stopped. The layout configuration therefore builds half of the buffer (six macros), whose
-       run has not been completed yet.
-     - No routed figure. Placed, clock tree and global routing in 126,080 um\ :sup:`2` at 31 %
-       utilization; 40,249 cells, worst setup slack +348 ps in synthesis (``make pnr TOP=mdp_pbuf``,
-       ``ABC_AREA=1 make synth``)
-   * - Layout of ``mdp_regs``
-     - Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow
-       handles in one run, so it is laid out by its parts. The APB decoder, the status block and the
-       gamma and scaler-coefficient staging tables are routed with no violation. The CLUT staging table
-       did not route in two runs (its macro did not fit the die from utilization, then the clock-tree
-       step stopped at the repair step's buffer limit). The banks (53,207 cells) and the checker (50,961
-       cells) have not been laid out.
-     - Worst setup slack +699 ps in synthesis (``ABC_AREA=1 make synth``); parts +403.8 to +1,145.5 ps
-       setup and +24.2 to +38.5 ps hold, the worst of both corners (``make pnr TOP=mdp_regs_apb``, ``TOP=mdp_regs_status``,
-       ``TOP=mdp_regs_scoef``, ``MDP_VARIANT=gamma make pnr TOP=mdp_regs_table``)
-   * - Layout of the video layers (``mdp_layer`` with ``IS_VIDEO``, with ``mdp_scale``)
-     - Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The
-       scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a
-       sample. Of the color converter ``mdp_csc`` (77,321 cells), the matrix is laid out at one of its
-       two pixel lanes and the chroma upsampler ``mdp_csc_upsample`` whole.
-     - Worst setup slack +799 ps in synthesis (``ABC_AREA=1 make synth``), ``mdp_scale`` alone 398,315
-       cells and +753 ps (``ABC_AREA=1 make synth TOP=mdp_scale``); one filter lane +1,073.3 ps setup and
-       +43.1 ps hold (vertical) and +820.0 ps and +43.1 ps (horizontal), the worst of both corners (``MDP_VARIANT=vert make
-       pnr TOP=mdp_scale_fir``, ``MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir``); one matrix lane +34.0 ps
-       and +36.0 ps, the worst of both corners (``MDP_VARIANT=csc make pnr TOP=mdp_post_matrix``);
-       ``mdp_csc_upsample`` on an earlier RTL (see Layouts on an earlier RTL)
-   * - Layout of ``mdp_blend`` as a whole
-     - Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender
-       stage has been laid out.
-     - Worst setup slack +1,223 ps in synthesis (``ABC_AREA=1 make synth``), one stage +133.9 ps setup at
-       WC and +33.9 ps hold at BC (``make pnr TOP=mdp_blend_stage``)
-   * - Layout of ``mdp_post``
-     - Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix is
-       laid out at one of its two pixel lanes and its gamma stage whole, both with no violation.
-     - Worst setup slack +1,170 ps in synthesis (``ABC_AREA=1 make synth``); matrix lane +53.1 ps setup
-       and +36.3 ps hold (``MDP_VARIANT=post make pnr TOP=mdp_post_matrix``), gamma stage +983.3 ps and
-       +20.2 ps (``make pnr TOP=mdp_post_gamma``), the worst of both corners
-   * - Layout of ``mdp_wb``
-     - Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its
-       scaler. Its own logic, the downsampler, the packer and the AXI master, is laid out with no
-       violation.
-     - Worst setup slack +1,099 ps in synthesis (``ABC_AREA=1 make synth``); ``mdp_wb_down`` +575.6 ps
-       setup and +6.2 ps hold, ``mdp_wb_pack`` +302.3 and +35.4 ps, ``mdp_wb_axi`` +585.7 and +3.1 ps
-       (``make pnr TOP=mdp_wb_down``, ``TOP=mdp_wb_pack``, ``TOP=mdp_wb_axi``)
+     - The plan lays out half of the buffer, six of its twelve macros. At 30% utilization on a die of
+       279 um, its detailed routing ran out of memory at 16.8 GB beside other layouts. At 50%
+       utilization, on a die of 216 um, it was placed, given its clock tree and globally routed with
+       no overflow, and its detailed routing was stopped at 17.6 GB, 60% into the first pass with
+       6,207 violations open, to leave memory to the register file's layouts. Two earlier layouts of
+       the whole buffer did not route either (DPL-0036 in detailed placement, then 22.3 GB in detailed
+       routing).
+     - No routed figure. After global routing of the half, worst setup slack +2.5 ps at WC (``make pnr
+       TOP=mdp_pbuf``)
+   * - Layout of ``mdp_regs_bank``
+     - Placed on a die of 155 um with its 14,730 pins one track apart on M4 to M7, with clock tree and
+       global routing. Its detailed routing ran out of memory twice beside other layouts (11.8 and
+       12.8 GB). After global routing the worst setup path runs from the input ``i_read_unit`` to the
+       output ``o_read_word`` through the read multiplexer of every field with no register, a path
+       that the unit's port delays leave 40% of the period; in the design it runs from the APB
+       decoder's registers. A register on the read word would change the APB read timing and has not
+       been added. Since pins one track apart left a clock pin with spacing violations in two other
+       units, the configuration now places the pins two tracks apart on a die of 210 um, which has not
+       been run.
+     - No routed figure. After global routing, worst setup slack -17.2 ps at WC (``make pnr
+       TOP=mdp_regs_bank``)
+   * - Layout of ``mdp_regs_check``
+     - Placed on a die of 155 um with its 14,219 pins one track apart on M4 to M7, with clock tree and
+       global routing. Its detailed routing had 5,929 violations open 80% into the first pass when the
+       layouts were stopped. The configuration now places its pins two tracks apart on a die of 210
+       um, as for the banks, which has not been run.
+     - No routed figure. After global routing, worst setup slack +710.6 ps at WC (``make pnr
+       TOP=mdp_regs_check``)
+   * - Layout of ``mdp_regs_commit``
+     - On a die of 80 um with its 9,807 pins one track apart on M4 to M7, setup and hold were met at
+       both corners, but its clock pin ended beside an unused input pin on M4 with two spacing
+       violations that detailed routing could not remove. Its layout with the pins two tracks apart on
+       a die of 145 um, as the configuration now sets, was still in detailed routing when the layouts
+       were stopped.
+     - Two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (``make pnr
+       TOP=mdp_regs_commit``)
+   * - Layout of ``mdp_wb_ctrl``
+     - On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10 GB and
+       was stopped. On a die of 70 um with the pins one track apart on M4 to M7, its clock pin ended
+       beside an input pin on M4, and two spacing violations there were still open after 40 iterations
+       of detailed routing, when the layouts were stopped. The configuration now places the pins two
+       tracks apart on M4 to M7 on a die of 105 um, which has not been run.
+     - No finished figure. Two DRC violations after 40 iterations of detailed routing on the die of 70
+       um; after global routing, worst setup slack +505.5 ps at WC (``make pnr TOP=mdp_wb_ctrl``)
+   * - Layout of ``mdp_wb_fifo``
+     - Routed and finished with no DRC violation and no unrouted net, but one endpoint misses hold at
+       BC by 1.3 ps. Hold repair aims at 10 ps for this unit, since at 40 ps it ran out of buffers
+       (RSZ-0060), and detailed routing took the rest.
+     - Hold -1.3 ps at BC on one endpoint, setup +964.7 ps at WC (``make pnr TOP=mdp_wb_fifo``)
+   * - Layout of the video layers' unpacker
+     - ``mdp_unpack`` with ``MDP_VARIANT=video`` (43,518 cells in synthesis, with the chroma
+       upsampler) was placed and globally routed, and its detailed routing was stopped after 80
+       minutes at 14.8 GB with 7,581 violations after the first pass, to leave memory to the register
+       file's layouts. The chroma upsampler alone is routed with no violation.
+     - No routed figure. Worst setup slack +337 ps in synthesis (``MDP_VARIANT=video ABC_AREA=1 make
+       synth TOP=mdp_unpack``); ``mdp_csc_upsample`` +69.2 ps setup and +29.4 ps hold, the worst of
+       both corners (``make pnr TOP=mdp_csc_upsample``)
    * - Gate-level simulation of the whole design
      - No top-level test runs on the synthesized netlist, and the whole design has not been started from
        an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has
@@ -417,7 +429,7 @@ each of them has a row below.
        compiled once, cold model code with less optimization), and CI on two processors has not been
        run again.
      - 123.7 minutes on two shared processors before the build changes (``taskset -c 6,7 bash
-       .ci/run``); 38.7 minutes on 8 shared cores after them (``nice -n 15 bash .ci/run``)
+       .ci/run``); 25.1 minutes on 8 shared cores after them (``nice -n 10 bash .ci/run``)
    * - Use case 2
      - A few cases are kept out of the error seeds because the harness cannot place them (see the test
        plan, section Cases not reached yet). About half of the first frames after a commit break the lead

@@ -23,9 +23,9 @@ Running the suite
 
 ``make test`` runs every entry of the test list in parallel, and ``make ci`` runs them once on coverage
 builds and then ``make coverage``. The README, section Measured results, gives the time of ``make ci``. In
-the last run (38.7 minutes of wall time, on 8 cores shared with a layout), the 147 top-level entries took
-70.5 minutes of CPU, the 35 mutant entries 39.1, since each mutant builds its own testbench, the 55 proof
-entries 39.0, the other 340 entries 42.5 and the build of the top-level testbench 10.9. The background test writes only
+the last run (25.1 minutes of wall time, on 8 cores shared with four layouts), the 147 top-level entries took
+52.7 minutes of CPU, the 35 mutant entries 27.6, since each mutant builds its own testbench, the 55 proof
+entries 30.7, the other 341 entries 28.9 and the build of the top-level testbench 8.5. The background test writes only
 the gamma entries that the background looks up, the random test counts each program's frames on both
 ports from the same cycle, and the ten settled error seeds run only in their own entries. To keep the time
 down, each random seed runs 4 programs and each error seed 8 rounds, where 6 and 12 ran before the video

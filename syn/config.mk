@@ -79,9 +79,9 @@ endif
 # build keeps the package's 3,072 words. The macros are most of its area. At
 # 30% utilization and a 6 um halo, the settings that let the whole buffer
 # place its repair buffers beside the macro tiles (DPL-0036 at 40% and 2 um),
-# detailed routing of the half took 16.8 GB on a die of 279 um, mostly for the
-# shapes of the power grid over the die, and ran out of memory beside other
-# layouts. The half therefore runs at 50% utilization with a 4 um halo.
+# detailed routing of the half took 16.8 GB on a die of 279 um and ran out of
+# memory beside other layouts. The half therefore runs at 50% utilization with
+# a 4 um halo, on a die of 216 um.
 ifeq ($(MDP_TOP),mdp_pbuf)
   export VERILOG_TOP_PARAMS = WORDS 1536
   export CORE_UTILIZATION   = 50
@@ -205,55 +205,40 @@ ifeq ($(MDP_TOP),mdp_regs_scoef)
 endif
 
 # The register banks (14,730 pins, every shadow and active field), the checker
-# (14,219 pins, every shadow field and its verdicts) and the commit sequencer
+# (14,219 pins, every shadow field and its verdicts), the commit sequencer
 # (about 100 cells but 9,807 pins, the shadow and active settings of every
-# layer) have more pins than the edge of their dies can place at the placer's
-# spacing of two tracks on M4 and M5 (PPL-0024: the banks needed a die edge of
-# about 1,414 um). A die sized for that spacing was 370 um wide, and detailed
-# routing needs memory in proportion to the die's area (10 GB for a 180 um die
-# of 4,500 cells), so their pins are placed one track apart on M4 to M7
-# instead, and their dies are sized for their cells.
-ifneq ($(filter mdp_regs_bank mdp_regs_check mdp_regs_commit,$(MDP_TOP)),)
-  export IO_PLACER_H     = M4 M6
-  export IO_PLACER_V     = M5 M7
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# layer) and write-back's frame control (about 3,700 cells but 7,142 pins, the
+# settings of every output and layer) have more pins than the edge of a die
+# sized for their cells places on M4 and M5 (PPL-0024: the banks needed a die
+# edge of about 1,414 um). A die sized for M4 and M5 alone would be 370 um wide
+# for the banks, and detailed routing of the frame control took over 10 GB on
+# such a die of 180 um, with its pins 70 um and more from its cells. Their pins
+# therefore go on M4 to M7, at the placer's spacing of two tracks, on dies
+# sized for that. Pins one track apart on smaller dies left the clock pin of
+# the commit sequencer and of the frame control beside another pin on M4, with
+# two spacing violations that detailed routing could not remove.
+ifneq ($(filter mdp_regs_bank mdp_regs_check mdp_regs_commit mdp_wb_ctrl,$(MDP_TOP)),)
+  export IO_PLACER_H      = M4 M6
+  export IO_PLACER_V      = M5 M7
+  export CORE_UTILIZATION =
 endif
 ifneq ($(filter mdp_regs_bank mdp_regs_check,$(MDP_TOP)),)
-  export CORE_UTILIZATION =
-  export DIE_AREA  = 0 0 155 155
-  export CORE_AREA = 2 2 153 153
+  export DIE_AREA  = 0 0 210 210
+  export CORE_AREA = 2 2 208 208
 endif
-# The commit sequencer's pins keep the placer's spacing of two tracks: at one
-# track, its clock pin ended next to an unused input pin on M4 with two metal
-# spacing violations that detailed routing could not remove.
 ifeq ($(MDP_TOP),mdp_regs_commit)
-  export PLACE_PINS_ARGS =
-  export CORE_UTILIZATION =
   export DIE_AREA  = 0 0 145 145
   export CORE_AREA = 2 2 143 143
+endif
+ifeq ($(MDP_TOP),mdp_wb_ctrl)
+  export DIE_AREA  = 0 0 105 105
+  export CORE_AREA = 2 2 103 103
 endif
 
 # Write-back's input buffer, at the depth with which write-back instances it
 # (SOURCE_DEPTH).
 ifeq ($(MDP_TOP),mdp_wb_source)
   export VERILOG_TOP_PARAMS = DEPTH 24
-endif
-
-# Write-back's frame control has about 3,700 cells but 7,142 pins, since it
-# takes the settings of every output and layer. On a die of 180 um sized for
-# those pins at the placer's spacing, the pins with a sink lay 70 um and more
-# from the cells, and detailed routing of their 110 mm of wire grew past 10 GB
-# and was stopped. A die of 330 x 36 um of about the same edge spread the
-# registers over 127 um, and hold repair ran out of buffers (RSZ-0060) against
-# a clock skew of about 100 ps. Its pins therefore go one track apart on M4 to
-# M7, as for the register banks, on a die sized for the cells.
-ifeq ($(MDP_TOP),mdp_wb_ctrl)
-  export IO_PLACER_H     = M4 M6
-  export IO_PLACER_V     = M5 M7
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-  export CORE_UTILIZATION =
-  export DIE_AREA  = 0 0 70 70
-  export CORE_AREA = 2 2 68 68
 endif
 
 # The write FIFO's twelve fakeregfile_128x64 macros have a hold time of 50 ps

@@ -44,7 +44,7 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make synth` on ASAP7 with the RAM macro tiling | set up and run on the whole design (area mapping), on `mdp_scale` alone and on `mdp_vp` alone |
 | `make formal`: SymbiYosys proofs of the FIFOs, the clock crossings and the held-word crossing, the port writer, the buffer's ring and staging queue, the buffer's write side as a whole, the passes of a rotated plane, the fetch address generator with its strip walk and the read return tracker, the write-back AXI master, the commit of the shadow banks and the port timing's independence from memory, each also as simulation assertions | set up, 55 tasks (see Measured results) |
 | `make coverage`: line, branch and cover-point figures of the RTL over the whole suite, in `make ci` | set up (see Measured results) |
-| `make pnr TOP=<unit>`, `make gls` | set up: layout of one unit on ASAP7 with setup and hold checked at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` have been taken through routing on the present RTL, and `mdp_csc_upsample` on an earlier RTL (see Known issues) |
+| `make pnr`, `make gls` | set up: layouts of the plan `syn/pnr_plan.txt` on ASAP7, every block whole or by its units, with setup and hold checked at both corners, and the synthesized `mdp_vp` on its unit tests; `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table, `mdp_regs_scoef`, `mdp_csc_upsample`, `mdp_regs_table` CLUT staging table, `mdp_blend_source`, `mdp_blend_walk`, `mdp_layer_gearbox`, `mdp_wb_source`, `mdp_wb_crop` and `mdp_wb_widen` have been taken through routing on the present RTL with no violation. `make pnr` fails: 7 layouts of the plan miss, and the own logic of the blocks laid out by their units is in no layout (see Known issues) |
 
 ## Layout
 
@@ -69,7 +69,8 @@ color converters, both blenders, both post units, both video ports, write-back a
 | `make probes` | every deliberate test bug of the probe table against its test, which must fail with the message of the check the probe was written for (outside CI, see Known issues) |
 | `make harness` | builds the top-level testbench on every core (`make test` starts this build as its first job when it runs a top-level test) |
 | `make synth`, `make synth TOP=mdp_scale` | synthesis and slow-corner timing on ASAP7 of the whole design or of one unit (outside CI; needs OpenROAD-flow-scripts, see the implementation guide) |
-| `make pnr TOP=mdp_layer` | placement, clock tree, routing and finish of one unit from the same configuration and constraints, then setup and hold at both corners (WC and BC) per clock (outside CI, see the implementation guide, section Layout) |
+| `make pnr` | every layout of the plan `syn/pnr_plan.txt` in turn, each from the same configuration and constraints through placement, clock tree, routing and finish, then setup and hold at both corners (WC and BC) per clock; it fails on a missed sign-off, a missing report, an unrouted net or logic of the plan that no layout holds (outside CI, see the implementation guide, section Layout) |
+| `make pnr TOP=mdp_layer` | the same for one unit (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir` for a variant) |
 | `make gls` | the synthesized netlist of `mdp_vp` on its unit tests with the ASAP7 cell models, and a reset check from unknown state in Icarus (outside CI) |
 | `make test TESTS=vp_` | only the tests whose name contains `vp_` |
 | `make coverage` | line, branch and cover-point figures of the RTL from the last run on coverage builds (`MDP_COVERAGE=1 make test`), failing below 90% of lines or branches or when a cover point of the test plan was never hit; `HOLES=1` lists the points not reached |
@@ -127,14 +128,14 @@ the compile leaves idle. It prints each test's CPU time and the total.
 | Proof of the pixel buffer's write side (every accepted beat written once, in its own ring, only in its epoch, never over unread words, and a rotated plane's tiles released only by their strip's last pass) with a 4-beat staging queue, for rotated and unrotated layers in any mix | 15 tasks proved by induction and 9 cover points reached in two cover tasks (24 and 40 steps) | `make formal PROOF=pbuf`, `make formal PROOF=pbuf_rings` |
 | Synthesis of `mdp_vp` alone with the held-word crossing, mapped for area, slow corner, before placement, on the RTL before the RAM wrappers held their read word and the port writer dropped a disabled output's frame | 37,549 cells and 4 macros, worst setup slack +1,176 ps (core) and +2,066 ps (port), every held word cut by its wrapper | `ABC_AREA=1 make synth TOP=mdp_vp` |
 | Gate-level simulation of `mdp_vp` on the netlist that the synthesis step of its layout on the present RTL wrote (speed-mapped, ASAP7 cell models, macro models that give unknown read data while not enabled) | 35 of 35 unit tests of the port pass on both clocks, 194 minutes with two tests at a time on a shared machine; the reset check from an unknown state did not build (see Known issues) | `GLS_NETLIST=layout make gls` |
-| Layouts on ASAP7 at 450 MHz core and 297 MHz port, on the present RTL and constraints, routed and finished, setup and hold checked at WC and BC: `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` | every endpoint meets setup and hold at both corners, with 0 DRC, slew, capacitance and fanout violations; worst setup slack +34.0 ps at WC (`mdp_post_matrix` lane of the video layers' matrix), worst hold slack +2.1 ps at BC (`mdp_vp`) and +6.6 ps at WC (`mdp_wb_axi`); the implementation guide, section Layout, gives each unit's figures | `make pnr TOP=<unit>`, with `MDP_VARIANT` for the lanes and the gamma table |
+| Layouts on ASAP7 at 450 MHz core and 297 MHz port, on the present RTL and constraints, routed and finished, setup and hold checked at WC and BC: `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table, `mdp_regs_scoef`, `mdp_csc_upsample`, `mdp_regs_table` CLUT staging table, `mdp_blend_source`, `mdp_blend_walk`, `mdp_layer_gearbox`, `mdp_wb_source`, `mdp_wb_crop` and `mdp_wb_widen` | every endpoint meets setup and hold at both corners, with 0 DRC, slew, capacitance and fanout violations; worst setup slack +34.0 ps at WC (`mdp_post_matrix` lane of the video layers' matrix), worst hold slack +2.1 ps at BC (`mdp_vp`) and +6.6 ps at WC (`mdp_wb_axi`); the implementation guide, section Layout, gives each unit's figures | `make pnr TOP=<unit>`, with `MDP_VARIANT` for the lanes and the staging tables; of these, `mdp_csc_upsample`, `mdp_regs_table` CLUT staging table, `mdp_blend_source`, `mdp_blend_walk`, `mdp_layer_gearbox`, `mdp_wb_source`, `mdp_wb_crop` and `mdp_wb_widen` and a second run of `mdp_blend_stage` (the same figures) were run with the present scripts, and the others are of earlier runs on the same RTL and constraints that have not been run again |
 | Synthesis of the whole design mapped for area, slow corner, before placement, on the RTL before the scaler's vertical result was widened to 20 bits (227 macros then, 263 now) and before the RAM wrappers held their read word (17,180 flops more now) | 2,342,133 cells and 227 macros, worst setup slack +348 ps on the core clock (in `mdp_pbuf`) and +2,068 ps on both port clocks; 50 minutes and 10.4 GB | `ABC_AREA=1 make synth` |
 | Synthesis of `mdp_scale` alone, slow corner, before placement, before its row buffer was split into halves | 277,711 cells and 32 macros, worst setup slack +744 ps at 450 MHz | `make synth TOP=mdp_scale` |
 | The same with the split row buffer, mapped for area, before the vertical result was widened to 20 bits | 398,315 cells and 32 macros, worst setup slack +753 ps at 450 MHz (+1,054 ps inside `u_horiz`) | `ABC_AREA=1 make synth TOP=mdp_scale` |
 | Mutants (35 rows: 28 of the first draw, two drawn again for rows whose lines left the design, and five drawn on the lines that rotation added) | 30 killed by their tests, 3 proved equivalent by eqy (m29, m31, and m35 at the graphics unpacker), 2 waived with their reasons (m05 and m07, each shown equivalent only by a SymbiYosys proof that eqy could not repeat); every mutant entry of the test list passed in the last CI run, the rotation rows run one by one on a shared machine | `make mutants` (rows up to m31), `python3 dv/mutants/run.py m32 m33 m34 m36 m37` and `python3 dv/mutants/proofs/prove.py m35` |
 | Probes: deliberate test bugs aimed at the harness's own checks | 7 of 7 reported by the check each was written for, 25 minutes with two probes at a time on a shared machine | `python3 dv/mutants/run.py --table dv/mutants/probes.tsv --message -j 2` (`make probes` runs them one at a time) |
 | RTL coverage over the whole suite of 578 entries, with 11 exclusions of 143 points (target 90% of lines and of branches), the top-level build counting six files | 100.0% of lines (4,168 of 4,168), 100.0% of branches (1,312 of 1,312), 90 of 90 cover points hit | `make ci` (coverage builds of `make test`, then `make coverage`) |
-| CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), on the 8 cores of a machine that also ran the layout of `mdp_fetch` on 6 threads and other builds (CI at `nice -n 15`) | 576 passed, 0 failed, 2 known failures (`memory_starve_delivered` and `uc3_ffmpeg_argb4444`), coverage as above, 38.7 minutes of wall time and 201.9 minutes of test CPU: 70.5 for the 147 top-level entries, 39.1 for the 35 mutant entries, 39.0 for the 55 proof entries, 42.5 for the other 340, and 10.9 for the build of the top-level testbench | `nice -n 15 bash .ci/run` |
+| CI on coverage builds, in a clean clone with an empty HOME (`bash .ci/run`, which runs `make ci`), on the 8 cores of a machine that also ran four layouts (CI at `nice -n 10`) | 576 passed, 0 failed, 2 known failures (`memory_starve_delivered` and `uc3_ffmpeg_argb4444`), coverage as above, 25.1 minutes of wall time and 148.4 minutes of test CPU: 52.7 for the 147 top-level entries, 27.6 for the 35 mutant entries, 30.7 for the 55 proof entries, 28.9 for the other 341, and 8.5 for the build of the top-level testbench | `nice -n 10 bash .ci/run` |
 | Proofs of `make formal`, as entries of the test list | 55 of 55 entries proved (every task of the proofs above, with the strip walk, the passes of rotation and the write side of rotated planes), 39.0 minutes of CPU in the CI run above | `make formal` |
 | Test suite | 578 entries, two listed as known failures (`memory_starve_delivered` and `uc3_ffmpeg_argb4444`, see Known issues) | `make test` |
 
@@ -166,24 +167,23 @@ Each row is a feature, target or check that is missing or weak, with its reason 
 that has been measured, named by the make target that measured it. A test that fails is kept in the
 suite and listed in `dv/known_issues.txt`, so it runs in CI without failing it, with its reason.
 
-The whole design, at about 2.3 million cells, is laid out unit by unit from one configuration and one set
-of constraints. On the present RTL and constraints, `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table and `mdp_regs_scoef` are routed and finished with no violation and
-meet setup and hold at both corners (see Measured results). The units laid out only on an earlier RTL,
-and every other block, have a row below, and the implementation guide, section Layout, gives the details.
+The whole design, at about 2.3 million cells, is laid out by the plan of `make pnr` (`syn/pnr_plan.txt`): every block whole
+or, past what the flow handles in one run, by its units, from one configuration and one set of constraints. On the present RTL and constraints, `mdp_fetch`, `mdp_layer` (G0), `mdp_vp`, `mdp_mon`, `mdp_mon_starve`, `mdp_blend_stage`, `mdp_scale_fir` vertical lane, `mdp_scale_fir` horizontal lane, `mdp_post_matrix` lane of post, `mdp_post_matrix` lane of the video layers' matrix, `mdp_post_gamma`, `mdp_wb_down`, `mdp_wb_pack`, `mdp_wb_axi`, `mdp_regs_apb`, `mdp_regs_status`, `mdp_regs_table` gamma staging table, `mdp_regs_scoef`, `mdp_csc_upsample`, `mdp_regs_table` CLUT staging table, `mdp_blend_source`, `mdp_blend_walk`, `mdp_layer_gearbox`, `mdp_wb_source`, `mdp_wb_crop` and `mdp_wb_widen` are routed and finished with no violation and meet setup and hold at both corners (see Measured results). The layouts of the plan that miss, and the logic that no layout holds, have rows below, and `make pnr` fails on them. The implementation guide, section Layout, gives the details.
 
 | Item | Reason | Best figure (make target) |
 |---|---|---|
 | Synthesis of the whole design | Only the area mapping has been run, and only on the RTL before the scaler's 20-bit vertical result and the RAM wrappers' held word; it has not been run again, since it needs 10.4 GB beside the layouts. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
-| Layouts on an earlier RTL | `mdp_csc_upsample` was routed and finished with no failing endpoint on an earlier RTL, with setup checked at WC and hold at BC only. What changed since: `mdp_csc_upsample`: the RAM wrappers, which now hold their read word (its four line stores). Its layout on the present RTL was still in detailed routing when these figures were written, after its routing had been held 86 minutes for the memory of the `mdp_fetch` layout. | Earlier figures, setup at WC and hold at BC: `mdp_csc_upsample` +9.6 ps and +24.9 ps (`make pnr TOP=mdp_csc_upsample`); the implementation guide, section Layout, gives each in full |
-| Layout of `mdp_pbuf` | Neither of two layouts routed. The first stopped in detailed placement (DPL-0036) after global routing, because 6 buffers that repair had added on nets of a RAM macro tile could not be placed. The second, at 30% utilization with a 6 um macro halo, placed every buffer after global routing (12 extra iterations, 229 slew violations repaired with 317 buffers), but its detailed routing grew to 22.3 GB, the machine's memory, at 80% of the first pass with 11,050 violations open, and was stopped. The layout configuration therefore builds half of the buffer (`WORDS` 1,536, six macros, a parameter that only it sets; the shipped build keeps 3,072 words). A run of that half was started and stopped in placement, to keep memory for another layout and the tests, and has no figure yet. | No routed figure. Placed, clock tree (167 hold buffers) and global routing in 126,080 um2 at 31% utilization; 40,249 cells, worst setup slack +348 ps in synthesis (`make pnr TOP=mdp_pbuf`, `ABC_AREA=1 make synth`) |
-| Layout of `mdp_regs` | Not laid out whole. At 114,687 cells in the synthesis of the unit alone it is past what the flow handles in one run, so it is laid out by its parts. The APB decoder, the status block and the gamma and scaler-coefficient staging tables are routed with no violation and meet setup and hold at both corners. The CLUT staging table did not route in two runs: its macro did not fit the die from utilization (IFP-0002), and on a die sized for it the clock-tree step stopped at the repair step's buffer limit (RSZ-0060) repairing hold into the macro's data pins; a zero hold margin, as for `mdp_wb_axi`, was not tried. The banks `mdp_regs_bank` (53,207 cells) and the checker `mdp_regs_check` (50,961 cells, of which `mdp_regs_check_layer` has 30,163) have not been laid out. | Worst setup slack +699 ps in synthesis (`ABC_AREA=1 make synth`); parts routed with +403.8 to +1,145.5 ps setup and +24.2 to +38.5 ps hold, the worst of both corners (`make pnr TOP=mdp_regs_apb`, `TOP=mdp_regs_status`, `TOP=mdp_regs_scoef`, `MDP_VARIANT=gamma make pnr TOP=mdp_regs_table`); CLUT table no routed figure (`MDP_VARIANT=clut make pnr TOP=mdp_regs_table`) |
-| Layout of the video layers (`mdp_layer` with `IS_VIDEO`, with `mdp_scale`) | Not laid out whole. At 548,052 cells each they are past what the flow handles in one run. The scaler's sides are cut into their filter lanes, of which one lane of each side is laid out as a sample; the rest of each side (line-store and row-buffer macros, clamps, control) is not a module of its own. Of the color converter `mdp_csc` (77,321 cells), the matrix (67,659 cells) is laid out at one of its two pixel lanes and the chroma upsampler `mdp_csc_upsample` whole; the converter's glue and output stage are not modules of their own (see the implementation guide, section Layout). | Worst setup slack +799 ps in synthesis (`ABC_AREA=1 make synth`), `mdp_scale` alone 398,315 cells and +753 ps (`ABC_AREA=1 make synth TOP=mdp_scale`); one filter lane routed with +1,073.3 ps setup and +43.1 ps hold (vertical) and +820.0 ps and +43.1 ps (horizontal), the worst of both corners (`MDP_VARIANT=vert make pnr TOP=mdp_scale_fir`, `MDP_VARIANT=horiz make pnr TOP=mdp_scale_fir`); one matrix lane +34.0 ps and +36.0 ps (`MDP_VARIANT=csc make pnr TOP=mdp_post_matrix`); `mdp_csc_upsample` routed on an earlier RTL or check (see Layouts on an earlier RTL) |
-| Layout of `mdp_blend` as a whole | Not laid out. At 127,409 cells it is past what the flow handles in one run, so only one blender stage has been laid out. | Worst setup slack +1,223 ps in synthesis (`ABC_AREA=1 make synth`), one stage +133.9 ps setup and +33.9 ps hold, the worst of both corners (`make pnr TOP=mdp_blend_stage`) |
-| Layout of `mdp_post` | Not laid out whole. At 62,123 cells it is past what the flow handles in one run. Its matrix `mdp_post_matrix` (55,548 cells) is laid out at one of its two pixel lanes and its gamma stage `mdp_post_gamma` whole, both with no violation; the dither and the unit's control are not modules of their own. | Worst setup slack +1,170 ps in synthesis (`ABC_AREA=1 make synth`); matrix lane +53.1 ps setup and +36.3 ps hold, gamma stage +983.3 ps and +20.2 ps, the worst of both corners (`MDP_VARIANT=post make pnr TOP=mdp_post_matrix`, `make pnr TOP=mdp_post_gamma`) |
-| Layout of `mdp_wb` | Not laid out whole. At 552,509 cells it is past what the flow handles in one run, most of it in its scaler, whose filter lanes are laid out as samples of `mdp_scale`. Its own logic is laid out: the downsampler `mdp_wb_down`, the packer `mdp_wb_pack` and the AXI master `mdp_wb_axi`, each with no violation. | Worst setup slack +1,099 ps in synthesis (`ABC_AREA=1 make synth`); `mdp_wb_down` +575.6 ps setup and +6.2 ps hold, `mdp_wb_pack` +302.3 and +35.4 ps, `mdp_wb_axi` +585.7 and +3.1 ps, the worst of both corners (`make pnr TOP=mdp_wb_down`, `TOP=mdp_wb_pack`, `TOP=mdp_wb_axi`) |
+| Layout coverage | The blocks past 40,000 cells are laid out by their units (`mdp_regs`, the video layers, `mdp_blend`, `mdp_post`, `mdp_wb`), and the logic that each holds outside its units is not a module, so the flow cannot take it without the whole block. That is about 580,000 of the 2.3 million cells, most of them in the three scalers outside their filter lanes, with the own logic of each of these blocks and the glue of `mdp_top`. The plan names this logic in its lines that begin with `!`, and `make pnr` fails on them. The implementation guide, section Layout, gives the table per block. | Worst setup slack in synthesis, mapped for area, at the slow corner before placement: `mdp_regs` +633 ps, video layer +495 ps, `mdp_scale` +791 ps, `mdp_csc` +735 ps, `mdp_blend` +686 ps, `mdp_post` +745 ps, `mdp_wb` +860 ps (`ABC_AREA=1 make synth TOP=<block>`, with `MDP_VARIANT=video` for the video layer) |
+| Layout of `mdp_pbuf` | The plan lays out half of the buffer, six of its twelve macros. At 30% utilization on a die of 279 um, its detailed routing ran out of memory at 16.8 GB beside other layouts. At 50% utilization, on a die of 216 um, it was placed, given its clock tree and globally routed with no overflow, and its detailed routing was stopped at 17.6 GB, 60% into the first pass with 6,207 violations open, to leave memory to the register file's layouts. Two earlier layouts of the whole buffer did not route either (DPL-0036 in detailed placement, then 22.3 GB in detailed routing). | No routed figure. After global routing of the half, worst setup slack +2.5 ps at WC (`make pnr TOP=mdp_pbuf`) |
+| Layout of `mdp_regs_bank` | Placed on a die of 155 um with its 14,730 pins one track apart on M4 to M7, with clock tree and global routing. Its detailed routing ran out of memory twice beside other layouts (11.8 and 12.8 GB). After global routing the worst setup path runs from the input `i_read_unit` to the output `o_read_word` through the read multiplexer of every field with no register, a path that the unit's port delays leave 40% of the period; in the design it runs from the APB decoder's registers. A register on the read word would change the APB read timing and has not been added. Since pins one track apart left a clock pin with spacing violations in two other units, the configuration now places the pins two tracks apart on a die of 210 um, which has not been run. | No routed figure. After global routing, worst setup slack -17.2 ps at WC (`make pnr TOP=mdp_regs_bank`) |
+| Layout of `mdp_regs_check` | Placed on a die of 155 um with its 14,219 pins one track apart on M4 to M7, with clock tree and global routing. Its detailed routing had 5,929 violations open 80% into the first pass when the layouts were stopped. The configuration now places its pins two tracks apart on a die of 210 um, as for the banks, which has not been run. | No routed figure. After global routing, worst setup slack +710.6 ps at WC (`make pnr TOP=mdp_regs_check`) |
+| Layout of `mdp_regs_commit` | On a die of 80 um with its 9,807 pins one track apart on M4 to M7, setup and hold were met at both corners, but its clock pin ended beside an unused input pin on M4 with two spacing violations that detailed routing could not remove. Its layout with the pins two tracks apart on a die of 145 um, as the configuration now sets, was still in detailed routing when the layouts were stopped. | Two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (`make pnr TOP=mdp_regs_commit`) |
+| Layout of `mdp_wb_ctrl` | On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10 GB and was stopped. On a die of 70 um with the pins one track apart on M4 to M7, its clock pin ended beside an input pin on M4, and two spacing violations there were still open after 40 iterations of detailed routing, when the layouts were stopped. The configuration now places the pins two tracks apart on M4 to M7 on a die of 105 um, which has not been run. | No finished figure. Two DRC violations after 40 iterations of detailed routing on the die of 70 um; after global routing, worst setup slack +505.5 ps at WC (`make pnr TOP=mdp_wb_ctrl`) |
+| Layout of `mdp_wb_fifo` | Routed and finished with no DRC violation and no unrouted net, but one endpoint misses hold at BC by 1.3 ps. Hold repair aims at 10 ps for this unit, since at 40 ps it ran out of buffers (RSZ-0060), and detailed routing took the rest. | Hold -1.3 ps at BC on one endpoint, setup +964.7 ps at WC (`make pnr TOP=mdp_wb_fifo`) |
+| Layout of the video layers' unpacker | `mdp_unpack` with `MDP_VARIANT=video` (43,518 cells in synthesis, with the chroma upsampler) was placed and globally routed, and its detailed routing was stopped after 80 minutes at 14.8 GB with 7,581 violations after the first pass, to leave memory to the register file's layouts. The chroma upsampler alone is routed with no violation. | No routed figure. Worst setup slack +337 ps in synthesis (`MDP_VARIANT=video ABC_AREA=1 make synth TOP=mdp_unpack`); `mdp_csc_upsample` +69.2 ps setup and +29.4 ps hold, the worst of both corners (`make pnr TOP=mdp_csc_upsample`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has not been started while the latest layouts ran, since it needs the whole design synthesized first (50 minutes, 10.4 GB). | `mdp_vp` alone, on the netlist of its present layout: 35 of 35 unit tests pass (`GLS_NETLIST=layout make gls`) |
 | Gate-level reset check of `mdp_vp` | `make gls` ends with an error, because Icarus 13 does not build the reset check: it rejects the loop over the two planes in the package function that gives the sizes of the pixel formats (`rtl/mdp_pkg.sv`, line 220, "A reference to a net or variable (`p') is not allowed in a constant expression"). The function was written after the last reset check that passed. Writing out the loop's two iterations would let Icarus build it; that RTL change has not been made, so the present netlist has not been started from an unknown state. | Every control output known in every cycle after reset from an unknown state, on the netlist of the earlier layout of `mdp_vp` (`GLS_NETLIST=layout make gls`) |
-| CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim, and the last run held to two processors went past the limit: 123.7 minutes, with 237.8 minutes of test CPU, while layouts, builds and tests of other work loaded the other six cores (a load of about 11). Since that run every build compiles the Verilator runtime once per set of flags and the model's cold code with less optimization; the full run on 8 shared cores that followed took 201.9 minutes of test CPU. CI on two idle processors has not been measured, and the suite has not been run on two processors since. | 123.7 minutes on two shared processors before the build changes (`taskset -c 6,7 bash .ci/run`); 38.7 minutes on 8 shared cores after them (`nice -n 15 bash .ci/run`) |
+| CI time | The aim is half an hour for CI with coverage, proofs and mutants, and CI allows 120 minutes. On two processors CI misses the aim, and the last run held to two processors went past the limit: 123.7 minutes, with 237.8 minutes of test CPU, while layouts, builds and tests of other work loaded the other six cores (a load of about 11). Since that run every build compiles the Verilator runtime once per set of flags and the model's cold code with less optimization; the last full run, on 8 cores beside four layouts, took 148.4 minutes of test CPU. CI on two idle processors has not been measured, and the suite has not been run on two processors since. | 123.7 minutes on two shared processors before the build changes (`taskset -c 6,7 bash .ci/run`); 25.1 minutes on 8 shared cores after them (`nice -n 10 bash .ci/run`) |
 | Use case 2 | A few cases are kept out of the error seeds because the harness cannot place them (see the test plan, section Cases not reached yet). About half of the first frames after a commit break the lead rule through a random `URGENT` level, so the zero-underflow check of the first frame covers the other half. | 200 of 200 seeds pass: 190 in the four ranges and the 10 settled seeds in entries of their own (`make test TESTS=top_errors_`) |
 | Use case 3, ARGB4444 against ffmpeg | The interface specification widens a 4-bit component by replicating it (15 gives 255), while ffmpeg widens `rgb444le` by a shift (15 gives 240), so the two differ by up to 15 LSB and the 2 LSB target cannot be met against ffmpeg for this format. `uc3_ffmpeg_argb4444` stays in the suite as a listed known failure. | 15 LSB on V0 and G0, the port equal to the model (`make test TESTS=uc3_ffmpeg_argb4444`) |
 | Use case 3 margin against ffmpeg | The margin is thin, since one NV21 pixel sits exactly at the limit. | 2 LSB (one NV21 pixel), the other formats within 1 LSB, target 2 LSB at 8 bits (entry `uc3_ffmpeg`) |
