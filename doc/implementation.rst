@@ -921,7 +921,7 @@ logic that no layout holds (see the section Coverage).
   a die of 210 um, which has not been run. Best figure: no routed figure. After global routing, worst setup
   slack -17.2 ps at WC (``make pnr TOP=mdp_regs_bank``).
 * ``mdp_regs_check``: Placed on a die of 155 um with its 14,219 pins one track apart on M4 to M7, with clock
-  tree and global routing. Its detailed routing had 5,929 violations open 80% into the first pass when the
+  tree and global routing. Its detailed routing had 5,929 violations open 90% into the first pass when the
   layouts were stopped. The configuration now places its pins two tracks apart on a die of 210 um, as for
   the banks, which has not been run. Best figure: no routed figure. After global routing, worst setup slack
   +710.6 ps at WC (``make pnr TOP=mdp_regs_check``).
