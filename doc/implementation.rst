@@ -928,9 +928,9 @@ logic that no layout holds (see the section Coverage).
 * ``mdp_regs_commit``: On a die of 80 um with its 9,807 pins one track apart on M4 to M7, setup and hold
   were met at both corners, but its clock pin ended beside an unused input pin on M4 with two spacing
   violations that detailed routing could not remove. Its layout with the pins two tracks apart on a die of
-  145 um, as the configuration now sets, was still in detailed routing when the layouts were stopped. Best
-  figure: Two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (``make pnr
-  TOP=mdp_regs_commit``).
+  145 um, as the configuration now sets, ended detailed routing with no violation and was still in its
+  finish step when the layouts were stopped. Best figure: Two DRC violations, setup +564.1 ps at WC and hold
+  +29.8 ps at BC (``make pnr TOP=mdp_regs_commit``).
 * ``mdp_wb_ctrl``: On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10
   GB and was stopped. On a die of 70 um with the pins one track apart on M4 to M7, its clock pin ended
   beside an input pin on M4, and two spacing violations there were still open after 40 iterations of

@@ -390,8 +390,8 @@ The whole design, at about 2.3 million cells, is laid out by the plan of ``make 
      - On a die of 80 um with its 9,807 pins one track apart on M4 to M7, setup and hold were met at
        both corners, but its clock pin ended beside an unused input pin on M4 with two spacing
        violations that detailed routing could not remove. Its layout with the pins two tracks apart on
-       a die of 145 um, as the configuration now sets, was still in detailed routing when the layouts
-       were stopped.
+       a die of 145 um, as the configuration now sets, ended detailed routing with no violation and
+       was still in its finish step when the layouts were stopped.
      - Two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (``make pnr
        TOP=mdp_regs_commit``)
    * - Layout of ``mdp_wb_ctrl``
