@@ -574,10 +574,10 @@ instances again (its scaler's lanes and its color converter's matrix).
      - \-
      - all of it
 
-About 580,000 of the design's 2.3 million cells are in no layout, most of them in the three scalers outside their filter lanes. The
-own logic of a block is not a module, so the flow cannot take it without the block's units, and each
-block with its units is past what the flow handles in one run. Their best figures are the slacks of the
-synthesis of the whole design (see the section Results that comes before this one).
+About 580,000 of the design's 2.3 million cells are in no layout, most of them in the three scalers outside
+their filter lanes. The own logic of a block is not a module, so the flow cannot take it without the block's
+units, and each block with its units is past what the flow handles in one run. Their best figures are the
+slacks of the synthesis of the whole design (see the section Results that comes before this one).
 
 Unit settings
 -------------
@@ -929,7 +929,7 @@ logic that no layout holds (see the section Coverage).
   were met at both corners, but its clock pin ended beside an unused input pin on M4 with two spacing
   violations that detailed routing could not remove. Its layout with the pins two tracks apart on a die of
   145 um, as the configuration now sets, ended detailed routing with no violation and was still in its
-  finish step when the layouts were stopped. Best figure: Two DRC violations, setup +564.1 ps at WC and hold
+  finish step when the layouts were stopped. Best figure: two DRC violations, setup +564.1 ps at WC and hold
   +29.8 ps at BC (``make pnr TOP=mdp_regs_commit``).
 * ``mdp_wb_ctrl``: On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10
   GB and was stopped. On a die of 70 um with the pins one track apart on M4 to M7, its clock pin ended
@@ -940,7 +940,7 @@ logic that no layout holds (see the section Coverage).
   +505.5 ps at WC (``make pnr TOP=mdp_wb_ctrl``).
 * ``mdp_wb_fifo``: Routed and finished with no DRC violation and no unrouted net, but one endpoint misses
   hold at BC by 1.3 ps. Hold repair aims at 10 ps for this unit, since at 40 ps it ran out of buffers
-  (RSZ-0060), and detailed routing took the rest. Best figure: Hold -1.3 ps at BC on one endpoint, setup
+  (RSZ-0060), and detailed routing took the rest. Best figure: hold -1.3 ps at BC on one endpoint, setup
   +964.7 ps at WC (``make pnr TOP=mdp_wb_fifo``).
 * the video layers' unpacker: ``mdp_unpack`` with ``MDP_VARIANT=video`` (43,518 cells in synthesis, with the
   chroma upsampler) was placed and globally routed, and its detailed routing was stopped after 80 minutes at

@@ -330,7 +330,15 @@ the test list and is listed as a known failure, so it runs in CI without failing
 listed as known failures in this release, ``uc3_ffmpeg_argb4444`` and ``memory_starve_delivered``, and the
 rows below give their reasons.
 
-The whole design, at about 2.3 million cells, is laid out by the plan of ``make pnr``, every block whole or by its units, from one configuration and one set of constraints. On the present RTL and constraints, the fetch, graphics layer G0, the port unit, the monitor, the starvation counter, one blender stage and a blender's source terms and walk, one filter lane of each side of the scaler, the chroma upsampler and the gearbox of the video layers, one lane of each color matrix, post's gamma stage, write-back's input buffer, crop, widener, downsampler, packer and AXI master, and the register file's APB decoder, status block and staging tables are routed and finished with no violation and meet setup and hold at both corners. The layouts of the plan that miss, and the logic that no layout of the plan holds, have rows below, so this release does not yet meet the layout sign-off.
+The whole design, at about 2.3 million cells, is laid out by the plan of ``make pnr``, every block whole
+or by its units, from one configuration and one set of constraints. On the present RTL and constraints,
+the fetch, graphics layer G0, the port unit, the monitor, the starvation counter, one blender stage and a
+blender's source terms and walk, one filter lane of each side of the scaler, the chroma upsampler and the
+gearbox of the video layers, one lane of each color matrix, post's gamma stage, write-back's input buffer,
+crop, widener, downsampler, packer and AXI master, and the register file's APB decoder, status block and
+staging tables are routed and finished with no violation and meet setup and hold at both corners. The
+layouts of the plan that miss, and the logic that no layout of the plan holds, have rows below, so this
+release does not yet meet the layout sign-off.
 
 .. list-table::
    :header-rows: 1
