@@ -606,12 +606,14 @@ routing take part of it afterwards and the flow repairs no hold after detailed r
      - ``OUT_PPC`` 8
      - the unpacker of a video layer, with its chroma upsampler
    * - ``mdp_regs_bank``, ``mdp_regs_check``, ``mdp_regs_commit``, ``mdp_wb_ctrl``
-     - pins one track apart on M4 to M7 and dies of 155 x 155 um (banks, checker) and 70 x 70 um (frame
-       control); the commit sequencer keeps two tracks on four layers on a die of 145 x 145 um
-     - 14,730, 14,219, 9,807 and 7,142 pins, more than the edge of a die sized for their cells places at
-       the flow's spacing (PPL-0024). A die sized for that spacing would be 370 um wide for the banks, and
-       detailed routing of write-back's frame control on such a die (180 um) took over 10 GB. At one track,
-       the commit sequencer's clock pin ended beside another pin with two spacing violations
+     - pins two tracks apart on M4 to M7, dies of 210 x 210 um (banks, checker), 145 x 145 um (commit
+       sequencer) and 105 x 105 um (frame control)
+     - 14,730, 14,219, 9,807 and 7,142 pins, more than the edge of a die sized for their cells places on M4
+       and M5 at the flow's spacing (PPL-0024). A die sized for M4 and M5 alone would be 370 um wide for
+       the banks, and detailed routing of write-back's frame control on such a die (180 um) took over 10
+       GB, so the pins go on four layers and each die is sized for its pins there. The spacing stays at two
+       tracks: one track, on smaller dies, left the clock pin of the commit sequencer and of the frame
+       control beside another pin on M4 with two spacing violations that detailed routing could not remove
    * - ``mdp_wb_source``
      - ``DEPTH`` 24
      - the depth with which ``mdp_wb`` instances it
@@ -911,33 +913,32 @@ logic that no layout holds (see the section Coverage).
   memory to the register file's layouts. Two earlier layouts of the whole buffer did not route either
   (DPL-0036 in detailed placement, then 22.3 GB in detailed routing). Best figure: no routed figure. After
   global routing of the half, worst setup slack +2.5 ps at WC (``make pnr TOP=mdp_pbuf``).
-* ``mdp_regs_bank``: Placed on a die of 155 um with its 14,730 pins one track apart on M4 to M7, with clock
-  tree and global routing. Its detailed routing ran out of memory twice beside other layouts (11.8 and 12.8
-  GB). After global routing the worst setup path runs from the input ``i_read_unit`` to the output
-  ``o_read_word`` through the read multiplexer of every field with no register, a path that the unit's port
-  delays leave 40% of the period; in the design it runs from the APB decoder's registers. A register on the
-  read word would change the APB read timing and has not been added. Since pins one track apart left a clock
-  pin with spacing violations in two other units, the configuration now places the pins two tracks apart on
-  a die of 210 um, which has not been run. Best figure: no routed figure. After global routing, worst setup
-  slack -17.2 ps at WC (``make pnr TOP=mdp_regs_bank``).
-* ``mdp_regs_check``: Placed on a die of 155 um with its 14,219 pins one track apart on M4 to M7, with clock
-  tree and global routing. Its detailed routing had 5,929 violations open 90% into the first pass when the
-  layouts were stopped. The configuration now places its pins two tracks apart on a die of 210 um, as for
-  the banks, which has not been run. Best figure: no routed figure. After global routing, worst setup slack
-  +710.6 ps at WC (``make pnr TOP=mdp_regs_check``).
-* ``mdp_regs_commit``: On a die of 80 um with its 9,807 pins one track apart on M4 to M7, setup and hold
-  were met at both corners, but its clock pin ended beside an unused input pin on M4 with two spacing
-  violations that detailed routing could not remove. Its layout with the pins two tracks apart on a die of
-  145 um, as the configuration now sets, ended detailed routing with no violation and was still in its
-  finish step when the layouts were stopped. Best figure: two DRC violations, setup +564.1 ps at WC and hold
-  +29.8 ps at BC (``make pnr TOP=mdp_regs_commit``).
-* ``mdp_wb_ctrl``: On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10
-  GB and was stopped. On a die of 70 um with the pins one track apart on M4 to M7, its clock pin ended
-  beside an input pin on M4, and two spacing violations there were still open after 40 iterations of
-  detailed routing, when the layouts were stopped. The configuration now places the pins two tracks apart on
-  M4 to M7 on a die of 105 um, which has not been run. Best figure: no finished figure. Two DRC violations
-  after 40 iterations of detailed routing on the die of 70 um; after global routing, worst setup slack
-  +505.5 ps at WC (``make pnr TOP=mdp_wb_ctrl``).
+* ``mdp_regs_bank``: No layout with its settings of the section Unit settings has been run. With its 14,730
+  pins one track apart on M4 to M7 on a die of 155 um, it was placed and given its clock tree and global
+  routing, and its detailed routing ran out of memory twice beside other layouts (11.8 and 12.8 GB). After
+  global routing the worst setup path runs from the input ``i_read_unit`` to the output ``o_read_word``
+  through the read multiplexer of every field with no register, a path that the unit's port delays leave
+  40% of the period; in the design it runs from the APB decoder's registers. A register on the read word
+  would change the APB read timing and has not been added. Best figure: no routed figure. After global
+  routing on the die of 155 um, worst setup slack -17.2 ps at WC (``make pnr TOP=mdp_regs_bank``).
+* ``mdp_regs_check``: No layout with its settings of the section Unit settings has been run. With its 14,219
+  pins one track apart on M4 to M7 on a die of 155 um, it was placed and given its clock tree and global
+  routing, and its detailed routing had 5,929 violations open 90% into the first pass when it was stopped.
+  Best figure: no routed figure. After global routing on the die of 155 um, worst setup slack +710.6 ps at
+  WC (``make pnr TOP=mdp_regs_check``).
+* ``mdp_regs_commit``: With its settings of the section Unit settings, detailed routing ended with no
+  violation, and the layout was stopped in its finish step, so it has no finished figure. With its 9,807
+  pins one track apart on M4 to M7 on a die of 80 um, setup and hold were met at both corners, but its
+  clock pin ended beside an unused input pin on M4 with two spacing violations that detailed routing could
+  not remove. Best figure: from the die of 80 um, two DRC violations, setup +564.1 ps at WC and hold +29.8 ps
+  at BC (``make pnr TOP=mdp_regs_commit``).
+* ``mdp_wb_ctrl``: No layout with its settings of the section Unit settings has been run. On a die of 180 um
+  sized for its 7,142 pins on M4 and M5, detailed routing grew past 10 GB and was stopped. With the pins
+  one track apart on M4 to M7 on a die of 70 um, its clock pin ended beside an input pin on M4, and two
+  spacing violations there were still open after 40 iterations of detailed routing, when it was stopped.
+  Best figure: no finished figure. From the die of 70 um, two DRC violations after 40 iterations of
+  detailed routing, and after global routing worst setup slack +505.5 ps at WC (``make pnr
+  TOP=mdp_wb_ctrl``).
 * ``mdp_wb_fifo``: Routed and finished with no DRC violation and no unrouted net, but one endpoint misses
   hold at BC by 1.3 ps. Hold repair aims at 10 ps for this unit, since at 40 ps it ran out of buffers
   (RSZ-0060), and detailed routing took the rest. Best figure: hold -1.3 ps at BC on one endpoint, setup

@@ -376,40 +376,39 @@ release does not yet meet the layout sign-off.
      - No routed figure. After global routing of the half, worst setup slack +2.5 ps at WC (``make pnr
        TOP=mdp_pbuf``)
    * - Layout of ``mdp_regs_bank``
-     - Placed on a die of 155 um with its 14,730 pins one track apart on M4 to M7, with clock tree and
-       global routing. Its detailed routing ran out of memory twice beside other layouts (11.8 and
-       12.8 GB). After global routing the worst setup path runs from the input ``i_read_unit`` to the
-       output ``o_read_word`` through the read multiplexer of every field with no register, a path
-       that the unit's port delays leave 40% of the period; in the design it runs from the APB
-       decoder's registers. A register on the read word would change the APB read timing and has not
-       been added. Since pins one track apart left a clock pin with spacing violations in two other
-       units, the configuration now places the pins two tracks apart on a die of 210 um, which has not
-       been run.
-     - No routed figure. After global routing, worst setup slack -17.2 ps at WC (``make pnr
-       TOP=mdp_regs_bank``)
+     - No layout with its settings of the implementation guide, section Layout, Unit settings, has been
+       run. With its 14,730 pins one track apart on M4 to M7 on a die of 155 um, it was placed and given
+       its clock tree and global routing, and its detailed routing ran out of memory twice beside other
+       layouts (11.8 and 12.8 GB). After global routing the worst setup path runs from the input
+       ``i_read_unit`` to the output ``o_read_word`` through the read multiplexer of every field with no
+       register, a path that the unit's port delays leave 40% of the period; in the design it runs from
+       the APB decoder's registers. A register on the read word would change the APB read timing and has
+       not been added.
+     - No routed figure. After global routing on the die of 155 um, worst setup slack -17.2 ps at WC
+       (``make pnr TOP=mdp_regs_bank``)
    * - Layout of ``mdp_regs_check``
-     - Placed on a die of 155 um with its 14,219 pins one track apart on M4 to M7, with clock tree and
-       global routing. Its detailed routing had 5,929 violations open 90% into the first pass when the
-       layouts were stopped. The configuration now places its pins two tracks apart on a die of 210
-       um, as for the banks, which has not been run.
-     - No routed figure. After global routing, worst setup slack +710.6 ps at WC (``make pnr
-       TOP=mdp_regs_check``)
+     - No layout with its settings of the implementation guide, section Layout, Unit settings, has been
+       run. With its 14,219 pins one track apart on M4 to M7 on a die of 155 um, it was placed and given
+       its clock tree and global routing, and its detailed routing had 5,929 violations open 90% into the
+       first pass when it was stopped.
+     - No routed figure. After global routing on the die of 155 um, worst setup slack +710.6 ps at WC
+       (``make pnr TOP=mdp_regs_check``)
    * - Layout of ``mdp_regs_commit``
-     - On a die of 80 um with its 9,807 pins one track apart on M4 to M7, setup and hold were met at
-       both corners, but its clock pin ended beside an unused input pin on M4 with two spacing
-       violations that detailed routing could not remove. Its layout with the pins two tracks apart on
-       a die of 145 um, as the configuration now sets, ended detailed routing with no violation and
-       was still in its finish step when the layouts were stopped.
-     - Two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (``make pnr
-       TOP=mdp_regs_commit``)
+     - With its settings of the implementation guide, section Layout, Unit settings, detailed routing
+       ended with no violation, and the layout was stopped in its finish step, so it has no finished
+       figure. With its 9,807 pins one track apart on M4 to M7 on a die of 80 um, setup and hold were met
+       at both corners, but its clock pin ended beside an unused input pin on M4 with two spacing
+       violations that detailed routing could not remove.
+     - From the die of 80 um: two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (``make
+       pnr TOP=mdp_regs_commit``)
    * - Layout of ``mdp_wb_ctrl``
-     - On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10 GB and
-       was stopped. On a die of 70 um with the pins one track apart on M4 to M7, its clock pin ended
-       beside an input pin on M4, and two spacing violations there were still open after 40 iterations
-       of detailed routing, when the layouts were stopped. The configuration now places the pins two
-       tracks apart on M4 to M7 on a die of 105 um, which has not been run.
-     - No finished figure. Two DRC violations after 40 iterations of detailed routing on the die of 70
-       um; after global routing, worst setup slack +505.5 ps at WC (``make pnr TOP=mdp_wb_ctrl``)
+     - No layout with its settings of the implementation guide, section Layout, Unit settings, has been
+       run. On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10 GB and
+       was stopped. With the pins one track apart on M4 to M7 on a die of 70 um, its clock pin ended
+       beside an input pin on M4, and two spacing violations there were still open after 40 iterations of
+       detailed routing, when it was stopped.
+     - No finished figure. From the die of 70 um: two DRC violations after 40 iterations of detailed
+       routing; after global routing, worst setup slack +505.5 ps at WC (``make pnr TOP=mdp_wb_ctrl``)
    * - Layout of ``mdp_wb_fifo``
      - Routed and finished with no DRC violation and no unrouted net, but one endpoint misses hold at
        BC by 1.3 ps. Hold repair aims at 10 ps for this unit, since at 40 ps it ran out of buffers

@@ -175,10 +175,10 @@ or, past what the flow handles in one run, by its units, from one configuration 
 | Synthesis of the whole design | Only the area mapping has been run, and only on the RTL before the scaler's 20-bit vertical result and the RAM wrappers' held word; it has not been run again, since it needs 10.4 GB beside the layouts. The speed mapping was stopped after it had mapped 16 of about 490 modules in 50 minutes, and hold and the fast corner were not timed before placement. | Worst setup slack +348 ps (core) and +2,068 ps (ports) at the slow corner before placement (`ABC_AREA=1 make synth`) |
 | Layout coverage | The blocks past 40,000 cells are laid out by their units (`mdp_regs`, the video layers, `mdp_blend`, `mdp_post`, `mdp_wb`), and the logic that each holds outside its units is not a module, so the flow cannot take it without the whole block. That is about 580,000 of the 2.3 million cells, most of them in the three scalers outside their filter lanes, with the own logic of each of these blocks and the glue of `mdp_top`. The plan names this logic in its lines that begin with `!`, and `make pnr` fails on them. The implementation guide, section Layout, gives the table per block. | Worst setup slack in synthesis, mapped for area, at the slow corner before placement: `mdp_regs` +633 ps, video layer +495 ps, `mdp_scale` +791 ps, `mdp_csc` +735 ps, `mdp_blend` +686 ps, `mdp_post` +745 ps, `mdp_wb` +860 ps (`ABC_AREA=1 make synth TOP=<block>`, with `MDP_VARIANT=video` for the video layer) |
 | Layout of `mdp_pbuf` | The plan lays out half of the buffer, six of its twelve macros. At 30% utilization on a die of 279 um, its detailed routing ran out of memory at 16.8 GB beside other layouts. At 50% utilization, on a die of 216 um, it was placed, given its clock tree and globally routed with no overflow, and its detailed routing was stopped at 17.6 GB, 60% into the first pass with 6,207 violations open, to leave memory to the register file's layouts. Two earlier layouts of the whole buffer did not route either (DPL-0036 in detailed placement, then 22.3 GB in detailed routing). | No routed figure. After global routing of the half, worst setup slack +2.5 ps at WC (`make pnr TOP=mdp_pbuf`) |
-| Layout of `mdp_regs_bank` | Placed on a die of 155 um with its 14,730 pins one track apart on M4 to M7, with clock tree and global routing. Its detailed routing ran out of memory twice beside other layouts (11.8 and 12.8 GB). After global routing the worst setup path runs from the input `i_read_unit` to the output `o_read_word` through the read multiplexer of every field with no register, a path that the unit's port delays leave 40% of the period; in the design it runs from the APB decoder's registers. A register on the read word would change the APB read timing and has not been added. Since pins one track apart left a clock pin with spacing violations in two other units, the configuration now places the pins two tracks apart on a die of 210 um, which has not been run. | No routed figure. After global routing, worst setup slack -17.2 ps at WC (`make pnr TOP=mdp_regs_bank`) |
-| Layout of `mdp_regs_check` | Placed on a die of 155 um with its 14,219 pins one track apart on M4 to M7, with clock tree and global routing. Its detailed routing had 5,929 violations open 90% into the first pass when the layouts were stopped. The configuration now places its pins two tracks apart on a die of 210 um, as for the banks, which has not been run. | No routed figure. After global routing, worst setup slack +710.6 ps at WC (`make pnr TOP=mdp_regs_check`) |
-| Layout of `mdp_regs_commit` | On a die of 80 um with its 9,807 pins one track apart on M4 to M7, setup and hold were met at both corners, but its clock pin ended beside an unused input pin on M4 with two spacing violations that detailed routing could not remove. Its layout with the pins two tracks apart on a die of 145 um, as the configuration now sets, ended detailed routing with no violation and was still in its finish step when the layouts were stopped. | Two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (`make pnr TOP=mdp_regs_commit`) |
-| Layout of `mdp_wb_ctrl` | On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10 GB and was stopped. On a die of 70 um with the pins one track apart on M4 to M7, its clock pin ended beside an input pin on M4, and two spacing violations there were still open after 40 iterations of detailed routing, when the layouts were stopped. The configuration now places the pins two tracks apart on M4 to M7 on a die of 105 um, which has not been run. | No finished figure. Two DRC violations after 40 iterations of detailed routing on the die of 70 um; after global routing, worst setup slack +505.5 ps at WC (`make pnr TOP=mdp_wb_ctrl`) |
+| Layout of `mdp_regs_bank` | No layout with its settings of the implementation guide, section Layout, Unit settings, has been run. With its 14,730 pins one track apart on M4 to M7 on a die of 155 um, it was placed and given its clock tree and global routing, and its detailed routing ran out of memory twice beside other layouts (11.8 and 12.8 GB). After global routing the worst setup path runs from the input `i_read_unit` to the output `o_read_word` through the read multiplexer of every field with no register, a path that the unit's port delays leave 40% of the period; in the design it runs from the APB decoder's registers. A register on the read word would change the APB read timing and has not been added. | No routed figure. After global routing on the die of 155 um, worst setup slack -17.2 ps at WC (`make pnr TOP=mdp_regs_bank`) |
+| Layout of `mdp_regs_check` | No layout with its settings of the implementation guide, section Layout, Unit settings, has been run. With its 14,219 pins one track apart on M4 to M7 on a die of 155 um, it was placed and given its clock tree and global routing, and its detailed routing had 5,929 violations open 90% into the first pass when it was stopped. | No routed figure. After global routing on the die of 155 um, worst setup slack +710.6 ps at WC (`make pnr TOP=mdp_regs_check`) |
+| Layout of `mdp_regs_commit` | With its settings of the implementation guide, section Layout, Unit settings, detailed routing ended with no violation, and the layout was stopped in its finish step, so it has no finished figure. With its 9,807 pins one track apart on M4 to M7 on a die of 80 um, setup and hold were met at both corners, but its clock pin ended beside an unused input pin on M4 with two spacing violations that detailed routing could not remove. | From the die of 80 um: two DRC violations, setup +564.1 ps at WC and hold +29.8 ps at BC (`make pnr TOP=mdp_regs_commit`) |
+| Layout of `mdp_wb_ctrl` | No layout with its settings of the implementation guide, section Layout, Unit settings, has been run. On a die of 180 um sized for its 7,142 pins on M4 and M5, detailed routing grew past 10 GB and was stopped. With the pins one track apart on M4 to M7 on a die of 70 um, its clock pin ended beside an input pin on M4, and two spacing violations there were still open after 40 iterations of detailed routing, when it was stopped. | No finished figure. From the die of 70 um: two DRC violations after 40 iterations of detailed routing; after global routing, worst setup slack +505.5 ps at WC (`make pnr TOP=mdp_wb_ctrl`) |
 | Layout of `mdp_wb_fifo` | Routed and finished with no DRC violation and no unrouted net, but one endpoint misses hold at BC by 1.3 ps. Hold repair aims at 10 ps for this unit, since at 40 ps it ran out of buffers (RSZ-0060), and detailed routing took the rest. | Hold -1.3 ps at BC on one endpoint, setup +964.7 ps at WC (`make pnr TOP=mdp_wb_fifo`) |
 | Layout of the video layers' unpacker | `mdp_unpack` with `MDP_VARIANT=video` (43,518 cells in synthesis, with the chroma upsampler) was placed and globally routed, and its detailed routing was stopped after 80 minutes at 14.8 GB with 7,581 violations after the first pass, to leave memory to the register file's layouts. The chroma upsampler alone is routed with no violation. | No routed figure. Worst setup slack +337 ps in synthesis (`MDP_VARIANT=video ABC_AREA=1 make synth TOP=mdp_unpack`); `mdp_csc_upsample` +69.2 ps setup and +29.4 ps hold, the worst of both corners (`make pnr TOP=mdp_csc_upsample`) |
 | Gate-level simulation of the whole design | No top-level test runs on the synthesized netlist, and the whole design has not been started from an unknown state in Icarus, because of the size of the netlist (about 2.3 million cells). It has not been started while the latest layouts ran, since it needs the whole design synthesized first (50 minutes, 10.4 GB). | `mdp_vp` alone, on the netlist of its present layout: 35 of 35 unit tests pass (`GLS_NETLIST=layout make gls`) |
